@@ -1,0 +1,964 @@
+Interface specification
+=======================
+
+Amudarya-L1Calo is a level-1 calorimeter trigger processor for a grid of
+NUM_ROWS η rows by 72 φ columns. One event arrives in every slot of
+SLOT_CYCLES core cycles on 36 input links, one η row per cycle. The block
+finds jets, e/γ clusters and energy sums, and sends one frame per event on
+four output links at a constant latency. Every run-time parameter is held in
+two configuration banks. The host fills the shadow bank and commits it for a
+named event number, and every output frame names the bank its event used.
+
+This document specifies what is seen at the ports and registers, fully
+enough to verify from. The internal interfaces are in
+``microarchitecture.rst``.
+
+Builds
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+   * - η rows per event (NUM_ROWS)
+     - 56
+     - 24
+   * - slot length in core cycles (SLOT_CYCLES)
+     - 90
+     - 40
+   * - crossings per slot (SLOT_CROSSINGS)
+     - 9
+     - 4
+   * - slots per orbit of 3,564 crossings
+     - 396
+     - 891
+   * - list length (TOP_N)
+     - 12
+     - 6
+   * - payload words per output frame
+     - 4
+     - 2
+   * - e/γ isolation η bins
+     - 14
+     - 6
+
+The build is chosen by the define ``AMU_BUILD_LARGE`` or ``AMU_BUILD_SMALL``
+in its file list (``rtl/amu_large.f``, ``rtl/amu_small.f``). The core clock is
+400 MHz, ten cycles per crossing. TCK is asynchronous, at most 50 MHz.
+
+Top-level ports
+---------------
+
+Inputs are sampled and outputs change on the rising edge of ``clk_i``,
+except for the TAP ports, which belong to ``jtag_tck_i``. Every port below
+is present in both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - core clock
+   * - ``rst_ni``
+     - in
+     - 1
+     - core reset, active low, asynchronous assertion
+   * - ``tmg_bc_i``
+     - in
+     - 1
+     - crossing strobe, one cycle in ten
+   * - ``tmg_orbit_i``
+     - in
+     - 1
+     - orbit marker, with the strobe of crossing 0
+   * - ``tmg_accept_i``
+     - in
+     - 1
+     - level-1 accept strobe (counted)
+   * - ``tmg_resync_i``
+     - in
+     - 1
+     - resync strobe
+   * - ``lnk_data_i``
+     - in
+     - 36 × 32
+     - input link data, link l at ``[l*32 +: 32]``
+   * - ``lnk_ctrl_i``
+     - in
+     - 36
+     - input link control flag
+   * - ``ofm_data_o``
+     - out
+     - 4 × 64
+     - output link data, link k at ``[k*64 +: 64]``
+   * - ``ofm_valid_o``
+     - out
+     - 4
+     - output word valid
+   * - ``ofm_sof_o``
+     - out
+     - 4
+     - first word of a frame
+   * - ``s_axil_*``
+     - slave
+     - 32 data, 16 address
+     - host register port, AXI4-Lite
+   * - ``s_axi_*``
+     - slave
+     - 64 data, 20 address, 4 ID
+     - spy buffer read port, AXI4
+   * - ``jtag_tck_i``, ``jtag_trst_ni``, ``jtag_tms_i``, ``jtag_tdi_i``
+     - in
+     - 1 each
+     - TAP
+   * - ``jtag_tdo_o``, ``jtag_tdo_oe_o``
+     - out
+     - 1 each
+     - TAP data out and its enable
+   * - ``dbg_disable_i``
+     - in
+     - 1
+     - debug disable, asynchronous
+   * - ``xtrig_req_o``, ``xtrig_ack_o``
+     - out
+     - 4 each
+     - cross-trigger pads, one bit per external port
+   * - ``xtrig_req_i``, ``xtrig_ack_i``
+     - in
+     - 4 each
+     - cross-trigger pads, asynchronous
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt, from cross-trigger lane 3
+
+The AXI4-Lite port has the signals ``awvalid``, ``awready``, ``awaddr``,
+``awprot``, ``wvalid``, ``wready``, ``wdata``, ``wstrb``, ``bvalid``,
+``bready``, ``bresp``, ``arvalid``, ``arready``, ``araddr``, ``arprot``,
+``rvalid``, ``rready``, ``rdata`` and ``rresp``, each as ``s_axil_<name>_i``
+or ``_o``. The AXI4 port has the full read and write channels with ``id``,
+``len``, ``size``, ``burst`` and ``last`` (``s_axi_<name>_i`` or ``_o``).
+``prot``, ``size`` and ``burst`` values other than INCR are ignored.
+
+In the present design the debug plane is not built. Its outputs are held at
+idle values: ``jtag_tdo_o``, ``jtag_tdo_oe_o``, ``xtrig_req_o``,
+``xtrig_ack_o`` and ``irq_o`` are 0, and the AXI4 spy port never asserts a
+ready or a valid. Its inputs are ignored.
+
+Clocks and resets
+-----------------
+
+``rst_ni`` resets the core domain and ``jtag_trst_ni`` the TCK domain. Each
+is asserted asynchronously and released on the second rising edge of its
+own clock after the pin rises. While the core is in reset, or in the
+bank-clear sweep that follows it, no ready is asserted on the host port and
+no event is started.
+
+* After a core reset every register holds its reset value, both banks of
+  every table read as zero, the active bank is 0, every link is unlocked
+  and masked, and the event count is not loaded.
+* The first event starts in the slot that begins at the first orbit marker
+  after the sweep has ended. Orbit markers during the sweep are ignored.
+* A TCK reset alone resets the TAP and the JTAG bridge. A core transaction
+  already issued by the bridge finishes and its response is discarded. The
+  next request after the TCK reset is never taken for the old one.
+* A core reset alone makes the bridge answer any pending or new request
+  with an error. A request that was raised before the core reset is never
+  performed after it, even when TCK is stopped across the reset: the core
+  answers a request it finds already raised when it leaves reset with an
+  error, and it takes a new request only after it has seen the request
+  line low.
+
+Timing inputs
+-------------
+
+The four timing inputs are synchronous to ``clk_i``. The block keeps a slot
+phase (0 to SLOT_CYCLES − 1) and the crossing ID of the current slot's
+first crossing.
+
+* An orbit marker sampled in cycle m starts slot 0 of an orbit in cycle
+  m + 1. Slot s then starts in cycle m + 1 + s × SLOT_CYCLES and its first
+  crossing has ID s × SLOT_CROSSINGS. The phase wraps every SLOT_CYCLES
+  cycles whether or not a marker comes, and the crossing ID wraps from
+  3,563 to 0.
+* An orbit marker is expected in the same cycle as a crossing strobe and
+  exactly 3,564 crossing strobes after the previous marker. A marker that
+  breaks either rule, other than the first after reset or resync,
+  increments ORBIT_ERRORS. Every marker realigns the slot phase.
+* Each accept strobe increments ACCEPTS.
+* A resync strobe is described under Resync.
+
+Input links
+-----------
+
+Each link carries 32 data bits and a control flag per cycle, one frame per
+slot.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Control flag
+     - Content
+   * - 0
+     - 1
+     - start of frame: bits 31:24 are 0xFB, bits 11:0 the crossing ID of the slot's first crossing, bits 23:12 zero
+   * - 1
+     - 0
+     - event number
+   * - 2 to NUM_ROWS + 1
+     - 0
+     - row η = word − 2, tower φ = 2l in bits 15:0 and φ = 2l + 1 in bits 31:16, for link l
+   * - NUM_ROWS + 2
+     - 0
+     - CRC-32 of words 0 to NUM_ROWS + 1
+   * - rest of the slot
+     - 1
+     - idle, 0x07070707
+
+The CRC is the zlib CRC-32 of the words taken as bytes, least significant
+byte of each word first. A tower word holds the ET in bits 8:0 (511 means
+saturated), the hadronic-fraction code in bits 11:9, the fine-grain bit 12
+and quality in bits 15:13. Quality is not used by the algorithms.
+
+Arrival window
+~~~~~~~~~~~~~~
+
+The start-of-frame word of slot s must arrive on every link within a window
+of 17 cycles that ends at the latest allowed arrival, the cycle of slot s in
+which the phase equals WINDOW (link register, reset value 16). A link may
+therefore lead the latest allowed arrival by 0 to 16 cycles, its skew, and
+the window may begin in the previous slot. The skew of a link is constant
+while it is locked. The block delays each locked link by its own skew, so
+that every link is processed as if it had arrived at the latest allowed
+time. WINDOW values of SLOT_CYCLES and above are reserved.
+
+Link states
+~~~~~~~~~~~
+
+A link is unlocked or locked, and masked or unmasked. After reset every link
+is unlocked and masked.
+
+* **Acquisition.** An unlocked link locks on a frame whose start-of-frame
+  word falls in the window with the expected crossing ID. It measures its
+  skew from that word, and that frame is checked as a locked frame.
+* **Checks.** A frame of a locked link is good when the start-of-frame word
+  is at its locked position with the expected crossing ID, the event number
+  matches the chip's count (while the count is loaded), no row or trailer
+  word has the control flag set, and the CRC matches.
+* **Alignment loss.** A start-of-frame word missing from its locked position
+  or carrying another crossing ID is an alignment loss. The link is masked
+  from this event on, is errored in this event and becomes unlocked. It may
+  lock again from the next slot's window.
+* **Number mismatch.** An event number that differs from the loaded count
+  masks the link for this event and makes it errored. It is counted as an
+  alignment loss, but the link stays locked and keeps voting.
+* **CRC error.** A CRC mismatch is known only at the trailer, after the
+  rows have gone on. The link is errored in this event and masked from the
+  next event on.
+* **Missing words.** A row or trailer word with the control flag set reads
+  as zero towers, makes the link errored in this event, and masks it from
+  the next event on.
+* **Recovery.** A masked link keeps being checked. After 16 consecutive
+  good frames it is unmasked from the next event on. Any frame that is not
+  good restarts the count. A link that locks on frame 1 and sends 16 good
+  frames is therefore unmasked from frame 17.
+
+The mask of an event is fixed at its header and holds for all its rows. A
+masked link's towers read as zero. An unlocked link is never errored.
+
+Event number
+~~~~~~~~~~~~
+
+The event number is the chip's own count, so no single link can change it.
+
+* After reset and after each resync the count is not loaded. Events then
+  take the numbers 0, 1, 2 and so on, and their frames carry the predicted
+  flag.
+* The count is loaded from the first event in which at least one link has
+  a start-of-frame word at its locked position with the expected crossing
+  ID (links locking on that frame included). The event takes the bitwise
+  majority of word 1 over those links (a tie gives 0), and the count
+  advances by one per event from there.
+* While the count is loaded, the same vote is taken at every event. When
+  the vote differs from the count in two consecutive events, and the second
+  vote is the first plus one, the count is reloaded with the second vote in
+  that second event, and its links are checked against the reloaded value.
+  A single misnumbered first link at start-up therefore costs at most two
+  events.
+
+Calibration
+-----------
+
+Each tower is calibrated by an eight-segment piecewise-linear function of
+its η ring (the row). Segment s of ring r has a breakpoint ``bp`` (9 bits),
+a slope (12 bits, 8 fraction bits) and an offset (10 bits). The result is a
+calibrated ET of 18 bits with 8 fraction bits, and all later sums carry the
+fraction bits.
+
+For a raw ET x:
+
+* x = 0 gives 0, and x = 511 gives the maximum 0x3FFFF.
+* Otherwise s is the highest segment with x ≥ bp[s]. If there is none the
+  result is 0.
+* y = offset[s] × 256 + slope[s] × (x − bp[s]), and the result is
+  min(y, 0x3FFFF).
+
+A tower whose calibrated ET is 0x3FFFF is saturated. A tower whose bit is
+set in the ring's tower mask is zero in every field. The hadronic code and
+the fine-grain bit pass through unchanged otherwise.
+
+Window and jets
+---------------
+
+The jet algorithm looks at the calibrated towers of rows η − 7 to η + 7
+around each centre. Columns wrap in φ and rows outside 0 to NUM_ROWS − 1
+read as zero. Events never share a window.
+
+Jet sum and strips
+~~~~~~~~~~~~~~~~~~
+
+The jet sum J at (η, φ) is the sum of calibrated ET over rows η − 4 to
+η + 4 and columns φ − 4 to φ + 4. The four strips are 3 × 9 sums that
+border this window: rows η − 7 to η − 5 and rows η + 5 to η + 7 over columns
+φ − 4 to φ + 4, and columns φ − 7 to φ − 5 and φ + 5 to φ + 7 over rows
+η − 4 to η + 4.
+
+Seed rule
+~~~~~~~~~
+
+A position (η, φ) with calibrated ET e is a jet seed when every condition
+holds:
+
+* e ≥ JET_SEED_THR × 256.
+* e is strictly greater than every tower in rows η + 1 to η + 4 and
+  columns φ − 4 to φ + 4.
+* e is greater than or equal to every tower in rows η − 4 to η − 1 and
+  columns φ − 4 to φ + 4.
+* In row η, the centre-row condition below holds.
+
+For the towers of row η alone, T(φ) holds when e(φ) ≥ e(φ ± k) for
+k = 1 to 4, and F(φ) holds when e(φ) = e(φ + k) for some k = 1 to 4, all
+indices modulo 72. The centre-row condition holds at φ when T(φ) holds and
+either F(φ) is false, or no position of the row has T true and F false and
+φ is the highest position with T true.
+
+Ties are thus broken by row against the rows above and below, and along the
+row against the towers that follow in φ, across the 71/0 wrap. A plateau
+that closes round the whole ring gives its seed at its highest φ. Any
+plateau that fits in a 9 × 9 window gives exactly one seed. Two seeds in one
+row are at least five columns apart.
+
+Pile-up and jet calibration
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In pile-up mode 1 (strips) the estimate P is the sum of the three lowest of
+the four strips, and the subtracted sum is J′ = max(0, J − P). In mode 0,
+J′ = J.
+
+J′ is calibrated by the eight segments of the seed's ring. Segment s has a
+breakpoint ``bp`` (17 bits, integer ET), a slope (12 bits, 10 fraction bits)
+and an offset (16 bits, integer ET). With X = J′ × 256, the integer value of
+J′ in units of 1/256:
+
+* X = 0 gives 0.
+* Otherwise s is the highest segment with X ≥ bp[s] × 256. If there is none
+  the result is 0.
+* y = offset[s] × 2^18 + slope[s] × (X − bp[s] × 256), and the jet ET is
+  floor((y + 2^17) / 2^18), limited to 0xFFFF.
+
+A jet whose 9 × 9 window holds a saturated tower has ET 0xFFFF. The
+saturated flag of the jet is set in both cases of 0xFFFF.
+
+e/γ clusters
+~~~~~~~~~~~~
+
+A seed is a position with e ≥ EG_SEED_THR × 256 that satisfies the seed
+rule with a reach of one instead of four (rows η ± 1, columns φ ± 1). The
+cluster ET C is the 3 × 3 sum and must reach EG_CLUSTER_THR × 256. The
+cluster is dropped when the seed's hadronic code exceeds EG_HAD_MAX. The
+isolation energy is the 7 × 7 sum minus C. The cluster is isolated when the
+isolation energy does not exceed EG_ISO[b][k] × 256, with η bin b = η / 4
+and ET bin k = min(15, floor(C / 16)), C in integer ET. The candidate ET is
+floor(C + 0.5), and the saturated flag is set when the 3 × 3 holds a
+saturated tower. The e/γ finder is not built yet, and the e/γ list is
+empty.
+
+Energy sums
+~~~~~~~~~~~
+
+Scalar ET is the sum of calibrated ET over rows SUM_ETA first to last.
+Missing ET is the magnitude and direction of minus the vector sum of the
+same towers, each at angle (φ + 0.5) × 5°. HT and missing HT are formed
+the same way from the calibrated jets of ET ≥ HT_THR whose η lies in HT_ETA,
+at the angle of their seed. Magnitudes are rounded to integer ET and limited
+to 0xFFFF with the overflow flag. The phase bin is the angle of the missing
+vector in 2.5° steps (0 to 143), and a zero vector has bin 0. The sums are
+not built yet and their words are zero.
+
+Lists
+-----
+
+Each list holds the best TOP_N candidates of the event, ordered by higher
+ET, then lower η, then lower φ. A candidate of ET 0 never enters a list.
+Lists with fewer candidates end in zero words.
+
+.. list-table:: Candidate word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - ET
+   * - 21:16
+     - η
+   * - 28:22
+     - φ
+   * - 29
+     - saturated
+   * - 30
+     - isolated (e/γ only)
+   * - 31
+     - zero
+
+.. list-table:: Sum word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - value or magnitude
+   * - 23:16
+     - phase bin (missing ET and missing HT), zero otherwise
+   * - 24
+     - overflow
+   * - 31:25
+     - zero
+
+Output frames
+-------------
+
+Every event gives one frame on each of the four output links. The four
+frames start in the same cycle and their words are on consecutive cycles
+with ``ofm_valid_o`` high. ``ofm_sof_o`` is high with word 0. Outside frames
+``ofm_valid_o`` and ``ofm_sof_o`` are low and ``ofm_data_o`` is zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Content
+   * - 0
+     - header word 0
+   * - 1
+     - header word 1
+   * - 2 to 1 + P
+     - payload, P = 4 (large) or 2 (small)
+   * - 2 + P
+     - CRC-32 of words 0 to 1 + P in bits 31:0, zero in bits 63:32
+
+The CRC is the zlib CRC-32 of the frame's words taken as bytes, least
+significant byte first.
+
+.. list-table:: Header word 0 (the same on every link)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - event number
+   * - 43:32
+     - crossing ID of the slot's first crossing
+   * - 58:44
+     - configuration ID of the event's bank
+   * - 59
+     - physical bank of the event
+   * - 60
+     - predicted: the event count was not loaded
+   * - 61
+     - saturation: some calibrated tower of the event is saturated
+   * - 62
+     - link error: some input link is errored in this event
+   * - 63
+     - restart: first event after reset or resync
+
+.. list-table:: Header word 1 of output link k
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 35:0
+     - masked input links of this event
+   * - 44:36
+     - errored bits of input links 9k to 9k + 8 (bit 36 + j is link 9k + j)
+   * - 63:45
+     - zero
+
+The payload is a sequence of 32-bit slots. Payload word p of output link k
+holds slot 8p + 2k in bits 31:0 and slot 8p + 2k + 1 in bits 63:32. The
+jet list takes slots 0 to TOP_N − 1, the e/γ list slots TOP_N to
+2 × TOP_N − 1, and the sum words ET, HT, missing ET and missing HT the next
+four slots. The large build's slots 28 to 31 are zero.
+
+Latency
+-------
+
+The latency of an event is the number of cycles from the cycle in which its
+last input word is on ``lnk_data_i`` to the cycle in which the CRC word of
+its frame is on ``ofm_data_o``. It is constant for every event, bank and
+mask state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+     - Limit
+   * - from the latest allowed trailer arrival (LATENCY_FIXED)
+     - 39
+     - 37
+     - 48
+   * - from the actual last word, with every link at the earliest arrival
+     - 55
+     - 53
+     - 64
+
+The latest allowed trailer arrival is the cycle of slot s in which the
+phase equals WINDOW + NUM_ROWS + 2, counted on from the slot start. One
+event is processed per slot at full link occupancy.
+
+Host port and registers
+-----------------------
+
+The host port is an AXI4-Lite slave with 32-bit data and a 16-bit byte
+address. Only whole aligned words are accessed.
+
+* AW and W are accepted in either order. A write is accepted in the cycle
+  in which the later of its two handshakes completes.
+* Writes bound for a unit (link registers and the banked tables held in
+  units) are posted to a queue of four entries and their response is sent
+  when they enter it. Writes to registers held in amu_cfg (the cfg block and
+  the banked parameters) take effect when accepted.
+* A read is not performed until the queue is empty. A read therefore sees
+  every write whose response has been sent before the read was accepted,
+  and software can use a read as a write barrier.
+* Responses come in the order of the requests on each channel. One read and
+  one write are in progress at most.
+* SLVERR is returned at once, and nothing changes, for: an address that is
+  not in the map below, a write with a byte strobe clear, a write to a
+  read-only register, a write to the active view, and a write to the shadow
+  view or BANK_CRC while the shadow is locked.
+* Reserved bits read as zero and writes to them are ignored.
+
+The map has a plain space and two views of the banked space.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Range
+     - Content
+   * - 0x0000 to 0x03FF
+     - configuration and commit block
+   * - 0x0400 to 0x0FFF
+     - link block
+   * - 0x1000 to 0x1FFF
+     - debug block (not built, SLVERR)
+   * - 0x8000 to 0xBFFF
+     - banked space, shadow view (read and write)
+   * - 0xC000 to 0xFFFF
+     - banked space, active view (read only)
+
+Configuration and commit block
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x414D5543
+     - block identifier
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - 7:0 NUM_ROWS, 15:8 SLOT_CYCLES, 23:16 TOP_N
+   * - 0x008
+     - STATUS
+     - RO
+     - 0
+     - 0 sweep done, 1 running (events are started), 2 active bank, 3 shadow writable, 5:4 commit state (0 idle, 1 checking, 2 armed)
+   * - 0x00C
+     - COMMIT_STATUS
+     - RO
+     - 0
+     - 2:0 latest commit outcome (codes below)
+   * - 0x010
+     - COMMIT
+     - RW
+     - 0
+     - 31:0 event number E; a write starts a commit
+   * - 0x014
+     - BANK_CRC
+     - RW
+     - 0
+     - 31:0 expected CRC-32 of the shadow bank
+   * - 0x018
+     - COMPUTED_CRC
+     - RO
+     - 0
+     - 31:0 CRC-32 found by the latest check
+   * - 0x01C
+     - INFLIGHT
+     - RO
+     - 0
+     - 3:0 events in flight on bank 0, 11:8 on bank 1
+   * - 0x020
+     - SNAPSHOT
+     - WO
+     - 0
+     - 0 write 1 to copy every counter into its snapshot (reads 0)
+   * - 0x040 to 0x06C
+     - counters, live
+     - RO
+     - 0
+     - see below
+   * - 0x0C0 to 0x0EC
+     - counters, snapshot
+     - RO
+     - 0
+     - same order
+
+.. list-table:: Counters (32 bits, saturating at 0xFFFFFFFF)
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Counts
+   * - 0x00
+     - EVENTS
+     - events started (tagged)
+   * - 0x04
+     - FRAMES
+     - frames sent
+   * - 0x08
+     - COMMITS
+     - bank switches made
+   * - 0x0C
+     - REFUSED_WRITE_PENDING
+     - commits refused with that code
+   * - 0x10
+     - REFUSED_BUSY
+     -
+   * - 0x14
+     - REFUSED_TOO_LATE
+     -
+   * - 0x18
+     - REFUSED_CRC
+     -
+   * - 0x1C
+     - ACCEPTS
+     - accept strobes
+   * - 0x20
+     - RESYNCS
+     - resync strobes
+   * - 0x24
+     - ORBIT_ERRORS
+     - orbit markers out of place
+   * - 0x28
+     - SATURATIONS
+     - frames sent with the saturation flag
+   * - 0x2C
+     - DROPPED
+     - events dropped by a resync
+
+Link block
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x400
+     - WINDOW
+     - RW
+     - 16
+     - 6:0 phase of the latest allowed start-of-frame arrival
+   * - 0x404
+     - LOCKED_LO
+     - RO
+     - 0
+     - links 31:0 locked
+   * - 0x408
+     - LOCKED_HI
+     - RO
+     - 0
+     - 3:0 links 35:32 locked
+   * - 0x40C
+     - MASKED_LO
+     - RO
+     - 0xFFFFFFFF
+     - links 31:0 masked in the latest event
+   * - 0x410
+     - MASKED_HI
+     - RO
+     - 0xF
+     - 3:0 links 35:32
+   * - 0x414
+     - COUNT_STATUS
+     - RO
+     - 0
+     - 0 event count loaded
+   * - 0x418
+     - LAST_EVENT
+     - RO
+     - 0
+     - 31:0 number of the latest event started
+   * - 0x800 + 16l
+     - LINK_CRC_ERRORS
+     - RO
+     - 0
+     - 15:0 CRC errors of link l (saturating)
+   * - 0x804 + 16l
+     - LINK_ALIGN_LOSSES
+     - RO
+     - 0
+     - 15:0 alignment losses and number mismatches
+   * - 0x808 + 16l
+     - LINK_MASKED_EVENTS
+     - RO
+     - 0
+     - 15:0 events in which link l was masked
+   * - 0x80C + 16l
+     - LINK_STATUS
+     - RO
+     - 0x2
+     - 0 locked, 1 masked, 6:2 good frames in a row (0 to 16), 12:8 skew
+   * - 0xC00 + 16l to 0xC08 + 16l
+     - snapshots
+     - RO
+     - 0
+     - the three link counters at the latest snapshot
+
+Banked space
+~~~~~~~~~~~~
+
+The banked space holds every run-time parameter twice, as physical banks 0
+and 1. The active bank is used by new events and the other is the shadow.
+Addresses below are offsets from 0x8000 (shadow view) or 0xC000 (active
+view). Ring r runs from 0 to NUM_ROWS − 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x0000
+     - CONFIG_ID
+     - 14:0 configuration ID, sent in every frame header
+   * - 0x0004
+     - PUS_MODE
+     - 0 pile-up mode (0 none, 1 strips)
+   * - 0x0008
+     - JET_SEED_THR
+     - 9:0 jet seed threshold, integer ET
+   * - 0x000C
+     - EG_SEED_THR
+     - 9:0 e/γ seed threshold
+   * - 0x0010
+     - EG_CLUSTER_THR
+     - 13:0 e/γ cluster threshold
+   * - 0x0014
+     - EG_HAD_MAX
+     - 2:0 highest hadronic code kept
+   * - 0x0018
+     - SUM_ETA
+     - 5:0 first ring, 13:8 last ring of ET and missing ET
+   * - 0x001C
+     - HT_ETA
+     - 5:0 first ring, 13:8 last ring of HT and missing HT
+   * - 0x0020
+     - HT_THR
+     - 15:0 jet ET threshold for HT
+   * - 0x0800 + 4(8r + s)
+     - CAL_SEG
+     - 8:0 breakpoint, 20:9 slope, 30:21 offset of tower segment s
+   * - 0x1000 + 4(4r + w), w = 0 to 2
+     - TOWER_MASK
+     - bit i masks tower φ = 32w + i (word 2 bits 7:0 only)
+   * - 0x2000 + 4(16r + 2s)
+     - JCAL_SEG0
+     - 16:0 breakpoint, 28:17 slope of jet segment s
+   * - 0x2004 + 4(16r + 2s)
+     - JCAL_SEG1
+     - 15:0 offset of jet segment s
+   * - 0x3000 + 4(16b + k)
+     - EG_ISO
+     - 15:0 isolation limit, η bin b, ET bin k (not built, SLVERR)
+
+The bank CRC is the zlib CRC-32 of the implemented banked words of the
+shadow in the order of the table (scalars from 0x0000 to 0x0020, then every
+CAL_SEG, TOWER_MASK, JCAL_SEG0 and JCAL_SEG1 word in ascending address),
+each word as read (reserved bits zero) and taken least significant byte
+first. That is CFG_CRC_WORDS words, 1,521 in the large build and 657 in the
+small one.
+
+Commit
+------
+
+The host fills the shadow view, writes BANK_CRC, makes sure its writes have
+completed (by reading any register), and writes COMMIT with the event
+number E from which the new bank is to be used.
+
+A COMMIT write accepted in cycle a is refused at once, with the first code
+that applies:
+
+#. WRITE_PENDING when a write to a banked table is in the queue or not yet
+   taken by its unit.
+#. BUSY when a commit is checking or armed, or the shadow is draining.
+#. TOO_LATE when an event with number E or later (32-bit serial order, in
+   which a follows b when a − b modulo 2^32 is below 2^31) has been tagged
+   in cycle a or earlier.
+
+Otherwise the commit is checking. The shadow is locked and read in the CRC
+order, one word per cycle. The check ends in cycle
+a + CFG_CHECK_CYCLES (1,529 in the large build, 665 in the small one).
+
+* A CRC mismatch with BANK_CRC refuses the commit with CRC_MISMATCH.
+* When an event with number E or later has been tagged in cycle
+  a + CFG_CHECK_CYCLES or earlier, the commit is refused with TOO_LATE.
+* Otherwise the commit is armed from the next cycle.
+
+A refused commit unlocks the shadow. A refusal never disturbs a commit
+that is already checking or armed.
+
+Tag decision
+~~~~~~~~~~~~
+
+Every event is tagged once. The tag cycle of the event of slot s is the
+cycle of slot s in which the phase equals WINDOW + LNK_DLY (LNK_DLY = 5),
+counted on from the slot start, that is LNK_DLY − 1 cycles after the latest
+allowed arrival of its word 1. When a commit is armed and the event's number is E or later,
+the active bank flips first and the event takes the new bank. The commit is
+then done, the outcome is SWITCHED, and COMMITS is incremented. Otherwise
+the event takes the active bank.
+
+An event whose number is predicted (the count is not loaded) is never
+counted as entered. It neither flips the bank nor makes a commit TOO_LATE,
+and the decisions are taken again from the event that loads the count.
+Numbers are compared only after loading, so a resync that restarts the
+count cannot switch a bank early.
+
+.. list-table:: Commit outcome codes (COMMIT_STATUS bits 2:0)
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - NONE
+     - no commit since reset
+   * - 1
+     - CHECKING
+     - the latest commit is being checked
+   * - 2
+     - ARMED
+     - the latest commit passed its check and waits for its event
+   * - 3
+     - SWITCHED
+     - the bank was switched for the commit's event
+   * - 4
+     - WRITE_PENDING
+     - refused, a banked write was still pending
+   * - 5
+     - BUSY
+     - refused, a commit was in progress or the shadow was draining
+   * - 6
+     - TOO_LATE
+     - refused, the event had already entered
+   * - 7
+     - CRC_MISMATCH
+     - refused, the shadow's CRC differs from BANK_CRC
+
+The field holds the most recent change, so a BUSY refusal of a second commit
+shows BUSY while the first stays armed (STATUS bits 5:4), and shows SWITCHED
+once the first switches.
+
+Drain and lock
+~~~~~~~~~~~~~~
+
+After a switch the old bank is the shadow but is still read by the events
+in flight. A per-bank count of events in flight is raised when an event is
+tagged and lowered when its frame's CRC word is sent or would have been
+sent. The shadow is locked while a commit checks or is armed and while the
+shadow's count is not zero. STATUS bit 3 is set when the shadow is
+writable. Host reads of the shadow and the active view are allowed at all
+times.
+
+Resync
+------
+
+A resync strobe sampled in cycle t has these effects:
+
+* No event is started from cycle t + 1 on until the slot that begins at the
+  next orbit marker.
+* Every event whose frame would begin after cycle t + 1 is dropped. Its
+  frame is not sent, it counts in DROPPED, and it leaves the in-flight count
+  at the time its CRC word would have been sent. A frame already begun is
+  completed with the event's own results.
+* A commit that is checking or armed survives, and a switch already made
+  stays made. Link masks and lock states are kept.
+* The event count is unloaded and reloads from the links, and the first
+  event after the restart carries the restart flag.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Meeting
+     - Outcome
+   * - COMMIT check ends in the cycle event E is tagged
+     - E counts as entered, the commit is refused TOO_LATE, and E takes the old bank
+   * - COMMIT accepted while a banked write waits in the queue
+     - refused WRITE_PENDING
+   * - banked write while a commit checks or is armed, or the shadow drains
+     - SLVERR, nothing written
+   * - read of the active view in the cycle the bank flips
+     - the read returns the bank that was active when the read left the queue stage; it never mixes banks
+   * - shadow read during a check
+     - served normally, the check is not delayed
+   * - second COMMIT while one is armed
+     - refused BUSY, the armed commit is kept
+   * - resync while a commit checks or is armed
+     - the commit carries on and switches at its event once the count is loaded
+   * - host and JTAG bridge on the register window
+     - (debug plane not built) one transaction at a time, round robin; the order between the two masters is free
+
+Known omissions
+---------------
+
+The e/γ finder, the energy sums and the debug plane (TAP, JTAG bridge,
+cross-trigger matrix and ports, spy buffers) are specified above only as
+far as they appear in the frame and register map. They are not built, and
+the README lists them as known issues.

@@ -1,0 +1,570 @@
+Microarchitecture
+=================
+
+The processor is one synchronous pipeline in the core clock. It moves one
+η row of 72 towers per cycle from the link receivers to the output framer.
+Every unit has a fixed delay and never stalls, so the latency is the sum of
+the unit delays in ``rtl/include/amu_defs.vh``. Configuration lives in two
+physical banks inside the units that use it, and every row carries the bank
+of its event.
+
+This note fixes the interfaces between units. The ports and registers seen
+from outside are in ``interface.rst``.
+
+.. code-block:: text
+
+   lnk_* -> amu_lnk -> amu_cal -> amu_lbf -> amu_jet -> amu_pus -> amu_srt -> amu_ofm -> ofm_*
+              |  ^        ^                    \-> amu_eg -> amu_srt (e/g) --/   ^
+              |  |        |                                                     |
+              v  |        | tagged record                                      |
+            amu_cfg ------+-------------------------------------------------------+
+              ^   timing, banks, commit, CSR decode, config bus
+              |
+           s_axil_*
+
+Conventions
+-----------
+
+* Every module includes ``amu_defs.vh`` inside its body and declares its
+  ports in the Verilog-2005 non-ANSI form, so that port widths can use the
+  shared localparams. Generic blocks (wrappers, the sorter) use ANSI headers
+  with parameters.
+* ``clk_i`` is the core clock and ``rst_ni`` the core reset, asserted
+  asynchronously and released synchronously by ``amu_reset_sync`` in
+  ``amu_top``.
+* Packed arrays are little-endian in their index. Tower ``φ`` of a row is
+  ``data[φ*W +: W]``, slot ``s`` of a row is ``slot[s*W +: W]``, and bank
+  ``b`` of a per-bank parameter is ``param[b*W +: W]``.
+* A pulse is high for exactly one cycle.
+
+Row stream
+----------
+
+Between datapath units a row travels with a sideband. Rows of one event are
+on consecutive cycles, row η = 0 first. Between the last row of one event
+and the first row of the next there are at least 14 empty cycles (34 in the
+large build, 16 in the small one).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``*_valid``
+     - 1
+     - a row (or window centre) is present
+   * - ``*_first``
+     - 1
+     - row η = 0 of an event
+   * - ``*_last``
+     - 1
+     - row η = NUM_ROWS − 1 of an event
+   * - ``*_eta``
+     - ETA_W
+     - η of the row or centre
+   * - ``*_bank``
+     - 1
+     - physical bank of the event (from amu_cal on)
+
+Event records
+-------------
+
+Per-event facts that are not rows travel as records.
+
+The **link record** leaves amu_lnk exactly ``LNK_REC_LEAD`` (2) cycles
+before the event's row 0. amu_cfg stamps it and passes it on as the
+**tagged record** ``CFG_TAG_DLY`` (1) cycle later, so the tagged record is
+valid one cycle before row 0 leaves amu_lnk. amu_cal uses that cycle to
+read the coefficients of row 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - ``evt_num``
+     - 32
+     - the chip's event number
+   * - ``evt_bcid``
+     - 12
+     - crossing ID of the slot's first crossing
+   * - ``evt_masked``
+     - 36
+     - links whose towers read as zero for the whole event
+   * - ``evt_predicted``
+     - 1
+     - the event count is not loaded from the links
+   * - ``evt_restart``
+     - 1
+     - first event after reset or resync
+   * - ``evt_bank``
+     - 1
+     - tagged record only: physical bank
+   * - ``evt_cfgid``
+     - 15
+     - tagged record only: configuration ID of that bank
+
+The **error record** (``lnk_err_valid``, ``lnk_err_links[35:0]``) leaves
+amu_lnk ``LNK_ERR_LAG`` cycles after the event's last row. A link is errored
+in an event when it lost alignment at that event's header, when its CRC
+failed, or when a row or trailer word was missing (control flag set where
+data was due).
+
+Records and rows of one event never overlap those of the next event inside
+one unit, so a unit can hold the current event's facts in plain registers.
+amu_ofm is the exception and queues the tagged records of events in flight.
+
+Timing signals from amu_cfg
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``tmg_phase``
+     - PHASE_W
+     - slot phase, 0 to SLOT_CYCLES − 1; 0 in the cycle after an orbit marker
+   * - ``tmg_bcid``
+     - 12
+     - crossing ID of the current slot's first crossing
+   * - ``tmg_run``
+     - 1
+     - amu_lnk may emit link records in this cycle
+   * - ``tmg_resync``
+     - 1
+     - pulse, one cycle after tmg_resync_i was sampled
+   * - ``cnt_snapshot``
+     - 1
+     - pulse, copy every counter into its snapshot register
+
+Configuration bus
+-----------------
+
+amu_cfg drives one request bus shared by the units, with a valid and a
+ready per unit. A unit answers a read with ``rvalid`` exactly
+``CFGBUS_RD_LAT`` (2) cycles after the read was accepted and never answers
+a write. Responses are therefore in order without tags, and a unit drives
+``rdata`` to zero when ``rvalid`` is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir (unit)
+     - Width
+     - Meaning
+   * - ``cfgbus_valid``
+     - in
+     - 1
+     - request for this unit
+   * - ``cfgbus_ready``
+     - out
+     - 1
+     - request taken in this cycle; may depend on the request fields
+   * - ``cfgbus_write``
+     - in
+     - 1
+     - write, else read
+   * - ``cfgbus_bank``
+     - in
+     - 1
+     - physical bank (banked tables only)
+   * - ``cfgbus_addr``
+     - in
+     - CFGBUS_ADDR_W
+     - word address inside the unit
+   * - ``cfgbus_wdata``
+     - in
+     - 32
+     - write data
+   * - ``cfgbus_rvalid``
+     - out
+     - 1
+     - read data valid
+   * - ``cfgbus_rdata``
+     - out
+     - 32
+     - read data
+
+A write that has been accepted is visible to every later read. A unit with
+a RAM table gives its pipeline priority and lowers ready while the pipeline
+reads the same physical bank or while it completes a read-modify-write.
+Each bank of a table is its own RAM. The pipeline reads only the banks
+named by the events in flight, and the host writes only the shadow bank
+while nothing in flight names it. Writes and the commit check therefore
+never wait for the pipeline. Only a read of the active view can.
+
+After reset every unit with a table clears both banks of its own RAMs and
+then raises ``clear_done`` and keeps it high. amu_cfg accepts nothing on the
+host port and starts no event until every ``clear_done`` is high.
+
+.. list-table:: Unit address spaces on the bus
+   :header-rows: 1
+
+   * - Unit
+     - Local word address
+     - Content
+   * - amu_lnk
+     - 0x000 to 0x0FF
+     - plain registers (``interface.rst``, link block)
+   * - amu_cal
+     - ring × 8 + segment
+     - calibration segments (banked)
+   * - amu_cal
+     - 0x200 + ring × 4 + word (word 0 to 2)
+     - tower mask (banked)
+   * - amu_pus
+     - ring × 16 + segment × 2 + word
+     - jet calibration segments (banked)
+
+Unit ports
+----------
+
+Only the unit-specific ports are listed. Every unit has ``clk_i`` and
+``rst_ni``, and units on the configuration bus have the bus ports above
+with the prefix ``cfgbus_`` and the suffixes ``_i`` and ``_o``.
+
+amu_lnk
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``lnk_data_i``, ``lnk_ctrl_i``
+     - in
+     - 36 × 32, 36
+     - input links, straight from the pins
+   * - ``tmg_phase_i``, ``tmg_bcid_i``, ``tmg_run_i``, ``tmg_resync_i``, ``cnt_snapshot_i``
+     - in
+     -
+     - timing from amu_cfg
+   * - ``lnk_evt_valid_o``, ``lnk_evt_num_o``, ``lnk_evt_bcid_o``, ``lnk_evt_masked_o``, ``lnk_evt_predicted_o``, ``lnk_evt_restart_o``
+     - out
+     -
+     - link record
+   * - ``lnk_row_valid_o``, ``lnk_row_first_o``, ``lnk_row_last_o``, ``lnk_row_eta_o``
+     - out
+     -
+     - row sideband
+   * - ``lnk_row_data_o``
+     - out
+     - ROW_RAW_W
+     - raw tower words after masking
+   * - ``lnk_err_valid_o``, ``lnk_err_links_o``
+     - out
+     - 1, 36
+     - error record
+
+amu_cfg
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_axil_*``
+     - slave
+     -
+     - host AXI4-Lite port (``interface.rst``)
+   * - ``tmg_bc_i``, ``tmg_orbit_i``, ``tmg_accept_i``, ``tmg_resync_i``
+     - in
+     - 1 each
+     - timing strobes from the pins
+   * - ``tmg_phase_o``, ``tmg_bcid_o``, ``tmg_run_o``, ``tmg_resync_o``, ``cnt_snapshot_o``
+     - out
+     -
+     - timing to the units
+   * - ``cnt_snapshot_i``
+     - in
+     - 1
+     - snapshot request from the cross-trigger matrix
+   * - ``lnk_evt_*_i``
+     - in
+     -
+     - link record
+   * - ``cfg_evt_*_o``
+     - out
+     -
+     - tagged record (link record fields plus bank and configuration ID)
+   * - ``cfgbus_*_o``, ``cfgbus_*_i``
+     -
+     -
+     - shared request, and ``lnk_``, ``cal_``, ``pus_`` valid, ready, rvalid and rdata
+   * - ``cal_clear_done_i``, ``pus_clear_done_i``
+     - in
+     - 1 each
+     - bank-clear sweep finished
+   * - ``cfg_jet_seed_thr_o``
+     - out
+     - 2 × 10
+     - jet seed threshold per bank
+   * - ``cfg_pus_mode_o``
+     - out
+     - 2
+     - pile-up mode per bank (1 = strips)
+   * - ``ofm_retire_valid_i``, ``ofm_retire_bank_i``, ``ofm_retire_sent_i``, ``ofm_retire_sat_i``
+     - in
+     - 1 each
+     - an event left amu_ofm (frame sent or dropped)
+   * - ``cfg_commit_pulse_o``
+     - out
+     - 1
+     - pulse when a bank switch is made (cross-trigger lane 1)
+
+amu_cal
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``evt_valid_i``, ``evt_bank_i``
+     - in
+     - 1, 1
+     - from the tagged record, one cycle before row 0
+   * - ``row_*_i``
+     - in
+     -
+     - rows from amu_lnk
+   * - ``cal_row_valid_o``, ``cal_row_first_o``, ``cal_row_last_o``, ``cal_row_eta_o``, ``cal_row_bank_o``
+     - out
+     -
+     - row sideband, ``CAL_DLY`` after the input row
+   * - ``cal_row_data_o``
+     - out
+     - ROW_CAL_W
+     - calibrated towers (CTW layout)
+   * - ``cal_row_satany_o``
+     - out
+     - 1
+     - some tower of this row is saturated
+   * - ``clear_done_o``
+     - out
+     - 1
+     - both banks cleared after reset
+
+Calibrated tower word (CTW, 23 bits): ET in bits 17:0 with eight fraction
+bits, hadronic code in 20:18, fine-grain bit 21, saturated bit 22.
+
+amu_lbf
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``row_*_i``
+     - in
+     -
+     - calibrated rows from amu_cal, with bank
+   * - ``win_valid_o``, ``win_first_o``, ``win_last_o``, ``win_eta_o``, ``win_bank_o``
+     - out
+     -
+     - centre sideband, ``LBF_DLY`` after the input row of the same η
+   * - ``win_full_o``
+     - out
+     - WIN_FULL_W
+     - rows η − 4 to η + 4, row r (0 to 8) is η − 4 + r, full CTW
+   * - ``win_outer_o``
+     - out
+     - WIN_OUTER_W
+     - calibrated ET only, index 0 to 2 are rows η − 7 to η − 5, 3 to 5 are η + 5 to η + 7
+
+Rows outside 0 to NUM_ROWS − 1 read as zero words. Towers of one event never
+appear in another event's window.
+
+amu_jet
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``win_*_i``
+     - in
+     -
+     - window from amu_lbf
+   * - ``cfg_jet_seed_thr_i``
+     - in
+     - 2 × 10
+     - seed threshold per bank, integer ET
+   * - ``jet_row_valid_o``, ``jet_row_first_o``, ``jet_row_last_o``, ``jet_row_eta_o``, ``jet_row_bank_o``
+     - out
+     -
+     - row sideband, ``JET_DLY`` after the window
+   * - ``jet_slot_valid_o``
+     - out
+     - 18
+     - slot k holds the seed of φ group 4k to 4k + 3, if any
+   * - ``jet_slot_phi_o``
+     - out
+     - 18 × 7
+     - seed φ
+   * - ``jet_slot_sum_o``
+     - out
+     - 18 × JET_SUM_W
+     - 9 × 9 sum of calibrated ET
+   * - ``jet_slot_strips_o``
+     - out
+     - 18 × 4 × STRIP_SUM_W
+     - strips: 0 lower η, 1 upper η, 2 lower φ, 3 upper φ
+   * - ``jet_slot_sat_o``
+     - out
+     - 18
+     - the 9 × 9 window holds a saturated tower
+
+amu_pus
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``jet_*_i``
+     - in
+     -
+     - seeds from amu_jet
+   * - ``cfg_pus_mode_i``
+     - in
+     - 2
+     - pile-up mode per bank
+   * - ``pus_row_valid_o``, ``pus_row_first_o``, ``pus_row_last_o``, ``pus_row_eta_o``
+     - out
+     -
+     - row sideband, ``PUS_DLY`` after the input row
+   * - ``pus_row_cand_o``
+     - out
+     - 18 × 32
+     - candidate words; a slot without a jet, or with calibrated ET 0, is zero
+   * - ``clear_done_o``
+     - out
+     - 1
+     - both banks cleared after reset
+
+amu_srt
+~~~~~~~
+
+Parameters ``SLOTS`` and ``LIST_N``. Ports ``row_valid_i``,
+``row_first_i``, ``row_last_i``, ``row_cand_i[SLOTS*32]``, ``list_valid_o``
+and ``list_o[LIST_N*32]``. The list is valid exactly ``SRT_DLY`` cycles after
+the last row and holds until the next list. Entry 0 is the best and empty
+entries are zero.
+
+amu_ofm
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``evt_*_i``
+     - in
+     -
+     - tagged record
+   * - ``lnk_err_valid_i``, ``lnk_err_links_i``
+     - in
+     - 1, 36
+     - error record
+   * - ``cal_row_valid_i``, ``cal_row_first_i``, ``cal_row_satany_i``
+     - in
+     - 1 each
+     - saturation of the event's calibrated towers
+   * - ``jet_list_valid_i``, ``jet_list_i``
+     - in
+     - 1, TOP_N × 32
+     - jet list
+   * - ``eg_list_valid_i``, ``eg_list_i``
+     - in
+     - 1, TOP_N × 32
+     - e/γ list
+   * - ``sum_valid_i``, ``sum_words_i``
+     - in
+     - 1, 4 × 32
+     - sum words (ET, HT, missing ET, missing HT)
+   * - ``tmg_resync_i``
+     - in
+     - 1
+     - resync pulse
+   * - ``ofm_data_o``, ``ofm_valid_o``, ``ofm_sof_o``
+     - out
+     - 4 × 64, 4, 4
+     - output links
+   * - ``ofm_retire_valid_o``, ``ofm_retire_bank_o``, ``ofm_retire_sent_o``, ``ofm_retire_sat_o``
+     - out
+     - 1 each
+     - one pulse per tagged record, in the cycle of its frame's CRC word
+
+Frame word 0 of an event leaves ``OFM_FRAME_START`` cycles after its tagged
+record. The jet list arrives one cycle after frame word 0, and the payload
+follows the header without a gap. amu_ofm queues up to four tagged records.
+
+Schedule
+--------
+
+With R the cycle in which row 0 leaves amu_lnk, the event's other steps fall
+at fixed cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycle
+   * - link record
+     - R − 2
+   * - tagged record, row 0 coefficient read
+     - R − 1
+   * - row η leaves amu_lnk
+     - R + η
+   * - row η leaves amu_cal
+     - R + CAL_DLY + η
+   * - window centre η leaves amu_lbf
+     - R + CAL_DLY + LBF_DLY + η
+   * - seeds of row η leave amu_jet, then amu_pus
+     - + JET_DLY, + PUS_DLY
+   * - jet list valid (L)
+     - R + NUM_ROWS − 1 + PIPE_LIST_DLY
+   * - frame word 0
+     - L − 1
+   * - frame CRC word
+     - L + OFM_PAYLOAD_WORDS + 1
+
+The e/γ list must be valid by L and the sum words by the cycle before the
+last payload word.
+
+Resync inside the pipeline
+--------------------------
+
+A resync does not clear the datapath. The event whose rows are passing
+through amu_lnk finishes its rows, and every unit rebuilds its per-event
+state from the next first row. amu_ofm drops every queued event whose frame
+has not started by the cycle of ``tmg_resync``, and still retires each of
+them at the cycle its CRC word would have left, so that the drain count in
+amu_cfg falls at a fixed time. The frame on the links completes with the
+event's own results, because the sorter and the sums of that event were
+never cleared.

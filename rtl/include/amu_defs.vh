@@ -1,0 +1,189 @@
+// Shared widths, field layouts and fixed unit delays
+
+// Every module includes the whole set and uses a few of its entries, so
+// Verilator's unused-parameter warning is switched off for this file only.
+/* verilator lint_off UNUSEDPARAM */
+
+`ifdef AMU_BUILD_SMALL
+`include "amu_build_small.vh"
+`elsif AMU_BUILD_LARGE
+`include "amu_build_large.vh"
+`else
+`error "define AMU_BUILD_LARGE or AMU_BUILD_SMALL"
+`endif
+
+// GRID AND TIMING
+localparam integer NUM_PHI = 72;
+localparam integer NUM_LINKS = 36;
+localparam integer ETA_W = 6;
+localparam integer PHI_W = 7;
+localparam integer ORBIT_CROSSINGS = 3564;
+localparam integer CYCLES_PER_CROSSING = 10;
+localparam integer SLOTS_PER_ORBIT = ORBIT_CROSSINGS / SLOT_CROSSINGS;
+localparam integer BCID_W = 12;
+localparam integer EVT_NUM_W = 32;
+localparam integer PHASE_W = 7;  // slot phase 0 to SLOT_CYCLES-1
+
+// INPUT LINK PROTOCOL
+localparam integer LINK_W = 32;
+localparam integer TOWERS_PER_LINK = 2;
+localparam integer LNK_FRAME_WORDS = NUM_ROWS + 3;
+localparam [7:0] LNK_SOF_CODE = 8'hFB;
+localparam integer LNK_SOF_CODE_LSB = 24;
+localparam [31:0] LNK_IDLE_WORD = 32'h0707_0707;
+localparam integer LNK_SKEW_MAX = 16;
+localparam integer LNK_DESKEW_DEPTH = 32;
+localparam integer LNK_RECOVER_FRAMES = 16;
+localparam integer LNK_WINDOW_RESET = 16;  // latest allowed start-of-frame phase
+
+// RAW TOWER WORD
+localparam integer TWR_W = 16;
+localparam integer TWR_ET_LSB = 0;
+localparam integer TWR_ET_W = 9;
+localparam integer TWR_HAD_LSB = 9;
+localparam integer TWR_HAD_W = 3;
+localparam integer TWR_FG_BIT = 12;
+localparam integer TWR_QUAL_LSB = 13;
+localparam integer TWR_QUAL_W = 3;
+localparam [8:0] TWR_ET_SAT = 9'd511;
+localparam integer ROW_RAW_W = NUM_PHI * TWR_W;
+
+// CALIBRATED TOWER
+localparam integer CAL_FRAC_W = 8;
+localparam integer CAL_INT_W = 10;
+localparam integer CAL_ET_W = CAL_INT_W + CAL_FRAC_W;
+localparam [17:0] CAL_ET_MAX = 18'h3FFFF;
+localparam integer CTW_ET_LSB = 0;
+localparam integer CTW_HAD_LSB = 18;
+localparam integer CTW_FG_BIT = 21;
+localparam integer CTW_SAT_BIT = 22;
+localparam integer CTW_W = 23;
+localparam integer ROW_CAL_W = NUM_PHI * CTW_W;
+localparam integer ROW_ET_W = NUM_PHI * CAL_ET_W;
+
+// CALIBRATION SEGMENT WORD
+localparam integer CAL_SEGMENTS = 8;
+localparam integer CAL_BP_LSB = 0;
+localparam integer CAL_BP_W = 9;
+localparam integer CAL_SLOPE_LSB = 9;
+localparam integer CAL_SLOPE_W = 12;
+localparam integer CAL_SLOPE_FRAC = 8;
+localparam integer CAL_OFS_LSB = 21;
+localparam integer CAL_OFS_W = 10;
+localparam integer CAL_MASK_WORDS = 3;
+
+// WINDOW
+localparam integer WIN_HALF = 4;
+localparam integer WIN_FULL_ROWS = 2 * WIN_HALF + 1;
+localparam integer WIN_OUTER_SIDE = 3;
+localparam integer WIN_OUTER_ROWS = 2 * WIN_OUTER_SIDE;
+localparam integer WIN_REACH = WIN_HALF + WIN_OUTER_SIDE;
+localparam integer WIN_FULL_W = WIN_FULL_ROWS * ROW_CAL_W;
+localparam integer WIN_OUTER_W = WIN_OUTER_ROWS * ROW_ET_W;
+
+// JETS AND PILE-UP
+localparam integer JET_SUM_W = 25;  // 81 towers, 17 integer and 8 fraction bits
+localparam integer STRIP_SUM_W = 23;  // 27 towers
+localparam integer JET_SLOTS = 18;
+localparam integer JET_SEED_THR_W = 10;
+localparam integer PUS_MODE_NONE = 0;
+localparam integer PUS_MODE_STRIPS = 1;
+
+// JET CALIBRATION SEGMENT, TWO WORDS
+localparam integer JCAL_SEGMENTS = 8;
+localparam integer JCAL_BP_LSB = 0;
+localparam integer JCAL_BP_W = 17;
+localparam integer JCAL_SLOPE_LSB = 17;
+localparam integer JCAL_SLOPE_W = 12;
+localparam integer JCAL_SLOPE_FRAC = 10;
+localparam integer JCAL_OFS_LSB = 0;  // in the second word
+localparam integer JCAL_OFS_W = 16;
+
+// E/GAMMA
+localparam integer EG_SLOTS = 36;
+localparam integer EG_ET_BINS = 16;
+localparam integer EG_RINGS_PER_BIN = 4;
+
+// CANDIDATE WORD
+localparam integer CAND_W = 32;
+localparam integer CAND_ET_LSB = 0;
+localparam integer CAND_ET_W = 16;
+localparam integer CAND_ETA_LSB = 16;
+localparam integer CAND_PHI_LSB = 22;
+localparam integer CAND_FLAG_LSB = 29;
+localparam integer CAND_FLAG_W = 3;
+localparam integer CAND_SAT_BIT = 29;
+localparam integer CAND_ISO_BIT = 30;
+localparam integer SRT_KEY_W = CAND_ET_W + ETA_W + PHI_W;
+
+// SUM WORD
+localparam integer SUM_VAL_LSB = 0;
+localparam integer SUM_VAL_W = 16;
+localparam integer SUM_PHASE_LSB = 16;
+localparam integer SUM_PHASE_W = 8;
+localparam integer SUM_OVF_BIT = 24;
+localparam integer SUM_PHASE_BINS = 144;
+
+// BANK TAG AND EVENT RECORD
+localparam integer CFG_ID_W = 15;
+localparam integer BANK_TAG_W = CFG_ID_W + 1;
+
+// OUTPUT FRAME
+localparam integer OFM_LINKS = 4;
+localparam integer OFM_W = 64;
+localparam integer OFM_HDR_WORDS = 2;
+localparam integer OFM_FRAME_WORDS = OFM_HDR_WORDS + OFM_PAYLOAD_WORDS + 1;
+localparam integer OFM_SLOTS = OFM_LINKS * OFM_PAYLOAD_WORDS * 2;
+localparam integer OFM_JET_SLOT0 = 0;
+localparam integer OFM_EG_SLOT0 = TOP_N;
+localparam integer OFM_SUM_SLOT0 = 2 * TOP_N;
+localparam integer OFM_SUM_SLOTS = 4;
+localparam integer LINKS_PER_OFM = NUM_LINKS / OFM_LINKS;
+localparam integer HDR0_EVT_LSB = 0;
+localparam integer HDR0_BCID_LSB = 32;
+localparam integer HDR0_CFGID_LSB = 44;
+localparam integer HDR0_BANK_BIT = 59;
+localparam integer HDR0_PREDICTED_BIT = 60;
+localparam integer HDR0_SAT_BIT = 61;
+localparam integer HDR0_LNKERR_BIT = 62;
+localparam integer HDR0_RESTART_BIT = 63;
+localparam integer HDR1_MASKED_LSB = 0;
+localparam integer HDR1_ERRORED_LSB = 36;
+
+// COMMIT CHECK
+localparam integer CFG_SCALAR_WORDS = 9;
+localparam integer CFG_CRC_WORDS = CFG_SCALAR_WORDS + NUM_ROWS * (CAL_SEGMENTS + CAL_MASK_WORDS
+    + 2 * JCAL_SEGMENTS);
+localparam integer CFG_CHECK_CYCLES = CFG_CRC_WORDS + 8;
+
+// CONFIGURATION BUS
+localparam integer CFGBUS_ADDR_W = 12;  // word address inside a unit
+localparam integer CFGBUS_DATA_W = 32;
+localparam integer CFGBUS_RD_LAT = 2;  // read data exactly two cycles after acceptance
+
+// FIXED UNIT DELAYS IN CORE CYCLES
+// Each is the distance from a row (or window centre) at a unit's input to
+// the same row at its output, except SRT_DLY (last row in to list out).
+localparam integer LNK_DLY = 5;  // latest allowed arrival at the pins to amu_lnk row out
+localparam integer LNK_REC_LEAD = 2;  // event record this many cycles before row 0
+localparam integer CFG_TAG_DLY = 1;  // amu_lnk record to tagged record
+localparam integer LNK_ERR_LAG = 2;  // last row out to error record
+localparam integer CAL_DLY = 4;
+localparam integer LBF_DLY = 8;
+localparam integer JET_DLY = 5;
+localparam integer PUS_DLY = 5;
+localparam integer SRT_DLY = 8;
+localparam integer OFM_PAYLOAD_LAG = 1;  // list valid to payload word 0 on the pins
+localparam integer PIPE_LIST_DLY = CAL_DLY + LBF_DLY + JET_DLY + PUS_DLY + SRT_DLY;
+
+// Frame word 0 leaves this many cycles after the tagged record
+localparam integer OFM_FRAME_START = LNK_REC_LEAD - CFG_TAG_DLY + NUM_ROWS - 1 + PIPE_LIST_DLY
+    + OFM_PAYLOAD_LAG - OFM_HDR_WORDS;
+
+// Cycles from the latest allowed trailer arrival to the last output word
+localparam integer LATENCY_FIXED = LNK_DLY - 1 + PIPE_LIST_DLY + OFM_PAYLOAD_LAG
+    + OFM_PAYLOAD_WORDS;
+localparam integer LATENCY_FIXED_MAX = 48;
+localparam integer LATENCY_MAX = 64;
+
+/* verilator lint_on UNUSEDPARAM */

@@ -1,0 +1,94 @@
+/* Amudarya-L1Calo host register map (byte addresses on the AXI4-Lite port). */
+#ifndef AMU_REGS_H
+#define AMU_REGS_H
+
+/* Configuration and commit block */
+#define AMU_ID                      0x0000u
+#define AMU_ID_VALUE                0x414D5543u
+#define AMU_BUILD                   0x0004u
+#define AMU_STATUS                  0x0008u
+#define AMU_COMMIT_STATUS           0x000Cu
+#define AMU_COMMIT                  0x0010u
+#define AMU_BANK_CRC                0x0014u
+#define AMU_COMPUTED_CRC            0x0018u
+#define AMU_INFLIGHT                0x001Cu
+#define AMU_SNAPSHOT                0x0020u
+
+#define AMU_STATUS_SWEEP_DONE       (1u << 0)
+#define AMU_STATUS_RUNNING          (1u << 1)
+#define AMU_STATUS_ACTIVE_BANK      (1u << 2)
+#define AMU_STATUS_SHADOW_WRITABLE  (1u << 3)
+#define AMU_STATUS_COMMIT_STATE(v)  (((v) >> 4) & 0x3u)
+#define AMU_COMMIT_STATE_IDLE       0u
+#define AMU_COMMIT_STATE_CHECKING   1u
+#define AMU_COMMIT_STATE_ARMED      2u
+
+#define AMU_COMMIT_NONE             0u
+#define AMU_COMMIT_CHECKING         1u
+#define AMU_COMMIT_ARMED            2u
+#define AMU_COMMIT_SWITCHED         3u
+#define AMU_COMMIT_WRITE_PENDING    4u
+#define AMU_COMMIT_BUSY             5u
+#define AMU_COMMIT_TOO_LATE         6u
+#define AMU_COMMIT_CRC_MISMATCH     7u
+
+/* Counters, live and snapshot */
+#define AMU_CNT_LIVE                0x0040u
+#define AMU_CNT_SNAP                0x00C0u
+#define AMU_CNT_EVENTS              0x00u
+#define AMU_CNT_FRAMES              0x04u
+#define AMU_CNT_COMMITS             0x08u
+#define AMU_CNT_REFUSED_WRITE_PENDING 0x0Cu
+#define AMU_CNT_REFUSED_BUSY        0x10u
+#define AMU_CNT_REFUSED_TOO_LATE    0x14u
+#define AMU_CNT_REFUSED_CRC         0x18u
+#define AMU_CNT_ACCEPTS             0x1Cu
+#define AMU_CNT_RESYNCS             0x20u
+#define AMU_CNT_ORBIT_ERRORS        0x24u
+#define AMU_CNT_SATURATIONS         0x28u
+#define AMU_CNT_DROPPED             0x2Cu
+
+/* Link block */
+#define AMU_LNK_WINDOW              0x0400u
+#define AMU_LNK_LOCKED_LO           0x0404u
+#define AMU_LNK_LOCKED_HI           0x0408u
+#define AMU_LNK_MASKED_LO           0x040Cu
+#define AMU_LNK_MASKED_HI           0x0410u
+#define AMU_LNK_COUNT_STATUS        0x0414u
+#define AMU_LNK_LAST_EVENT          0x0418u
+#define AMU_LNK_LIVE(l)             (0x0800u + 16u * (l))
+#define AMU_LNK_SNAP(l)             (0x0C00u + 16u * (l))
+#define AMU_LNK_CRC_ERRORS          0x0u
+#define AMU_LNK_ALIGN_LOSSES        0x4u
+#define AMU_LNK_MASKED_EVENTS       0x8u
+#define AMU_LNK_STATUS              0xCu
+#define AMU_LNK_STATUS_LOCKED       (1u << 0)
+#define AMU_LNK_STATUS_MASKED       (1u << 1)
+#define AMU_LNK_STATUS_GOOD(v)      (((v) >> 2) & 0x1Fu)
+#define AMU_LNK_STATUS_SKEW(v)      (((v) >> 8) & 0x1Fu)
+
+/* Banked space: views and offsets */
+#define AMU_BANK_SHADOW             0x8000u
+#define AMU_BANK_ACTIVE             0xC000u
+#define AMU_B_CONFIG_ID             0x0000u
+#define AMU_B_PUS_MODE              0x0004u
+#define AMU_B_JET_SEED_THR          0x0008u
+#define AMU_B_EG_SEED_THR           0x000Cu
+#define AMU_B_EG_CLUSTER_THR        0x0010u
+#define AMU_B_EG_HAD_MAX            0x0014u
+#define AMU_B_SUM_ETA               0x0018u
+#define AMU_B_HT_ETA                0x001Cu
+#define AMU_B_HT_THR                0x0020u
+#define AMU_B_CAL_SEG(r, s)         (0x0800u + 4u * (8u * (r) + (s)))
+#define AMU_B_TOWER_MASK(r, w)      (0x1000u + 4u * (4u * (r) + (w)))
+#define AMU_B_JCAL_SEG0(r, s)       (0x2000u + 4u * (16u * (r) + 2u * (s)))
+#define AMU_B_JCAL_SEG1(r, s)       (0x2004u + 4u * (16u * (r) + 2u * (s)))
+#define AMU_B_EG_ISO(b, k)          (0x3000u + 4u * (16u * (b) + (k)))
+
+/* Segment word fields */
+#define AMU_CAL_SEG(bp, slope, ofs) \
+  (((unsigned)(bp) & 0x1FFu) | (((unsigned)(slope) & 0xFFFu) << 9) | (((unsigned)(ofs) & 0x3FFu) << 21))
+#define AMU_JCAL_SEG0(bp, slope) \
+  (((unsigned)(bp) & 0x1FFFFu) | (((unsigned)(slope) & 0xFFFu) << 17))
+
+#endif
