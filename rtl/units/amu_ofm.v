@@ -1,0 +1,303 @@
+// Output framer: four 64-bit links, one frame per event at a fixed offset.
+module amu_ofm (
+    clk_i,
+    rst_ni,
+    evt_valid_i,
+    evt_num_i,
+    evt_bcid_i,
+    evt_masked_i,
+    evt_predicted_i,
+    evt_restart_i,
+    evt_bank_i,
+    evt_cfgid_i,
+    lnk_err_valid_i,
+    lnk_err_links_i,
+    cal_row_valid_i,
+    cal_row_satany_i,
+    jet_list_valid_i,
+    jet_list_i,
+    eg_list_valid_i,
+    eg_list_i,
+    sum_valid_i,
+    sum_words_i,
+    tmg_resync_i,
+    ofm_data_o,
+    ofm_valid_o,
+    ofm_sof_o,
+    ofm_retire_valid_o,
+    ofm_retire_bank_o,
+    ofm_retire_sent_o,
+    ofm_retire_sat_o
+);
+
+  `include "amu_defs.vh"
+
+  localparam integer QUEUE_DEPTH = 4;
+  localparam integer QUEUE_PTR_W = 2;
+  localparam integer LIST_W = TOP_N * CAND_W;
+  localparam integer SUMS_W = OFM_SUM_SLOTS * CAND_W;
+  localparam integer PAYLOAD_W = OFM_SLOTS * CAND_W;
+  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire evt_valid_i;
+  input wire [EVT_NUM_W-1:0] evt_num_i;
+  input wire [BCID_W-1:0] evt_bcid_i;
+  input wire [NUM_LINKS-1:0] evt_masked_i;
+  input wire evt_predicted_i;
+  input wire evt_restart_i;
+  input wire evt_bank_i;
+  input wire [CFG_ID_W-1:0] evt_cfgid_i;
+  input wire lnk_err_valid_i;
+  input wire [NUM_LINKS-1:0] lnk_err_links_i;
+  input wire cal_row_valid_i;
+  input wire cal_row_satany_i;
+  // The list and sum strobes are checked by the bound checker only, because
+  // their data holds until the next event.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire jet_list_valid_i;
+  input wire [LIST_W-1:0] jet_list_i;
+  input wire eg_list_valid_i;
+  input wire [LIST_W-1:0] eg_list_i;
+  input wire sum_valid_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [SUMS_W-1:0] sum_words_i;
+  input wire tmg_resync_i;
+  output wire [OFM_LINKS*OFM_W-1:0] ofm_data_o;
+  output wire [OFM_LINKS-1:0] ofm_valid_o;
+  output wire [OFM_LINKS-1:0] ofm_sof_o;
+  output reg ofm_retire_valid_o;
+  output reg ofm_retire_bank_o;
+  output reg ofm_retire_sent_o;
+  output reg ofm_retire_sat_o;
+
+  // RECORD QUEUE
+  reg [EVT_NUM_W-1:0] queue_num_q[0:QUEUE_DEPTH-1];
+  reg [BCID_W-1:0] queue_bcid_q[0:QUEUE_DEPTH-1];
+  reg [NUM_LINKS-1:0] queue_masked_q[0:QUEUE_DEPTH-1];
+  reg [NUM_LINKS-1:0] queue_errored_q[0:QUEUE_DEPTH-1];
+  reg [CFG_ID_W-1:0] queue_cfgid_q[0:QUEUE_DEPTH-1];
+  reg [QUEUE_DEPTH-1:0] queue_predicted_q;
+  reg [QUEUE_DEPTH-1:0] queue_restart_q;
+  reg [QUEUE_DEPTH-1:0] queue_bank_q;
+  reg [QUEUE_DEPTH-1:0] queue_sat_q;
+  reg [QUEUE_DEPTH-1:0] queue_dropped_q;
+  reg [QUEUE_PTR_W-1:0] queue_head_q;
+  reg [QUEUE_PTR_W-1:0] queue_tail_q;
+  reg [QUEUE_PTR_W:0] queue_count_q;
+  wire [QUEUE_PTR_W-1:0] queue_newest;
+
+  // FRAME SEQUENCER
+  reg [OFM_FRAME_START-1:0] start_pipe_q;
+  reg frame_sent_q;
+  reg frame_bank_q;
+  reg frame_sat_q;
+  reg [OFM_FRAME_WORDS-1:0] frame_word_q;  // one-hot, word index on the links
+  reg [NUM_LINKS-1:0] frame_masked_q;
+  reg [NUM_LINKS-1:0] frame_errored_q;
+  wire frame_pop;
+  wire pop_dropped;
+
+  // OUTPUT WORDS
+  reg [OFM_LINKS*OFM_W-1:0] out_data_q;
+  reg out_valid_q;
+  reg out_sof_q;
+  reg [OFM_LINKS*32-1:0] crc_acc_q;
+  wire [OFM_LINKS*32-1:0] crc_now;
+  wire [PAYLOAD_W-1:0] payload_slots;
+  wire [OFM_W-1:0] header0_word;
+  reg [OFM_LINKS*OFM_W-1:0] next_word;
+  integer link;
+  integer word;
+
+  assign queue_newest = queue_tail_q - 1'b1;
+  assign frame_pop = start_pipe_q[OFM_FRAME_START-1];
+  assign pop_dropped = queue_dropped_q[queue_head_q] | tmg_resync_i;
+
+  // START DELAY LINE
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_pipe_q <= {OFM_FRAME_START{1'b0}};
+    end else begin
+      start_pipe_q <= {start_pipe_q[OFM_FRAME_START-2:0], evt_valid_i};
+    end
+  end
+
+  // QUEUE POINTERS AND FLAGS
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_head_q <= {QUEUE_PTR_W{1'b0}};
+      queue_tail_q <= {QUEUE_PTR_W{1'b0}};
+      queue_count_q <= {(QUEUE_PTR_W + 1) {1'b0}};
+      queue_dropped_q <= {QUEUE_DEPTH{1'b0}};
+      queue_sat_q <= {QUEUE_DEPTH{1'b0}};
+      queue_predicted_q <= {QUEUE_DEPTH{1'b0}};
+      queue_restart_q <= {QUEUE_DEPTH{1'b0}};
+      queue_bank_q <= {QUEUE_DEPTH{1'b0}};
+    end else begin
+      if (tmg_resync_i) begin
+        queue_dropped_q <= {QUEUE_DEPTH{1'b1}};
+      end
+
+      if (cal_row_valid_i && cal_row_satany_i && queue_count_q != 0) begin
+        queue_sat_q[queue_newest] <= 1'b1;
+      end
+
+      if (evt_valid_i) begin
+        queue_tail_q <= queue_tail_q + 1'b1;
+        queue_dropped_q[queue_tail_q] <= tmg_resync_i;
+        queue_sat_q[queue_tail_q] <= 1'b0;
+        queue_predicted_q[queue_tail_q] <= evt_predicted_i;
+        queue_restart_q[queue_tail_q] <= evt_restart_i;
+        queue_bank_q[queue_tail_q] <= evt_bank_i;
+      end
+
+      if (frame_pop) begin
+        queue_head_q <= queue_head_q + 1'b1;
+      end
+
+      case ({
+        evt_valid_i, frame_pop
+      })
+        2'b10:   queue_count_q <= queue_count_q + 1'b1;
+        2'b01:   queue_count_q <= queue_count_q - 1'b1;
+        default: queue_count_q <= queue_count_q;
+      endcase
+    end
+  end
+
+  // QUEUE PAYLOAD FIELDS
+  always @(posedge clk_i) begin
+    if (evt_valid_i) begin
+      queue_num_q[queue_tail_q] <= evt_num_i;
+      queue_bcid_q[queue_tail_q] <= evt_bcid_i;
+      queue_masked_q[queue_tail_q] <= evt_masked_i;
+      queue_errored_q[queue_tail_q] <= {NUM_LINKS{1'b0}};
+      queue_cfgid_q[queue_tail_q] <= evt_cfgid_i;
+    end else if (lnk_err_valid_i && queue_count_q != 0) begin
+      queue_errored_q[queue_newest] <= lnk_err_links_i;
+    end
+  end
+
+  // HEADER AND PAYLOAD
+  assign header0_word = {
+    queue_restart_q[queue_head_q],
+    |queue_errored_q[queue_head_q],
+    queue_sat_q[queue_head_q],
+    queue_predicted_q[queue_head_q],
+    queue_bank_q[queue_head_q],
+    queue_cfgid_q[queue_head_q],
+    queue_bcid_q[queue_head_q],
+    queue_num_q[queue_head_q]
+  };
+
+  assign payload_slots[LIST_W-1:0] = jet_list_i;
+  assign payload_slots[2*LIST_W-1:LIST_W] = eg_list_i;
+  assign payload_slots[2*LIST_W+SUMS_W-1:2*LIST_W] = sum_words_i;
+
+  generate
+    if (PAYLOAD_W > 2 * LIST_W + SUMS_W) begin : g_spare_slots
+      assign payload_slots[PAYLOAD_W-1:2*LIST_W+SUMS_W] = {(PAYLOAD_W - 2 * LIST_W - SUMS_W) {1'b0}};
+    end
+  endgenerate
+
+  // Word w is formed while word w-1 is on the links. Payload word p of link
+  // k carries slots 8p+2k and 8p+2k+1.
+  always @(*) begin
+    next_word = {OFM_LINKS * OFM_W{1'b0}};
+    for (link = 0; link < OFM_LINKS; link = link + 1) begin
+      if (frame_pop) begin
+        next_word[link*OFM_W+:OFM_W] = header0_word;
+      end
+      if (frame_word_q[0]) begin
+        next_word[link*OFM_W+:OFM_W] = {
+          {(OFM_W - HDR1_ERRORED_LSB - LINKS_PER_OFM) {1'b0}},
+          frame_errored_q[link*LINKS_PER_OFM+:LINKS_PER_OFM],
+          frame_masked_q
+        };
+      end
+      for (word = 0; word < OFM_PAYLOAD_WORDS; word = word + 1) begin
+        if (frame_word_q[1+word]) begin
+          next_word[link*OFM_W+:OFM_W] = payload_slots[(word*OFM_LINKS+link)*OFM_W+:OFM_W];
+        end
+      end
+      if (frame_word_q[OFM_FRAME_WORDS-2]) begin
+        next_word[link*OFM_W+:OFM_W] = {32'h0000_0000, ~crc_now[link*32+:32]};
+      end
+    end
+  end
+
+  // LINK CRC
+  genvar crc_link;
+  generate
+    for (crc_link = 0; crc_link < OFM_LINKS; crc_link = crc_link + 1) begin : g_crc
+      amu_crc32 #(
+          .DATA_W(OFM_W)
+      ) u_crc (
+          .crc_i (frame_word_q[0] ? CRC_INIT : crc_acc_q[crc_link*32+:32]),
+          .data_i(out_data_q[crc_link*OFM_W+:OFM_W]),
+          .crc_o (crc_now[crc_link*32+:32])
+      );
+    end
+  endgenerate
+
+  always @(posedge clk_i) begin
+    crc_acc_q <= crc_now;
+  end
+
+  // SEQUENCE
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_word_q <= {OFM_FRAME_WORDS{1'b0}};
+      frame_sent_q <= 1'b0;
+      frame_bank_q <= 1'b0;
+      frame_sat_q <= 1'b0;
+      ofm_retire_valid_o <= 1'b0;
+      ofm_retire_bank_o <= 1'b0;
+      ofm_retire_sent_o <= 1'b0;
+      ofm_retire_sat_o <= 1'b0;
+    end else begin
+      ofm_retire_valid_o <= frame_word_q[OFM_FRAME_WORDS-2];
+      ofm_retire_bank_o <= frame_bank_q;
+      ofm_retire_sent_o <= frame_sent_q;
+      ofm_retire_sat_o <= frame_sat_q;
+
+      frame_word_q <= {frame_word_q[OFM_FRAME_WORDS-2:0], frame_pop};
+      if (frame_pop) begin
+        frame_sent_q <= !pop_dropped;
+        frame_bank_q <= queue_bank_q[queue_head_q];
+        frame_sat_q  <= queue_sat_q[queue_head_q];
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (frame_pop) begin
+      frame_masked_q  <= queue_masked_q[queue_head_q];
+      frame_errored_q <= queue_errored_q[queue_head_q];
+    end
+  end
+
+  // OUTPUT REGISTERS
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_data_q  <= {OFM_LINKS * OFM_W{1'b0}};
+      out_valid_q <= 1'b0;
+      out_sof_q   <= 1'b0;
+    end else begin
+      out_sof_q <= frame_pop && !pop_dropped;
+      if (frame_pop) begin
+        out_valid_q <= !pop_dropped;
+      end else if (frame_word_q[OFM_FRAME_WORDS-1]) begin
+        out_valid_q <= 1'b0;
+      end
+      out_data_q <= next_word;
+    end
+  end
+
+  assign ofm_data_o  = (out_valid_q ? out_data_q : {OFM_LINKS * OFM_W{1'b0}});
+  assign ofm_valid_o = {OFM_LINKS{out_valid_q}};
+  assign ofm_sof_o   = {OFM_LINKS{out_sof_q}};
+
+endmodule
