@@ -1,7 +1,7 @@
 // Shared widths, field layouts and fixed unit delays
 
-// Every module includes the whole set and uses a few of its entries, so
-// Verilator's unused-parameter warning is switched off for this file only.
+// Every module includes the whole set and uses a few of its entries, so the
+// lint warning on unused parameters is switched off for this file only.
 /* verilator lint_off UNUSEDPARAM */
 
 `ifdef AMU_BUILD_SMALL
