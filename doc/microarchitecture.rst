@@ -209,7 +209,7 @@ host port and starts no event until every ``clear_done`` is high.
      - Local word address
      - Content
    * - amu_lnk
-     - 0x000 to 0x0FF
+     - 0x000 to 0x2FF, (host address − 0x400) / 4
      - plain registers (``interface.rst``, link block)
    * - amu_cal
      - ring × 8 + segment

@@ -1,0 +1,188 @@
+// Assertions on the records, rows, masks and register port of amu_lnk
+module amu_lnk_chk (
+    clk_i,
+    rst_ni,
+    cfgbus_valid_i,
+    cfgbus_ready_o,
+    cfgbus_write_i,
+    cfgbus_rvalid_o,
+    cfgbus_rdata_o,
+    lnk_evt_valid_o,
+    lnk_evt_masked_o,
+    lnk_row_valid_o,
+    lnk_row_first_o,
+    lnk_row_last_o,
+    lnk_row_eta_o,
+    lnk_row_data_o,
+    lnk_err_valid_o,
+    link_masked_i,
+    link_good_i
+);
+
+  `include "amu_defs.vh"
+
+  localparam int GOOD_W = $clog2(LNK_RECOVER_FRAMES + 1);
+
+  input logic clk_i;
+  input logic rst_ni;
+  input logic cfgbus_valid_i;
+  input logic cfgbus_ready_o;
+  input logic cfgbus_write_i;
+  input logic cfgbus_rvalid_o;
+  input logic [CFGBUS_DATA_W-1:0] cfgbus_rdata_o;
+  input logic lnk_evt_valid_o;
+  input logic [NUM_LINKS-1:0] lnk_evt_masked_o;
+  input logic lnk_row_valid_o;
+  input logic lnk_row_first_o;
+  input logic lnk_row_last_o;
+  input logic [ETA_W-1:0] lnk_row_eta_o;
+  input logic [ROW_RAW_W-1:0] lnk_row_data_o;
+  input logic lnk_err_valid_o;
+  input logic [NUM_LINKS-1:0] link_masked_i;  // mask state that the next record will use
+  input logic [NUM_LINKS*GOOD_W-1:0] link_good_i;  // good frames in a row
+
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  // EVENT MASK OF THE LATEST RECORD
+  logic [NUM_LINKS-1:0] evt_mask_q;
+  logic [ROW_RAW_W-1:0] mask_bits;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_mask_q <= '1;
+    end else if (lnk_evt_valid_o) begin
+      evt_mask_q <= lnk_evt_masked_o;
+    end
+  end
+
+  always_comb begin
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      mask_bits[link*LINK_W+:LINK_W] = {LINK_W{evt_mask_q[link]}};
+    end
+  end
+
+  // KNOWN VALUES
+  a_valids_known :
+  assert property (@(posedge clk_i) disable iff (in_reset) !$isunknown(
+      {lnk_evt_valid_o, lnk_row_valid_o, lnk_err_valid_o, cfgbus_rvalid_o}
+  ))
+  else $error("amu_lnk: a valid is unknown");
+
+  a_record_known :
+  assert property (@(posedge clk_i) disable iff (in_reset) lnk_evt_valid_o |-> !$isunknown(
+      lnk_evt_masked_o
+  ))
+  else $error("amu_lnk: record mask unknown");
+
+  a_row_known :
+  assert property (@(posedge clk_i) disable iff (in_reset) lnk_row_valid_o |-> !$isunknown(
+      {lnk_row_first_o, lnk_row_last_o, lnk_row_eta_o, lnk_row_data_o}
+  ))
+  else $error("amu_lnk: unknown row");
+
+  // RECORD BEFORE ROW 0
+  a_record_leads_rows :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_evt_valid_o |-> ##LNK_REC_LEAD (lnk_row_valid_o && lnk_row_first_o))
+  else $error("amu_lnk: no row 0 %0d cycles after the link record", LNK_REC_LEAD);
+
+  a_row0_needs_record :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_row_valid_o && lnk_row_first_o |-> $past(
+      lnk_evt_valid_o, LNK_REC_LEAD
+  ))
+  else $error("amu_lnk: row 0 without a link record %0d cycles before", LNK_REC_LEAD);
+
+  // ROW SEQUENCE
+  a_flags_need_valid :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      !lnk_row_valid_o |-> !lnk_row_first_o && !lnk_row_last_o)
+  else $error("amu_lnk: first or last without a row");
+
+  a_first_is_row0 :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_row_valid_o |-> lnk_row_first_o == (lnk_row_eta_o == '0))
+  else $error("amu_lnk: first flag and eta 0 disagree");
+
+  a_last_is_final_row :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_row_valid_o |-> lnk_row_last_o == (lnk_row_eta_o == ETA_W'(NUM_ROWS - 1)))
+  else $error("amu_lnk: last flag and eta %0d disagree", NUM_ROWS - 1);
+
+  a_rows_consecutive :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_row_valid_o && !lnk_row_last_o |=>
+      lnk_row_valid_o && !lnk_row_first_o && lnk_row_eta_o == $past(
+      lnk_row_eta_o
+  ) + 1'b1)
+  else $error("amu_lnk: rows of an event not consecutive");
+
+  a_row_follows_row :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_row_valid_o && !lnk_row_first_o |-> $past(
+      lnk_row_valid_o && !lnk_row_last_o
+  ))
+  else $error("amu_lnk: row without the previous row of its event");
+
+  // EVENT MASK
+  a_mask_held :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_row_valid_o |-> lnk_evt_masked_o == evt_mask_q)
+  else $error("amu_lnk: event mask changed during the event's rows");
+
+  a_masked_towers_zero :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_row_valid_o |-> (lnk_row_data_o & mask_bits) == '0)
+  else $error("amu_lnk: a masked link has non-zero towers");
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_link
+    a_unmask_after_recovery :
+    assert property (@(posedge clk_i) disable iff (in_reset) $fell(
+        link_masked_i[link]
+    ) |-> link_good_i[link*GOOD_W+:GOOD_W] == GOOD_W'(LNK_RECOVER_FRAMES))
+    else $error("amu_lnk: link %0d unmasked before %0d good frames", link, LNK_RECOVER_FRAMES);
+
+    a_record_holds_mask :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        lnk_evt_valid_o && !lnk_evt_masked_o[link] |-> !link_masked_i[link])
+    else $error("amu_lnk: record unmasks link %0d while its mask is set", link);
+  end
+
+  // ERROR RECORD
+  a_error_after_last :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_row_valid_o && lnk_row_last_o |-> ##LNK_ERR_LAG lnk_err_valid_o)
+  else $error("amu_lnk: no error record %0d cycles after the last row", LNK_ERR_LAG);
+
+  a_error_needs_last :
+  assert property (@(posedge clk_i) disable iff (in_reset) lnk_err_valid_o |-> $past(
+      lnk_row_valid_o && lnk_row_last_o, LNK_ERR_LAG
+  ))
+  else $error("amu_lnk: error record without a last row %0d cycles before", LNK_ERR_LAG);
+
+  // CONFIGURATION BUS
+  logic read_accepted;
+  assign read_accepted = cfgbus_valid_i && cfgbus_ready_o && !cfgbus_write_i;
+
+  a_ready_high :
+  assert property (@(posedge clk_i) disable iff (in_reset) cfgbus_ready_o)
+  else $error("amu_lnk: cfgbus_ready_o low");
+
+  a_read_answered :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      read_accepted |-> ##CFGBUS_RD_LAT cfgbus_rvalid_o)
+  else $error("amu_lnk: no read data %0d cycles after an accepted read", CFGBUS_RD_LAT);
+
+  a_rvalid_needs_read :
+  assert property (@(posedge clk_i) disable iff (in_reset) cfgbus_rvalid_o |-> $past(
+      read_accepted, CFGBUS_RD_LAT
+  ))
+  else $error("amu_lnk: read data without a read %0d cycles before", CFGBUS_RD_LAT);
+
+  a_rdata_idle_zero :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      !cfgbus_rvalid_o |-> cfgbus_rdata_o == '0)
+  else $error("amu_lnk: read data not zero outside rvalid");
+
+endmodule

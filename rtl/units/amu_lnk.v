@@ -1,0 +1,334 @@
+// Link input unit that deskews and checks the 36 links and sends the rows of each event.
+module amu_lnk (
+    clk_i,
+    rst_ni,
+    lnk_data_i,
+    lnk_ctrl_i,
+    tmg_phase_i,
+    tmg_bcid_i,
+    tmg_run_i,
+    tmg_resync_i,
+    cnt_snapshot_i,
+    cfgbus_valid_i,
+    cfgbus_ready_o,
+    cfgbus_write_i,
+    cfgbus_addr_i,
+    cfgbus_wdata_i,
+    cfgbus_rvalid_o,
+    cfgbus_rdata_o,
+    lnk_evt_valid_o,
+    lnk_evt_num_o,
+    lnk_evt_bcid_o,
+    lnk_evt_masked_o,
+    lnk_evt_predicted_o,
+    lnk_evt_restart_o,
+    lnk_row_valid_o,
+    lnk_row_first_o,
+    lnk_row_last_o,
+    lnk_row_eta_o,
+    lnk_row_data_o,
+    lnk_err_valid_o,
+    lnk_err_links_o
+);
+
+  `include "amu_defs.vh"
+
+  localparam integer WINDOW_W = 7;
+  localparam integer POS_W = $clog2(LNK_SKEW_MAX + 1);
+  localparam integer GOOD_W = $clog2(LNK_RECOVER_FRAMES + 1);
+  localparam integer DESKEW_ADDR_W = $clog2(LNK_DESKEW_DEPTH);
+  localparam integer COUNTER_W = 16;
+  localparam integer LINK_COUNTERS_W = 3 * COUNTER_W;
+
+  // SCHEDULE
+  // T is the latest allowed start-of-frame arrival. Window position p is
+  // counted at the input register, which holds the word of pin cycle
+  // T - LNK_SKEW_MAX + p. The deskewed word i leaves the buffer in cycle
+  // T + BUFFER_LAG + i, so each row leaves the output register LNK_DLY
+  // cycles after its latest allowed arrival.
+  localparam integer BUFFER_LAG = LNK_DLY - 1;
+  localparam integer RAW_POS_W = POS_W + 1;
+  localparam [RAW_POS_W-1:0] RAW_POS_IDLE = {RAW_POS_W{1'b1}};
+  localparam integer RECORD_POS = LNK_SKEW_MAX - 1 + LNK_DLY - LNK_REC_LEAD + 2;
+  localparam integer COUNT_STAGES = 3;  // two popcount stages, then the number decision
+  localparam integer VOTE_POS = RECORD_POS - COUNT_STAGES;
+  localparam integer FRAME_START_POS = LNK_SKEW_MAX - 2 + BUFFER_LAG;
+  localparam integer READ_BASE = LNK_SKEW_MAX + BUFFER_LAG - 2;
+  localparam integer TRAILER_WORD = NUM_ROWS + 2;
+  localparam integer END_WORD = NUM_ROWS + 1 + LNK_ERR_LAG;
+  localparam integer FRM_POS_W = $clog2(END_WORD + 2);
+  localparam [FRM_POS_W-1:0] FRM_POS_IDLE = {FRM_POS_W{1'b1}};
+  localparam [FRM_POS_W-1:0] ROW_WORD0 = 2;  // word of row 0
+  localparam [FRM_POS_W-1:0] TRAILER_POS = TRAILER_WORD[FRM_POS_W-1:0];
+  localparam [FRM_POS_W-1:0] END_POS = END_WORD[FRM_POS_W-1:0];
+  localparam [RAW_POS_W-1:0] WIN_LAST_POS = LNK_SKEW_MAX[RAW_POS_W-1:0];
+  localparam [WINDOW_W-1:0] WIN_SPAN = LNK_SKEW_MAX[WINDOW_W-1:0];
+  localparam integer LAST_SLOT_START = ORBIT_CROSSINGS - SLOT_CROSSINGS;
+  localparam [BCID_W-1:0] LAST_SLOT_BCID = LAST_SLOT_START[BCID_W-1:0];
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [NUM_LINKS*LINK_W-1:0] lnk_data_i;
+  input wire [NUM_LINKS-1:0] lnk_ctrl_i;
+  input wire [PHASE_W-1:0] tmg_phase_i;
+  input wire [BCID_W-1:0] tmg_bcid_i;
+  input wire tmg_run_i;
+  input wire tmg_resync_i;
+  input wire cnt_snapshot_i;
+  input wire cfgbus_valid_i;
+  output wire cfgbus_ready_o;
+  input wire cfgbus_write_i;
+  input wire [CFGBUS_ADDR_W-1:0] cfgbus_addr_i;
+  input wire [CFGBUS_DATA_W-1:0] cfgbus_wdata_i;
+  output wire cfgbus_rvalid_o;
+  output wire [CFGBUS_DATA_W-1:0] cfgbus_rdata_o;
+  output wire lnk_evt_valid_o;
+  output wire [EVT_NUM_W-1:0] lnk_evt_num_o;
+  output wire [BCID_W-1:0] lnk_evt_bcid_o;
+  output wire [NUM_LINKS-1:0] lnk_evt_masked_o;
+  output wire lnk_evt_predicted_o;
+  output wire lnk_evt_restart_o;
+  output reg lnk_row_valid_o;
+  output reg lnk_row_first_o;
+  output reg lnk_row_last_o;
+  output reg [ETA_W-1:0] lnk_row_eta_o;
+  output wire [ROW_RAW_W-1:0] lnk_row_data_o;
+  output reg lnk_err_valid_o;
+  output wire [NUM_LINKS-1:0] lnk_err_links_o;
+
+  // WINDOW PHASE
+  // The window opens LNK_SKEW_MAX cycles before the phase WINDOW and then
+  // lies partly in the previous slot when WINDOW is below LNK_SKEW_MAX.
+  wire [WINDOW_W-1:0] window;
+  reg [PHASE_W-1:0] win_open_phase_q;
+  reg win_in_slot_q;  // the whole window lies in the slot of its frame
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_open_phase_q <= {PHASE_W{1'b0}};
+      win_in_slot_q    <= 1'b1;
+    end else begin
+      win_in_slot_q <= window >= WIN_SPAN;
+      if (window >= WIN_SPAN) begin
+        win_open_phase_q <= window - WIN_SPAN;
+      end else begin
+        win_open_phase_q <= window + SLOT_CYCLES[WINDOW_W-1:0] - WIN_SPAN;
+      end
+    end
+  end
+
+  // EXPECTED CROSSING ID
+  wire win_open_pin = tmg_phase_i == win_open_phase_q;
+  wire bcid_wraps = tmg_bcid_i >= LAST_SLOT_BCID;
+  wire [BCID_W-1:0] next_bcid = bcid_wraps ? tmg_bcid_i + SLOT_CROSSINGS[BCID_W-1:0]
+      - ORBIT_CROSSINGS[BCID_W-1:0] : tmg_bcid_i + SLOT_CROSSINGS[BCID_W-1:0];
+  reg [BCID_W-1:0] exp_bcid_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exp_bcid_q <= {BCID_W{1'b0}};
+    end else if (win_open_pin) begin
+      exp_bcid_q <= win_in_slot_q ? tmg_bcid_i : next_bcid;
+    end
+  end
+
+  // SEQUENCERS
+  // The frame strobes are decoded from the next frame position and
+  // registered, because each one fans out to all 36 links.
+  reg [RAW_POS_W-1:0] raw_pos_q;
+  reg [FRM_POS_W-1:0] frm_pos_q;
+  reg [DESKEW_ADDR_W-1:0] wptr_q;
+  reg [DESKEW_ADDR_W-1:0] rd_base_q;
+  reg frm_word0_q;
+  reg frm_crc_q;
+  reg frm_row_q;
+  reg frm_check_q;
+  reg frm_trailer_q;
+  reg frm_end_q;
+  reg [FRM_POS_W-1:0] frm_pos_next;
+
+  always @(*) begin
+    if (raw_pos_q == FRAME_START_POS[RAW_POS_W-1:0]) begin
+      frm_pos_next = {FRM_POS_W{1'b0}};
+    end else if (frm_pos_q != FRM_POS_IDLE) begin
+      frm_pos_next = frm_pos_q + 1'b1;
+    end else begin
+      frm_pos_next = FRM_POS_IDLE;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      raw_pos_q     <= RAW_POS_IDLE;
+      frm_pos_q     <= FRM_POS_IDLE;
+      wptr_q        <= {DESKEW_ADDR_W{1'b0}};
+      rd_base_q     <= -READ_BASE[DESKEW_ADDR_W-1:0];
+      frm_word0_q   <= 1'b0;
+      frm_crc_q     <= 1'b0;
+      frm_row_q     <= 1'b0;
+      frm_check_q   <= 1'b0;
+      frm_trailer_q <= 1'b0;
+      frm_end_q     <= 1'b0;
+    end else begin
+      if (win_open_pin) begin
+        raw_pos_q <= {RAW_POS_W{1'b0}};
+      end else if (raw_pos_q != RAW_POS_IDLE) begin
+        raw_pos_q <= raw_pos_q + 1'b1;
+      end
+      frm_pos_q     <= frm_pos_next;
+      wptr_q        <= wptr_q + 1'b1;
+      rd_base_q     <= rd_base_q + 1'b1;
+      frm_word0_q   <= frm_pos_next == {FRM_POS_W{1'b0}};
+      frm_crc_q     <= frm_pos_next < TRAILER_POS;
+      frm_row_q     <= (frm_pos_next >= ROW_WORD0) & (frm_pos_next < TRAILER_POS);
+      frm_check_q   <= (frm_pos_next >= ROW_WORD0) & (frm_pos_next <= TRAILER_POS);
+      frm_trailer_q <= frm_pos_next == TRAILER_POS;
+      frm_end_q     <= frm_pos_next == END_POS;
+    end
+  end
+
+  wire win_open = raw_pos_q <= WIN_LAST_POS;
+  wire win_first = raw_pos_q == {RAW_POS_W{1'b0}};
+  wire vote_start = raw_pos_q == VOTE_POS[RAW_POS_W-1:0];
+  wire record_cycle = raw_pos_q == RECORD_POS[RAW_POS_W-1:0];
+
+  // EVENT STARTED
+  // Rows and the error record follow only a link record that left.
+  reg  evt_live_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_live_q <= 1'b0;
+    end else if (record_cycle) begin
+      evt_live_q <= lnk_evt_valid_o;
+    end
+  end
+
+  // LINKS
+  wire [NUM_LINKS-1:0] voter;
+  wire [NUM_LINKS*LINK_W-1:0] vote_word;
+  wire [NUM_LINKS*LINK_W-1:0] word1;
+  wire [NUM_LINKS-1:0] loss;
+  wire [NUM_LINKS-1:0] link_locked;
+  wire [NUM_LINKS-1:0] link_masked;
+  wire [NUM_LINKS*GOOD_W-1:0] link_good;
+  wire [NUM_LINKS*POS_W-1:0] link_skew;
+  wire [NUM_LINKS-1:0] mismatch;
+  wire [NUM_LINKS*LINK_COUNTERS_W-1:0] counters;
+  wire [NUM_LINKS*LINK_COUNTERS_W-1:0] snapshots;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_LINKS; lane = lane + 1) begin : g_link
+      amu_lnk_rx u_rx (
+          .clk_i         (clk_i),
+          .rst_ni        (rst_ni),
+          .lnk_data_i    (lnk_data_i[lane*LINK_W+:LINK_W]),
+          .lnk_ctrl_i    (lnk_ctrl_i[lane]),
+          .win_open_i    (win_open),
+          .win_first_i   (win_first),
+          .win_pos_i     (raw_pos_q[POS_W-1:0]),
+          .exp_bcid_i    (exp_bcid_q),
+          .wptr_i        (wptr_q),
+          .rd_base_i     (rd_base_q),
+          .frm_word0_i   (frm_word0_q),
+          .frm_crc_i     (frm_crc_q),
+          .frm_check_i   (frm_check_q),
+          .frm_trailer_i (frm_trailer_q),
+          .frm_end_i     (frm_end_q),
+          .row_en_i      (frm_row_q & evt_live_q),
+          .evt_emit_i    (lnk_evt_valid_o),
+          .evt_live_i    (evt_live_q),
+          .evt_masked_i  (lnk_evt_masked_o[lane]),
+          .evt_mismatch_i(mismatch[lane]),
+          .cnt_snapshot_i(cnt_snapshot_i),
+          .voter_o       (voter[lane]),
+          .vote_word_o   (vote_word[lane*LINK_W+:LINK_W]),
+          .word1_o       (word1[lane*LINK_W+:LINK_W]),
+          .loss_o        (loss[lane]),
+          .locked_o      (link_locked[lane]),
+          .masked_o      (link_masked[lane]),
+          .good_o        (link_good[lane*GOOD_W+:GOOD_W]),
+          .skew_o        (link_skew[lane*POS_W+:POS_W]),
+          .row_word_o    (lnk_row_data_o[lane*LINK_W+:LINK_W]),
+          .err_o         (lnk_err_links_o[lane]),
+          .counters_o    (counters[lane*LINK_COUNTERS_W+:LINK_COUNTERS_W]),
+          .snapshots_o   (snapshots[lane*LINK_COUNTERS_W+:LINK_COUNTERS_W])
+      );
+    end
+  endgenerate
+
+  // EVENT COUNT AND LINK RECORD
+  wire count_loaded;
+  wire [EVT_NUM_W-1:0] last_event;
+  wire [NUM_LINKS-1:0] last_masked;
+
+  amu_lnk_count u_count (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .vote_start_i   (vote_start),
+      .voter_i        (voter),
+      .vote_word_i    (vote_word),
+      .word1_i        (word1),
+      .loss_i         (loss),
+      .masked_i       (link_masked),
+      .exp_bcid_i     (exp_bcid_q),
+      .tmg_run_i      (tmg_run_i),
+      .tmg_resync_i   (tmg_resync_i),
+      .evt_valid_o    (lnk_evt_valid_o),
+      .evt_num_o      (lnk_evt_num_o),
+      .evt_bcid_o     (lnk_evt_bcid_o),
+      .evt_masked_o   (lnk_evt_masked_o),
+      .evt_predicted_o(lnk_evt_predicted_o),
+      .evt_restart_o  (lnk_evt_restart_o),
+      .mismatch_o     (mismatch),
+      .loaded_o       (count_loaded),
+      .last_event_o   (last_event),
+      .last_masked_o  (last_masked)
+  );
+
+  // ROW SIDEBAND AND ERROR RECORD
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lnk_row_valid_o <= 1'b0;
+      lnk_row_first_o <= 1'b0;
+      lnk_row_last_o  <= 1'b0;
+      lnk_row_eta_o   <= {ETA_W{1'b0}};
+      lnk_err_valid_o <= 1'b0;
+    end else begin
+      lnk_row_valid_o <= frm_row_q & evt_live_q;
+      lnk_row_first_o <= frm_row_q & evt_live_q & (frm_pos_q == ROW_WORD0);
+      lnk_row_last_o  <= frm_row_q & evt_live_q & (frm_pos_q == TRAILER_POS - 1'b1);
+      if (frm_row_q & (frm_pos_q != ROW_WORD0)) begin
+        lnk_row_eta_o <= lnk_row_eta_o + 1'b1;
+      end else begin
+        lnk_row_eta_o <= {ETA_W{1'b0}};
+      end
+      lnk_err_valid_o <= frm_end_q & evt_live_q;
+    end
+  end
+
+  // REGISTERS
+  amu_lnk_regs u_regs (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfgbus_valid_i (cfgbus_valid_i),
+      .cfgbus_ready_o (cfgbus_ready_o),
+      .cfgbus_write_i (cfgbus_write_i),
+      .cfgbus_addr_i  (cfgbus_addr_i),
+      .cfgbus_wdata_i (cfgbus_wdata_i),
+      .cfgbus_rvalid_o(cfgbus_rvalid_o),
+      .cfgbus_rdata_o (cfgbus_rdata_o),
+      .window_o       (window),
+      .locked_i       (link_locked),
+      .masked_i       (link_masked),
+      .good_i         (link_good),
+      .skew_i         (link_skew),
+      .last_masked_i  (last_masked),
+      .loaded_i       (count_loaded),
+      .last_event_i   (last_event),
+      .counters_i     (counters),
+      .snapshots_i    (snapshots)
+  );
+
+endmodule

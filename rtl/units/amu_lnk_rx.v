@@ -1,0 +1,338 @@
+// One input link with its deskew buffer, lock state, frame checks and counters.
+module amu_lnk_rx (
+    clk_i,
+    rst_ni,
+    lnk_data_i,
+    lnk_ctrl_i,
+    win_open_i,
+    win_first_i,
+    win_pos_i,
+    exp_bcid_i,
+    wptr_i,
+    rd_base_i,
+    frm_word0_i,
+    frm_crc_i,
+    frm_check_i,
+    frm_trailer_i,
+    frm_end_i,
+    row_en_i,
+    evt_emit_i,
+    evt_live_i,
+    evt_masked_i,
+    evt_mismatch_i,
+    cnt_snapshot_i,
+    voter_o,
+    vote_word_o,
+    word1_o,
+    loss_o,
+    locked_o,
+    masked_o,
+    good_o,
+    skew_o,
+    row_word_o,
+    err_o,
+    counters_o,
+    snapshots_o
+);
+
+  `include "amu_defs.vh"
+
+  localparam integer DESKEW_ADDR_W = $clog2(LNK_DESKEW_DEPTH);
+  localparam integer WORD_W = LINK_W + 1;  // data and control flag
+  localparam integer POS_W = $clog2(LNK_SKEW_MAX + 1);
+  localparam integer GOOD_W = $clog2(LNK_RECOVER_FRAMES + 1);
+  localparam integer COUNTER_W = 16;
+  localparam integer COUNTERS = 3;
+  localparam integer SOF_ZERO_W = LNK_SOF_CODE_LSB - BCID_W;
+  localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam [COUNTER_W-1:0] COUNTER_MAX = {COUNTER_W{1'b1}};
+
+  // Lock states
+  localparam [1:0] LOCK_UNLOCKED = 2'd0;
+  localparam [1:0] LOCK_LOCKED = 2'd1;
+  localparam [1:0] LOCK_LOST = 2'd2;  // alignment lost, waits for the next window
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [LINK_W-1:0] lnk_data_i;
+  input wire lnk_ctrl_i;
+  input wire win_open_i;  // input register holds a word of the arrival window
+  input wire win_first_i;  // first cycle of the window
+  input wire [POS_W-1:0] win_pos_i;
+  input wire [BCID_W-1:0] exp_bcid_i;
+  input wire [DESKEW_ADDR_W-1:0] wptr_i;
+  input wire [DESKEW_ADDR_W-1:0] rd_base_i;
+  input wire frm_word0_i;  // deskewed word 0 leaves the buffer
+  input wire frm_crc_i;  // words 0 to NUM_ROWS + 1
+  input wire frm_check_i;  // rows and trailer
+  input wire frm_trailer_i;
+  input wire frm_end_i;
+  input wire row_en_i;
+  input wire evt_emit_i;
+  input wire evt_live_i;
+  input wire evt_masked_i;
+  input wire evt_mismatch_i;
+  input wire cnt_snapshot_i;
+  output wire voter_o;
+  output wire [LINK_W-1:0] vote_word_o;
+  output wire [LINK_W-1:0] word1_o;
+  output wire loss_o;
+  output wire locked_o;
+  output wire masked_o;
+  output wire [GOOD_W-1:0] good_o;
+  output wire [POS_W-1:0] skew_o;
+  output reg [LINK_W-1:0] row_word_o;
+  output reg err_o;
+  output wire [COUNTERS*COUNTER_W-1:0] counters_o;
+  output wire [COUNTERS*COUNTER_W-1:0] snapshots_o;
+
+  // INPUT REGISTER
+  reg [LINK_W-1:0] in_data_q;
+  reg in_ctrl_q;
+
+  always @(posedge clk_i) begin
+    in_data_q <= lnk_data_i;
+    in_ctrl_q <= lnk_ctrl_i;
+  end
+
+  // START OF FRAME
+  wire sof_code_ok = in_data_q[LNK_SOF_CODE_LSB+:8] == LNK_SOF_CODE;
+  wire sof_zero_ok = in_data_q[BCID_W+:SOF_ZERO_W] == {SOF_ZERO_W{1'b0}};
+  wire sof_bcid_ok = in_data_q[BCID_W-1:0] == exp_bcid_i;
+  wire sof_word = in_ctrl_q & sof_code_ok & sof_zero_ok & sof_bcid_ok;
+
+  reg [1:0] lock_state_q;
+  reg [POS_W-1:0] lock_pos_q;  // window position of the start of frame
+
+  wire rescan = (lock_state_q == LOCK_LOST) & win_first_i;  // may lock again from this window
+  wire scan = win_open_i & ((lock_state_q == LOCK_UNLOCKED) | rescan);
+  wire at_lock_pos = win_open_i & (lock_state_q == LOCK_LOCKED) & (win_pos_i == lock_pos_q);
+  wire acquire = scan & sof_word;
+  wire sof_good = acquire | (at_lock_pos & sof_word);
+  wire align_loss = at_lock_pos & ~sof_word;
+
+  // LOCK STATE
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lock_state_q <= LOCK_UNLOCKED;
+      lock_pos_q   <= LNK_SKEW_MAX[POS_W-1:0];
+    end else begin
+      case (lock_state_q)
+        LOCK_UNLOCKED: begin
+          if (acquire) begin
+            lock_state_q <= LOCK_LOCKED;
+          end
+        end
+        LOCK_LOCKED: begin
+          if (align_loss) begin
+            lock_state_q <= LOCK_LOST;
+          end
+        end
+        LOCK_LOST: begin
+          if (acquire) begin
+            lock_state_q <= LOCK_LOCKED;
+          end else if (win_first_i) begin
+            lock_state_q <= LOCK_UNLOCKED;
+          end
+        end
+        default: begin
+          lock_state_q <= LOCK_UNLOCKED;
+        end
+      endcase
+      if (acquire) begin
+        lock_pos_q <= win_pos_i;
+      end
+    end
+  end
+
+  // HEADER FLAGS
+  // Both flags describe the frame of the current window and hold until the
+  // next window opens.
+  reg voter_q;
+  reg loss_q;
+  reg sof_seen_q;  // word 1 is in the input register
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      voter_q    <= 1'b0;
+      loss_q     <= 1'b0;
+      sof_seen_q <= 1'b0;
+    end else begin
+      sof_seen_q <= sof_good;
+      if (win_first_i) begin
+        voter_q <= sof_good;
+        loss_q  <= align_loss;
+      end else begin
+        voter_q <= voter_q | sof_good;
+        loss_q  <= loss_q | align_loss;
+      end
+    end
+  end
+
+  // EVENT NUMBER WORD
+  // The vote starts in the cycle after a zero-skew link's word 1 reaches the
+  // input register, so it reads that word before it is captured.
+  reg [LINK_W-1:0] word1_q;
+
+  always @(posedge clk_i) begin
+    if (sof_seen_q) begin
+      word1_q <= in_data_q;
+    end
+  end
+
+  assign voter_o = voter_q;
+  assign vote_word_o = sof_seen_q ? in_data_q : word1_q;
+  assign word1_o = word1_q;
+  assign loss_o = loss_q;
+
+  // DESKEW BUFFER
+  wire [DESKEW_ADDR_W-1:0] read_addr = rd_base_i + {{(DESKEW_ADDR_W - POS_W) {1'b0}}, lock_pos_q};
+  wire [WORD_W-1:0] frame_word;
+  wire [LINK_W-1:0] frame_data = frame_word[LINK_W-1:0];
+  wire frame_ctrl = frame_word[LINK_W];
+
+  amu_ram_1r1w #(
+      .DEPTH(LNK_DESKEW_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_deskew (
+      .clk_i  (clk_i),
+      .we_i   (1'b1),
+      .waddr_i(wptr_i),
+      .wdata_i({in_ctrl_q, in_data_q}),
+      .re_i   (1'b1),
+      .raddr_i(read_addr),
+      .rdata_o(frame_word)
+  );
+
+  // ROW WORD
+  // Masked links and words with the control flag set read as zero towers.
+  always @(posedge clk_i) begin
+    row_word_o <= (row_en_i & ~evt_masked_i & ~frame_ctrl) ? frame_data : {LINK_W{1'b0}};
+  end
+
+  // FRAME CHECKS
+  reg [31:0] crc_q;
+  wire [31:0] crc_next;
+  reg frm_tracked_q;
+  reg frm_loss_q;
+  reg ctrl_err_q;
+  reg crc_err_q;
+
+  amu_crc32 #(
+      .DATA_W(LINK_W)
+  ) u_crc (
+      .crc_i (frm_word0_i ? CRC_INIT : crc_q),
+      .data_i(frame_data),
+      .crc_o (crc_next)
+  );
+
+  always @(posedge clk_i) begin
+    if (frm_crc_i) begin
+      crc_q <= crc_next;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frm_tracked_q <= 1'b0;
+      frm_loss_q    <= 1'b0;
+      ctrl_err_q    <= 1'b0;
+      crc_err_q     <= 1'b0;
+    end else if (frm_word0_i) begin
+      frm_tracked_q <= voter_q;
+      frm_loss_q    <= loss_q;
+      ctrl_err_q    <= 1'b0;
+      crc_err_q     <= 1'b0;
+    end else begin
+      if (frm_check_i & frame_ctrl) begin
+        ctrl_err_q <= 1'b1;
+      end
+      // A trailer with the control flag set is a missing word, not a CRC error
+      if (frm_trailer_i) begin
+        crc_err_q <= ~frame_ctrl & (frame_data != ~crc_q);
+      end
+    end
+  end
+
+  // FRAME OUTCOME
+  // A number mismatch counts only for an event that was started.
+  wire mismatch = evt_live_i & evt_mismatch_i;
+  wire frame_broken = frm_tracked_q & (ctrl_err_q | crc_err_q);
+  wire frame_good = frm_tracked_q & ~frame_broken & ~mismatch;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_o <= 1'b0;
+    end else if (frm_end_i) begin
+      err_o <= frm_loss_q | mismatch | frame_broken;
+    end
+  end
+
+  // MASK AND RECOVERY
+  // An alignment loss of the next window can come before this frame ends in
+  // the small build, so it takes priority and a frame of a link that has
+  // since lost its lock never counts as good.
+  reg masked_q;
+  reg [GOOD_W-1:0] good_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      masked_q <= 1'b1;
+      good_q   <= {GOOD_W{1'b0}};
+    end else if (align_loss) begin
+      masked_q <= 1'b1;
+      good_q   <= {GOOD_W{1'b0}};
+    end else if (frm_end_i & frm_tracked_q) begin
+      if (frame_good & (lock_state_q == LOCK_LOCKED)) begin
+        if (good_q != LNK_RECOVER_FRAMES[GOOD_W-1:0]) begin
+          good_q <= good_q + 1'b1;
+        end
+        if (good_q == LNK_RECOVER_FRAMES[GOOD_W-1:0] - 1'b1) begin
+          masked_q <= 1'b0;
+        end
+      end else if (~frame_good) begin
+        good_q <= {GOOD_W{1'b0}};
+        if (frame_broken) begin
+          masked_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign locked_o = lock_state_q == LOCK_LOCKED;
+  assign masked_o = masked_q;
+  assign good_o   = good_q;
+  assign skew_o   = LNK_SKEW_MAX[POS_W-1:0] - lock_pos_q;
+
+  // COUNTERS
+  // Order: CRC errors, alignment losses with number mismatches, masked events
+  wire [COUNTERS-1:0] count_hit;
+  reg [COUNTERS*COUNTER_W-1:0] counters_q;
+  reg [COUNTERS*COUNTER_W-1:0] snapshots_q;
+  integer counter;
+
+  assign count_hit[0] = frm_end_i & frm_tracked_q & crc_err_q;
+  assign count_hit[1] = align_loss | (evt_emit_i & evt_mismatch_i);
+  assign count_hit[2] = evt_emit_i & evt_masked_i;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      counters_q  <= {(COUNTERS * COUNTER_W) {1'b0}};
+      snapshots_q <= {(COUNTERS * COUNTER_W) {1'b0}};
+    end else begin
+      for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
+        if (count_hit[counter] & (counters_q[counter*COUNTER_W+:COUNTER_W] != COUNTER_MAX)) begin
+          counters_q[counter*COUNTER_W+:COUNTER_W] <=
+              counters_q[counter*COUNTER_W+:COUNTER_W] + 1'b1;
+        end
+      end
+      if (cnt_snapshot_i) begin
+        snapshots_q <= counters_q;
+      end
+    end
+  end
+
+  assign counters_o  = counters_q;
+  assign snapshots_o = snapshots_q;
+
+endmodule
