@@ -1,0 +1,30 @@
+// Simulation model of the fakeregfile_128x64 register file macro.
+module fakeregfile_128x64 (
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [ 6:0] waddr_in,
+    input  wire [63:0] wdata_in,
+    input  wire [63:0] wmask_in,
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 6:0] raddr_in,
+    output wire [63:0] rdata_out
+);
+
+  amu_model_fakeregfile #(
+      .DEPTH (128),
+      .WIDTH (64),
+      .ADDR_W(7)
+  ) u_core (
+      .wclk     (wclk),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rclk     (rclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .rdata_out(rdata_out)
+  );
+
+endmodule
