@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+"""Run the testbenches of dv/tb/*/ on both builds with the simulator.
+
+Usage, from the repository root: tools/run_tests.py [-j JOBS] [BENCH ...]
+"""
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+BUILDS = ("large", "small")
+OUT = "build/test"
+PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
+
+
+def zlib_library():
+    path = subprocess.run(["gcc", "-print-file-name=libz.so"], capture_output=True,
+                          text=True, check=False).stdout.strip()
+    if not os.path.isfile(path):
+        sys.exit("run_tests: libz.so not found (install zlib1g-dev)")
+    return path[: -len(".so")]
+
+
+def read_tests(bench, problems):
+    path = f"dv/tb/{bench}/tests"
+    if not os.path.isfile(path) or not os.path.isfile(f"dv/tb/{bench}/bench.f"):
+        problems.append(f"{bench}: missing {path} or bench.f")
+        return []
+    tests = []
+    for number, line in enumerate(open(path), 1):
+        line = line.split("#", 1)[0]
+        xfail = ""
+        if "xfail:" in line:
+            line, xfail = line.split("xfail:", 1)
+            xfail = xfail.strip() or "no reason given"
+        words = line.split()
+        if not words:
+            continue
+        if len(words) < 4 or words[1] not in BUILDS + ("both",) or not words[2].isdigit():
+            problems.append(f"{path}:{number}: bad line")
+            continue
+        builds = BUILDS if words[1] == "both" else (words[1],)
+        for build in builds:
+            tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
+                              top=words[3], plusargs=words[4:], xfail=xfail))
+    return tests
+
+
+def run(test, zlib, timeout):
+    folder = os.path.join(OUT, test["bench"], test["build"])
+    os.makedirs(os.path.join(folder, "cache"), exist_ok=True)
+    log_path = os.path.join(folder, test["name"] + ".log")
+    command = [
+        "poppy", "sim",
+        "-f", f"rtl/amu_{test['build']}.f",
+        "-f", "dv/models/macros.f",
+        "dv/common/amu_dpi_pkg.sv",
+        "-f", f"dv/tb/{test['bench']}/bench.f",
+        "dv/common/amu_dpi.c",
+        "-sv_lib", zlib,
+        "--timescale", "1ns/1ps",
+        "--cache", os.path.join(folder, "cache"),
+        "--top", test["top"],
+        "--seed", test["seed"],
+    ] + test["plusargs"]
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+            log.write(f"\nrun_tests: timed out after {timeout} s\n")
+    seconds = time.monotonic() - start
+    with open(log_path) as log:
+        passed = code == 0 and PASS_LINE.search(log.read()) is not None
+    if test["xfail"]:
+        verdict = "XPASS" if passed else "XFAIL"
+    else:
+        verdict = "PASS" if passed else "FAIL"
+    exit_text = "time-out" if code is None else f"exit {code}"
+    line = (f"{verdict:<6} {test['bench']}/{test['build']}/{test['name']} "
+            f"({seconds:.1f} s, {exit_text})")
+    if test["xfail"]:
+        line += f" xfail: {test['xfail']}"
+    print(line, flush=True)
+    return verdict
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
+    parser.add_argument("benches", nargs="*")
+    options = parser.parse_args()
+
+    if not os.path.isfile("rtl/amu_large.f"):
+        sys.exit("run_tests: run from the repository root")
+    if shutil.which("poppy") is None:
+        sys.exit("run_tests: poppy not found")
+    zlib = zlib_library()
+
+    benches = options.benches or sorted(
+        name for name in os.listdir("dv/tb") if os.path.isfile(f"dv/tb/{name}/tests"))
+    problems = []
+    tests = [test for bench in benches for test in read_tests(bench, problems)]
+    for problem in problems:
+        print(f"FAIL   {problem}")
+
+    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        verdicts = list(pool.map(lambda test: run(test, zlib, options.timeout), tests))
+
+    passed = sum(verdict in ("PASS", "XPASS") for verdict in verdicts)
+    xfailed = verdicts.count("XFAIL")
+    failed = verdicts.count("FAIL") + len(problems)
+    if not tests:
+        print("run_tests: no test listed")
+        failed += 1
+    summary = f"{passed} passed, {failed} failed"
+    if xfailed:
+        summary += f", {xfailed} xfail"
+    print(summary)
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,47 @@
+#!/usr/bin/env bash
+# Unit synthesis at 400 MHz, ASAP7 slow corner (SS), RVT cells.
+# Usage: tools/synth_unit.sh UNIT BUILD "PARAM=VALUE ..."   (from the repository root)
+set -euo pipefail
+
+unit=${1:?unit}
+build=${2:-large}
+params=${3:-}
+platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
+lib_dir=$platform/lib/NLDM
+out=build/synth/$unit/$build
+mkdir -p "$out"
+
+cell_libs=(
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+)
+macro_libs=()
+for model in $(sed -n 's:^dv/models/\(fake[a-z0-9_]*\)\.v$:\1:p' dv/models/macros.f); do
+  macro_libs+=("$lib_dir/$model.lib")
+done
+for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
+  [ -f "$lib" ] || { echo "synth-unit: missing $lib" >&2; exit 1; }
+done
+
+export TMPDIR=${TMPDIR:-/tmp}
+# shellcheck disable=SC2086
+gatesyn tools/synth_unit.tcl "$unit" "rtl/amu_$build.f" syn/amu_unit.sdc "$out" "$(nproc)" \
+  "${cell_libs[@]}" -- "${macro_libs[@]}" -- $params >"$out/gatesyn.log" 2>&1 || {
+  tail -30 "$out/gatesyn.log"
+  echo "synth-unit: synthesis of $unit failed (log $out/gatesyn.log)" >&2
+  exit 1
+}
+for report in summary.txt results.txt worst_path.txt cells.txt netlist.v; do
+  [ -s "$out/$report" ] || { echo "synth-unit: $out/$report missing" >&2; exit 1; }
+done
+# FLOW-040 times with an estimate of the layout, report_results with ideal clocks
+estimate=$(grep -m1 'FLOW-040' "$out/gatesyn.log" || true)
+if [ -z "$estimate" ]; then
+  echo "synth-unit: no FLOW-040 note in $out/gatesyn.log" >&2
+  exit 1
+fi
+echo "layout_estimate ${estimate#*] }" >>"$out/summary.txt"
+cat "$out/summary.txt"
