@@ -1,0 +1,41 @@
+# Amudarya-L1Calo build and check targets, run from the repository root
+
+include tools/tools.mk
+
+BUILD ?= large
+UNIT ?=
+PARAMS ?=
+BENCH ?=
+
+# Wrapper shapes (module:depth:width) that lint and elab build beside the
+# list's own tops, so that every macro branch of the wrappers is read.
+WRAPPER_SHAPES := \
+	amu_ram_sp:128:320 \
+	amu_ram_sp:64:512 \
+	amu_ram_sp:512:256 \
+	amu_ram_sp:256:20 \
+	amu_ram_sp:4096:39 \
+	amu_ram_sp:600:36 \
+	amu_ram_1r1w:32:200 \
+	amu_ram_1r1w:64:100 \
+	amu_ram_1r1w:200:64
+
+.PHONY: all lint test elab synth-unit clean
+
+all: lint test elab
+
+lint:
+	scripts/lint.sh "$(WRAPPER_SHAPES)" $(BENCH)
+
+test:
+	$(TEST_RUNNER) -j $(JOBS) $(BENCH)
+
+elab:
+	$(ELAB_RUNNER) "$(WRAPPER_SHAPES)"
+
+synth-unit:
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [BUILD=large|small] [PARAMS='NAME=VALUE ...']"; exit 2; }
+	$(SYNTH_RUNNER) $(UNIT) $(BUILD) "$(PARAMS)"
+
+clean:
+	rm -rf build
