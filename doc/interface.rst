@@ -165,7 +165,8 @@ no event is started.
   every table read as zero, the active bank is 0, every link is unlocked
   and masked, and the event count is not loaded.
 * The first event starts in the slot that begins at the first orbit marker
-  after the sweep has ended. Orbit markers during the sweep are ignored.
+  after the sweep has ended. Orbit markers during the sweep start no event,
+  and the first marker after reset is excused from the orbit check.
 * A TCK reset alone resets the TAP and the JTAG bridge. A core transaction
   already issued by the bridge finishes and its response is discarded. The
   next request after the TCK reset is never taken for the old one.
@@ -235,10 +236,12 @@ The start-of-frame word of slot s must arrive on every link within a window
 of 17 cycles that ends at the latest allowed arrival, the cycle of slot s in
 which the phase equals WINDOW (link register, reset value 16). A link may
 therefore lead the latest allowed arrival by 0 to 16 cycles, its skew, and
-the window may begin in the previous slot. The skew of a link is constant
+the window may begin in the previous slot. The expected crossing ID is always
+that of slot s. The skew of a link is constant
 while it is locked. The block delays each locked link by its own skew, so
 that every link is processed as if it had arrived at the latest allowed
-time. WINDOW values of SLOT_CYCLES and above are reserved.
+time. WINDOW values of SLOT_CYCLES and above are reserved. They are stored as
+written, and no link can lock under them.
 
 Link states
 ~~~~~~~~~~~
@@ -265,14 +268,18 @@ is unlocked and masked.
   next event on.
 * **Missing words.** A row or trailer word with the control flag set reads
   as zero towers, makes the link errored in this event, and masks it from
-  the next event on.
+  the next event on. A trailer with the control flag set is a missing word
+  and is not counted as a CRC error.
 * **Recovery.** A masked link keeps being checked. After 16 consecutive
   good frames it is unmasked from the next event on. Any frame that is not
   good restarts the count. A link that locks on frame 1 and sends 16 good
   frames is therefore unmasked from frame 17.
 
 The mask of an event is fixed at its header and holds for all its rows. A
-masked link's towers read as zero. An unlocked link is never errored.
+masked link's towers read as zero. An unlocked link is never errored. The
+checks also run in slots without an event (before the first orbit marker and
+after a resync), except the number check, so a link can lock and recover
+while no event is started. LINK_MASKED_EVENTS counts started events only.
 
 Event number
 ~~~~~~~~~~~~
@@ -285,8 +292,9 @@ The event number is the chip's own count, so no single link can change it.
 * The count is loaded from the first event in which at least one link has
   a start-of-frame word at its locked position with the expected crossing
   ID (links locking on that frame included). The event takes the bitwise
-  majority of word 1 over those links (a tie gives 0), and the count
-  advances by one per event from there.
+  majority of word 1 over those links (a tie gives 0), its links are checked
+  against that value, and the count advances by one per event from there.
+  An event in which no link votes keeps the count advancing.
 * While the count is loaded, the same vote is taken at every event. When
   the vote differs from the count in two consecutive events, and the second
   vote is the first plus one, the count is reloaded with the second vote in
@@ -558,6 +566,11 @@ address. Only whole aligned words are accessed.
   view or BANK_CRC while the shadow is locked.
 * Reserved bits read as zero and writes to them are ignored.
 
+Address bits 1:0 are ignored. A write to a register held in amu_cfg takes
+effect two cycles after it is accepted, and its response follows one cycle
+later. The conditions that refuse a commit are taken as they stood in the
+cycle of acceptance.
+
 The map has a plain space and two views of the banked space.
 
 .. list-table::
@@ -611,7 +624,7 @@ Configuration and commit block
      - COMMIT
      - RW
      - 0
-     - 31:0 event number E; a write starts a commit
+     - 31:0 event number E; a write starts a commit, and a read returns E of the latest commit that started checking
    * - 0x014
      - BANK_CRC
      - RW
@@ -843,7 +856,8 @@ Otherwise the commit is checking. The shadow is locked and read in the CRC
 order, one word per cycle. The check ends in cycle
 a + CFG_CHECK_CYCLES (1,529 in the large build, 665 in the small one).
 
-* A CRC mismatch with BANK_CRC refuses the commit with CRC_MISMATCH.
+* A CRC mismatch with BANK_CRC refuses the commit with CRC_MISMATCH, which
+  takes precedence over TOO_LATE.
 * When an event with number E or later has been tagged in cycle
   a + CFG_CHECK_CYCLES or earlier, the commit is refused with TOO_LATE.
 * Otherwise the commit is armed from the next cycle.
@@ -901,7 +915,9 @@ count cannot switch a bank early.
 
 The field holds the most recent change, so a BUSY refusal of a second commit
 shows BUSY while the first stays armed (STATUS bits 5:4), and shows SWITCHED
-once the first switches.
+once the first switches. When a decision or switch of the running commit
+falls in the same cycle as a BUSY refusal, the field shows the running
+commit's outcome, and both counters count.
 
 Drain and lock
 ~~~~~~~~~~~~~~
@@ -926,7 +942,11 @@ A resync strobe sampled in cycle t has these effects:
   at the time its CRC word would have been sent. A frame already begun is
   completed with the event's own results.
 * A commit that is checking or armed survives, and a switch already made
-  stays made. Link masks and lock states are kept.
+  stays made. Link masks and lock states are kept. The record of entered
+  events is cleared, including an entry seen by a running check.
+* An orbit marker sampled in cycle t itself does not restart events. The
+  restart comes with the next marker, which is also excused from the orbit
+  check.
 * The event count is unloaded and reloads from the links, and the first
   event after the restart carries the restart flag.
 
@@ -946,8 +966,8 @@ Requests that meet
      - SLVERR, nothing written
    * - read of the active view in the cycle the bank flips
      - the read returns the bank that was active when the read left the queue stage; it never mixes banks
-   * - shadow read during a check
-     - served normally, the check is not delayed
+   * - host access to a unit during a check
+     - the check has the configuration bus, and the host may take two bus cycles in a check; further unit reads and writes wait until the check has read its last word, so they can be delayed by up to CFG_CRC_WORDS cycles. Registers held in amu_cfg are served at once. The check is never delayed
    * - second COMMIT while one is armed
      - refused BUSY, the armed commit is kept
    * - resync while a commit checks or is armed

@@ -190,7 +190,9 @@ a write. Responses are therefore in order without tags, and a unit drives
      - 32
      - read data
 
-A write that has been accepted is visible to every later read. A unit with
+A write that has been accepted is visible to every later read. amu_cfg may
+withdraw a request that has not been taken (a host read yields to the commit
+check), so a unit must treat the valid of each cycle on its own. A unit with
 a RAM table gives its pipeline priority and lowers ready while the pipeline
 reads the same physical bank or while it completes a read-modify-write.
 Each bank of a table is its own RAM. The pipeline reads only the banks
