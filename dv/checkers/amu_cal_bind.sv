@@ -1,0 +1,31 @@
+// Binds the amu_cal checker to every instance
+
+bind amu_cal amu_cal_chk u_amu_cal_chk (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .evt_valid_i     (evt_valid_i),
+    .evt_bank_i      (evt_bank_i),
+    .row_valid_i     (row_valid_i),
+    .row_first_i     (row_first_i),
+    .row_last_i      (row_last_i),
+    .row_eta_i       (row_eta_i),
+    .row_data_i      (row_data_i),
+    .cal_row_valid_o (cal_row_valid_o),
+    .cal_row_first_o (cal_row_first_o),
+    .cal_row_last_o  (cal_row_last_o),
+    .cal_row_eta_o   (cal_row_eta_o),
+    .cal_row_bank_o  (cal_row_bank_o),
+    .cal_row_data_o  (cal_row_data_o),
+    .cal_row_satany_o(cal_row_satany_o),
+    .clear_done_o    (clear_done_o),
+    .cfgbus_valid_i  (cfgbus_valid_i),
+    .cfgbus_ready_o  (cfgbus_ready_o),
+    .cfgbus_write_i  (cfgbus_write_i),
+    .cfgbus_bank_i   (cfgbus_bank_i),
+    .cfgbus_addr_i   (cfgbus_addr_i),
+    .cfgbus_wdata_i  (cfgbus_wdata_i),
+    .cfgbus_rvalid_o (cfgbus_rvalid_o),
+    .cfgbus_rdata_o  (cfgbus_rdata_o),
+    .pipe_ram_en_i   (pipe_ram_en),
+    .bus_ram_en_i    (bus_ram_en)
+);
