@@ -1,0 +1,31 @@
+// Binds the amu_pus checker to every instance
+
+bind amu_pus amu_pus_chk u_amu_pus_chk (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .jet_row_valid_i  (jet_row_valid_i),
+    .jet_row_first_i  (jet_row_first_i),
+    .jet_row_last_i   (jet_row_last_i),
+    .jet_row_eta_i    (jet_row_eta_i),
+    .jet_row_bank_i   (jet_row_bank_i),
+    .jet_slot_valid_i (jet_slot_valid_i),
+    .jet_slot_phi_i   (jet_slot_phi_i),
+    .jet_slot_sum_i   (jet_slot_sum_i),
+    .jet_slot_strips_i(jet_slot_strips_i),
+    .jet_slot_sat_i   (jet_slot_sat_i),
+    .cfg_pus_mode_i   (cfg_pus_mode_i),
+    .cfgbus_valid_i   (cfgbus_valid_i),
+    .cfgbus_ready_o   (cfgbus_ready_o),
+    .cfgbus_write_i   (cfgbus_write_i),
+    .cfgbus_bank_i    (cfgbus_bank_i),
+    .cfgbus_addr_i    (cfgbus_addr_i),
+    .cfgbus_wdata_i   (cfgbus_wdata_i),
+    .cfgbus_rvalid_o  (cfgbus_rvalid_o),
+    .cfgbus_rdata_o   (cfgbus_rdata_o),
+    .clear_done_o     (clear_done_o),
+    .pus_row_valid_o  (pus_row_valid_o),
+    .pus_row_first_o  (pus_row_first_o),
+    .pus_row_last_o   (pus_row_last_o),
+    .pus_row_eta_o    (pus_row_eta_o),
+    .pus_row_cand_o   (pus_row_cand_o)
+);

@@ -1,0 +1,217 @@
+// Assertions on the rows, candidates, bank clear and bus port of amu_pus
+
+module amu_pus_chk (
+    clk_i,
+    rst_ni,
+    jet_row_valid_i,
+    jet_row_first_i,
+    jet_row_last_i,
+    jet_row_eta_i,
+    jet_row_bank_i,
+    jet_slot_valid_i,
+    jet_slot_phi_i,
+    jet_slot_sum_i,
+    jet_slot_strips_i,
+    jet_slot_sat_i,
+    cfg_pus_mode_i,
+    cfgbus_valid_i,
+    cfgbus_ready_o,
+    cfgbus_write_i,
+    cfgbus_bank_i,
+    cfgbus_addr_i,
+    cfgbus_wdata_i,
+    cfgbus_rvalid_o,
+    cfgbus_rdata_o,
+    clear_done_o,
+    pus_row_valid_o,
+    pus_row_first_o,
+    pus_row_last_o,
+    pus_row_eta_o,
+    pus_row_cand_o
+);
+
+  `include "amu_defs.vh"
+
+  input logic clk_i;
+  input logic rst_ni;
+  input logic jet_row_valid_i;
+  input logic jet_row_first_i;
+  input logic jet_row_last_i;
+  input logic [ETA_W-1:0] jet_row_eta_i;
+  input logic jet_row_bank_i;
+  input logic [JET_SLOTS-1:0] jet_slot_valid_i;
+  input logic [JET_SLOTS*PHI_W-1:0] jet_slot_phi_i;
+  // Bound with every port of the unit, some of which no assertion reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [JET_SLOTS*JET_SUM_W-1:0] jet_slot_sum_i;
+  input logic [JET_SLOTS*4*STRIP_SUM_W-1:0] jet_slot_strips_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic [JET_SLOTS-1:0] jet_slot_sat_i;
+  // Bound with every port of the unit, some of which no assertion reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [1:0] cfg_pus_mode_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic cfgbus_valid_i;
+  input logic cfgbus_ready_o;
+  input logic cfgbus_write_i;
+  input logic cfgbus_bank_i;
+  input logic [CFGBUS_ADDR_W-1:0] cfgbus_addr_i;
+  // Bound with every port of the unit, some of which no assertion reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  input logic [CFGBUS_DATA_W-1:0] cfgbus_wdata_i;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic cfgbus_rvalid_o;
+  input logic [CFGBUS_DATA_W-1:0] cfgbus_rdata_o;
+  input logic clear_done_o;
+  input logic pus_row_valid_o;
+  input logic pus_row_first_o;
+  input logic pus_row_last_o;
+  input logic [ETA_W-1:0] pus_row_eta_o;
+  input logic [JET_SLOTS*CAND_W-1:0] pus_row_cand_o;
+
+  localparam int GROUP = NUM_PHI / JET_SLOTS;
+  localparam logic [CAND_ET_W-1:0] ET_MAX = '1;
+  localparam int WORD1_BITS = JCAL_OFS_W;  // implemented bits of JCAL_SEG1
+  localparam int WORD0_BITS = JCAL_SLOPE_LSB + JCAL_SLOPE_W;  // of JCAL_SEG0
+
+  logic in_reset;
+  assign in_reset = !rst_ni;
+
+  logic read_accept;
+  assign read_accept = cfgbus_valid_i && cfgbus_ready_o && !cfgbus_write_i;
+
+  // CANDIDATE FIELDS
+  logic [JET_SLOTS-1:0] bad_shape;  // flag bits, eta or phi group wrong
+  logic [JET_SLOTS-1:0] flag_mismatch;  // saturated flag differs from ET == 0xFFFF
+  logic [JET_SLOTS-1:0] filled;
+
+  always_comb begin
+    for (int slot = 0; slot < JET_SLOTS; slot++) begin
+      logic [CAND_W-1:0] cand;
+      logic [CAND_ET_W-1:0] et;
+      cand = pus_row_cand_o[slot*CAND_W+:CAND_W];
+      et = cand[CAND_ET_LSB+:CAND_ET_W];
+      filled[slot] = cand != '0;
+      bad_shape[slot] = filled[slot] && (et == '0 || cand[CAND_W-1:CAND_ISO_BIT] != '0
+          || cand[CAND_ETA_LSB+:ETA_W] != pus_row_eta_o
+          || int'(cand[CAND_PHI_LSB+:PHI_W]) / GROUP != slot);
+      flag_mismatch[slot] = filled[slot] && (cand[CAND_SAT_BIT] != (et == ET_MAX));
+    end
+  end
+
+  // INPUT ROWS
+  a_row_in_known :
+  assert property (@(posedge clk_i) disable iff (in_reset) !$isunknown(jet_row_valid_i))
+  else $error("amu_pus: jet_row_valid_i unknown");
+
+  a_row_after_clear :
+  assert property (@(posedge clk_i) disable iff (in_reset) jet_row_valid_i |-> clear_done_o)
+  else $error("amu_pus: row arrived before the bank clear ended");
+
+  // ROW TIMING
+  a_row_out :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      jet_row_valid_i |-> ##PUS_DLY pus_row_valid_o)
+  else $error("amu_pus: no row %0d cycles after the input row", PUS_DLY);
+
+  a_row_sideband :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      pus_row_valid_o |-> $past(jet_row_valid_i, PUS_DLY)
+          && pus_row_first_o == $past(jet_row_first_i, PUS_DLY)
+          && pus_row_last_o == $past(jet_row_last_i, PUS_DLY)
+          && pus_row_eta_o == $past(jet_row_eta_i, PUS_DLY))
+  else $error("amu_pus: row out without the input row's sideband %0d cycles before", PUS_DLY);
+
+  a_row_valid_known :
+  assert property (@(posedge clk_i) disable iff (in_reset) !$isunknown(pus_row_valid_o))
+  else $error("amu_pus: pus_row_valid_o unknown");
+
+  a_row_cand_known :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      pus_row_valid_o |-> !$isunknown(pus_row_cand_o))
+  else $error("amu_pus: unknown candidate in a row");
+
+  // CANDIDATES
+  for (genvar slot = 0; slot < JET_SLOTS; slot++) begin : g_slot
+    a_cand_shape :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        pus_row_valid_o |-> !bad_shape[slot])
+    else $error("amu_pus: slot %0d candidate fields malformed", slot);
+
+    a_cand_flag :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        pus_row_valid_o |-> !flag_mismatch[slot])
+    else $error("amu_pus: slot %0d saturated flag disagrees with ET", slot);
+
+    a_cand_needs_jet :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        pus_row_valid_o && !$past(jet_slot_valid_i[slot], PUS_DLY) |-> !filled[slot])
+    else $error("amu_pus: slot %0d candidate without a jet", slot);
+
+    a_cand_phi :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        pus_row_valid_o && filled[slot] |->
+            pus_row_cand_o[slot*CAND_W+CAND_PHI_LSB+:PHI_W]
+                == $past(jet_slot_phi_i[slot*PHI_W+:PHI_W], PUS_DLY))
+    else $error("amu_pus: slot %0d candidate phi differs from its seed", slot);
+
+    a_cand_sat :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        pus_row_valid_o && $past(jet_slot_valid_i[slot] && jet_slot_sat_i[slot], PUS_DLY) |->
+            pus_row_cand_o[slot*CAND_W+CAND_ET_LSB+:CAND_ET_W] == ET_MAX
+            && pus_row_cand_o[slot*CAND_W+CAND_SAT_BIT])
+    else $error("amu_pus: slot %0d saturated jet without ET 0xFFFF and its flag", slot);
+  end
+
+  // BANK CLEAR
+  a_clear_known :
+  assert property (@(posedge clk_i) disable iff (in_reset) !$isunknown(clear_done_o))
+  else $error("amu_pus: clear_done_o unknown");
+
+  a_clear_stays :
+  assert property (@(posedge clk_i) disable iff (in_reset) clear_done_o |=> clear_done_o)
+  else $error("amu_pus: clear_done_o fell");
+
+  a_ready_after_clear :
+  assert property (@(posedge clk_i) disable iff (in_reset) !clear_done_o |-> !cfgbus_ready_o)
+  else $error("amu_pus: request taken before the bank clear ended");
+
+  // CONFIGURATION BUS
+  a_bus_known :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      !$isunknown({cfgbus_valid_i, cfgbus_ready_o, cfgbus_rvalid_o}))
+  else $error("amu_pus: bus handshake unknown");
+
+  a_request_known :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      cfgbus_valid_i |-> !$isunknown({cfgbus_write_i, cfgbus_bank_i, cfgbus_addr_i}))
+  else $error("amu_pus: bus request fields unknown");
+
+  a_pipeline_first :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      cfgbus_valid_i && jet_row_valid_i && cfgbus_bank_i == jet_row_bank_i |-> !cfgbus_ready_o)
+  else $error("amu_pus: request taken for the bank the pipeline reads");
+
+  a_read_latency :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      read_accept |-> ##CFGBUS_RD_LAT cfgbus_rvalid_o)
+  else $error("amu_pus: no read data %0d cycles after the read", CFGBUS_RD_LAT);
+
+  a_rvalid_needs_read :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      cfgbus_rvalid_o |-> $past(read_accept, CFGBUS_RD_LAT))
+  else $error("amu_pus: read data without a read %0d cycles before", CFGBUS_RD_LAT);
+
+  a_rdata_idle_zero :
+  assert property (@(posedge clk_i) disable iff (in_reset) !cfgbus_rvalid_o |-> cfgbus_rdata_o == '0)
+  else $error("amu_pus: rdata not zero without rvalid");
+
+  a_rdata_reserved :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      cfgbus_rvalid_o |-> !$isunknown(cfgbus_rdata_o)
+          && ($past(cfgbus_addr_i[0], CFGBUS_RD_LAT) ?
+              cfgbus_rdata_o[CFGBUS_DATA_W-1:WORD1_BITS] == '0 :
+              cfgbus_rdata_o[CFGBUS_DATA_W-1:WORD0_BITS] == '0))
+  else $error("amu_pus: read data unknown or reserved bits set");
+
+endmodule

@@ -1,0 +1,210 @@
+// Jet seed rule for the 72 window centres of one row
+
+module amu_jet_seed (
+    clk_i,
+    full_et_i,
+    seed_thr_i,
+    seed_o
+);
+
+  `include "amu_defs.vh"
+
+  localparam integer REACH = WIN_HALF;
+  localparam integer CENTRE_ROW = WIN_HALF;
+  localparam integer GROUP = 8;  // highest-T search group
+  localparam integer GROUPS = NUM_PHI / GROUP;
+  localparam integer THR_LSB = CAL_FRAC_W;
+
+  input wire clk_i;
+  input wire [WIN_FULL_ROWS*ROW_ET_W-1:0] full_et_i;  // row r is eta-4+r, ET only
+  input wire [JET_SEED_THR_W-1:0] seed_thr_i;  // threshold of the row's bank
+  output reg [NUM_PHI-1:0] seed_o;
+
+  function [CAL_ET_W-1:0] et_max;
+    input [CAL_ET_W-1:0] a;
+    input [CAL_ET_W-1:0] b;
+    begin
+      et_max = (a > b) ? a : b;
+    end
+  endfunction
+
+  function [CAL_ET_W-1:0] tower;
+    input [WIN_FULL_ROWS*ROW_ET_W-1:0] rows;
+    input integer row;
+    input integer phi;
+    begin
+      tower = rows[(row*NUM_PHI+phi)*CAL_ET_W+:CAL_ET_W];
+    end
+  endfunction
+
+  genvar phi;
+  genvar k;
+  genvar g;
+
+  // CENTRE ROW PAIRS
+  // Pair (phi, phi+k) is compared once and serves T and F of both towers.
+  wire [NUM_PHI*REACH-1:0] pair_gt;  // bit phi*REACH+k-1: e(phi) > e(phi+k)
+  wire [NUM_PHI*REACH-1:0] pair_eq;  // bit phi*REACH+k-1: e(phi) == e(phi+k)
+
+  generate
+    for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin : g_pair
+      for (k = 1; k <= REACH; k = k + 1) begin : g_k
+        localparam integer NEXT = (phi + k) % NUM_PHI;
+        wire [CAL_ET_W-1:0] here = tower(full_et_i, CENTRE_ROW, phi);
+        wire [CAL_ET_W-1:0] there = tower(full_et_i, CENTRE_ROW, NEXT);
+        assign pair_gt[phi*REACH+k-1] = here > there;
+        assign pair_eq[phi*REACH+k-1] = here == there;
+      end
+    end
+  endgenerate
+
+  // STAGE 1: ROW TESTS AND VERTICAL MAXIMA
+  wire [NUM_PHI-1:0] row_top;  // T
+  wire [NUM_PHI-1:0] row_tie;  // F
+  wire [NUM_PHI-1:0] above_thr;
+  wire [NUM_PHI*CAL_ET_W-1:0] centre_et;
+  wire [NUM_PHI*CAL_ET_W-1:0] upper_max;  // rows eta+1 to eta+4
+  wire [NUM_PHI*CAL_ET_W-1:0] lower_max;  // rows eta-4 to eta-1
+
+  generate
+    for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin : g_stage1
+      wire [REACH-1:0] not_below_next;
+      wire [REACH-1:0] not_below_prev;
+      for (k = 1; k <= REACH; k = k + 1) begin : g_k
+        localparam integer PREV = (phi + NUM_PHI - k) % NUM_PHI;
+        assign not_below_next[k-1] = pair_gt[phi*REACH+k-1] | pair_eq[phi*REACH+k-1];
+        assign not_below_prev[k-1] = ~pair_gt[PREV*REACH+k-1];
+      end
+      assign row_top[phi] = &not_below_next & &not_below_prev;
+      assign row_tie[phi] = |pair_eq[phi*REACH+:REACH];
+
+      wire [CAL_ET_W-1:0] e = tower(full_et_i, CENTRE_ROW, phi);
+      assign centre_et[phi*CAL_ET_W+:CAL_ET_W] = e;
+      assign above_thr[phi] = e[CAL_ET_W-1:THR_LSB] >= seed_thr_i;
+
+      wire [CAL_ET_W-1:0] above1 = tower(full_et_i, CENTRE_ROW + 1, phi);
+      wire [CAL_ET_W-1:0] above2 = tower(full_et_i, CENTRE_ROW + 2, phi);
+      wire [CAL_ET_W-1:0] above3 = tower(full_et_i, CENTRE_ROW + 3, phi);
+      wire [CAL_ET_W-1:0] above4 = tower(full_et_i, CENTRE_ROW + 4, phi);
+      wire [CAL_ET_W-1:0] below1 = tower(full_et_i, CENTRE_ROW - 1, phi);
+      wire [CAL_ET_W-1:0] below2 = tower(full_et_i, CENTRE_ROW - 2, phi);
+      wire [CAL_ET_W-1:0] below3 = tower(full_et_i, CENTRE_ROW - 3, phi);
+      wire [CAL_ET_W-1:0] below4 = tower(full_et_i, CENTRE_ROW - 4, phi);
+      assign upper_max[phi*CAL_ET_W+:CAL_ET_W] = et_max(
+          et_max(above1, above2), et_max(above3, above4)
+      );
+      assign lower_max[phi*CAL_ET_W+:CAL_ET_W] = et_max(
+          et_max(below1, below2), et_max(below3, below4)
+      );
+    end
+  endgenerate
+
+  reg [NUM_PHI-1:0] top1_q;
+  reg [NUM_PHI-1:0] tie1_q;
+  reg [NUM_PHI-1:0] thr1_q;
+  reg [NUM_PHI*CAL_ET_W-1:0] centre1_q;
+  reg [NUM_PHI*CAL_ET_W-1:0] upper1_q;
+  reg [NUM_PHI*CAL_ET_W-1:0] lower1_q;
+
+  always @(posedge clk_i) begin
+    top1_q    <= row_top;
+    tie1_q    <= row_tie;
+    thr1_q    <= above_thr;
+    centre1_q <= centre_et;
+    upper1_q  <= upper_max;
+    lower1_q  <= lower_max;
+  end
+
+  // STAGE 2: CENTRE-ROW CONDITION
+  // When no tower of the row has T without F, the seed goes to the highest
+  // phi with T, so a plateau round the whole ring still gives one seed.
+  wire [NUM_PHI-1:0] clear_top = top1_q & ~tie1_q;
+  wire               any_clear_top = |clear_top;
+  wire [ GROUPS-1:0] group_top_any;
+  wire [ GROUPS-1:0] group_highest;
+  wire [NUM_PHI-1:0] highest_top;
+
+  generate
+    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
+      assign group_top_any[g] = |top1_q[g*GROUP+:GROUP];
+      if (g == GROUPS - 1) begin : g_last
+        assign group_highest[g] = group_top_any[g];
+      end else begin : g_inner
+        assign group_highest[g] = group_top_any[g] & ~|group_top_any[GROUPS-1:g+1];
+      end
+    end
+
+    for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin : g_highest
+      localparam integer GROUP_END = (phi / GROUP) * GROUP + GROUP - 1;
+      if (phi == GROUP_END) begin : g_end
+        assign highest_top[phi] = top1_q[phi] & group_highest[phi/GROUP];
+      end else begin : g_inside
+        assign highest_top[phi] = top1_q[phi] & ~|top1_q[GROUP_END:phi+1]
+            & group_highest[phi/GROUP];
+      end
+    end
+  endgenerate
+
+  wire [NUM_PHI-1:0] centre_ok = clear_top | (highest_top & {NUM_PHI{~any_clear_top}});
+
+  // STAGE 2: THREE-COLUMN MAXIMA
+  wire [NUM_PHI*CAL_ET_W-1:0] upper_pair;  // columns phi and phi+1
+  wire [NUM_PHI*CAL_ET_W-1:0] lower_pair;
+  wire [NUM_PHI*CAL_ET_W-1:0] upper_max3;  // columns phi-1 to phi+1
+  wire [NUM_PHI*CAL_ET_W-1:0] lower_max3;
+
+  generate
+    for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin : g_stage2
+      localparam integer NEXT = (phi + 1) % NUM_PHI;
+      localparam integer PREV = (phi + NUM_PHI - 1) % NUM_PHI;
+      assign upper_pair[phi*CAL_ET_W+:CAL_ET_W] = et_max(
+          upper1_q[phi*CAL_ET_W+:CAL_ET_W], upper1_q[NEXT*CAL_ET_W+:CAL_ET_W]
+      );
+      assign lower_pair[phi*CAL_ET_W+:CAL_ET_W] = et_max(
+          lower1_q[phi*CAL_ET_W+:CAL_ET_W], lower1_q[NEXT*CAL_ET_W+:CAL_ET_W]
+      );
+      assign upper_max3[phi*CAL_ET_W+:CAL_ET_W] = et_max(
+          upper_pair[PREV*CAL_ET_W+:CAL_ET_W], upper_pair[phi*CAL_ET_W+:CAL_ET_W]
+      );
+      assign lower_max3[phi*CAL_ET_W+:CAL_ET_W] = et_max(
+          lower_pair[PREV*CAL_ET_W+:CAL_ET_W], lower_pair[phi*CAL_ET_W+:CAL_ET_W]
+      );
+    end
+  endgenerate
+
+  reg [NUM_PHI-1:0] ok2_q;
+  reg [NUM_PHI*CAL_ET_W-1:0] centre2_q;
+  reg [NUM_PHI*CAL_ET_W-1:0] upper2_q;
+  reg [NUM_PHI*CAL_ET_W-1:0] lower2_q;
+
+  always @(posedge clk_i) begin
+    ok2_q     <= centre_ok & thr1_q;
+    centre2_q <= centre1_q;
+    upper2_q  <= upper_max3;
+    lower2_q  <= lower_max3;
+  end
+
+  // STAGE 3: NINE-COLUMN TEST
+  // The nine-column maximum is never formed, the centre is compared with the
+  // three three-column maxima instead, which is the same depth of logic.
+  wire [NUM_PHI-1:0] seed;
+
+  generate
+    for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin : g_stage3
+      wire [CAL_ET_W-1:0] e = centre2_q[phi*CAL_ET_W+:CAL_ET_W];
+      wire [2:0] beats_upper;
+      wire [2:0] holds_lower;
+      for (k = 0; k < 3; k = k + 1) begin : g_third
+        localparam integer COLUMN = (phi + NUM_PHI + (k - 1) * 3) % NUM_PHI;
+        assign beats_upper[k] = e > upper2_q[COLUMN*CAL_ET_W+:CAL_ET_W];
+        assign holds_lower[k] = e >= lower2_q[COLUMN*CAL_ET_W+:CAL_ET_W];
+      end
+      assign seed[phi] = ok2_q[phi] & &beats_upper & &holds_lower;
+    end
+  endgenerate
+
+  always @(posedge clk_i) begin
+    seed_o <= seed;
+  end
+
+endmodule

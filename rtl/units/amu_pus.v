@@ -1,0 +1,139 @@
+// Pile-up subtraction and jet calibration, one row of 18 jet slots per cycle
+
+module amu_pus (
+    clk_i,
+    rst_ni,
+    jet_row_valid_i,
+    jet_row_first_i,
+    jet_row_last_i,
+    jet_row_eta_i,
+    jet_row_bank_i,
+    jet_slot_valid_i,
+    jet_slot_phi_i,
+    jet_slot_sum_i,
+    jet_slot_strips_i,
+    jet_slot_sat_i,
+    cfg_pus_mode_i,
+    cfgbus_valid_i,
+    cfgbus_ready_o,
+    cfgbus_write_i,
+    cfgbus_bank_i,
+    cfgbus_addr_i,
+    cfgbus_wdata_i,
+    cfgbus_rvalid_o,
+    cfgbus_rdata_o,
+    clear_done_o,
+    pus_row_valid_o,
+    pus_row_first_o,
+    pus_row_last_o,
+    pus_row_eta_o,
+    pus_row_cand_o
+);
+
+  `include "amu_defs.vh"
+
+  localparam integer STAGES = 5;
+  localparam integer ETA_STAGE = 4;  // the candidate word takes eta in the last stage
+  localparam integer STRIPS = 4;
+  localparam integer SLOT_STRIPS_W = STRIPS * STRIP_SUM_W;
+  localparam integer RING_W = JCAL_SEGMENTS * (JCAL_BP_W + JCAL_SLOPE_W + JCAL_OFS_W);
+  localparam integer RING_ADDR_W = $clog2(NUM_ROWS);
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire jet_row_valid_i;
+  input wire jet_row_first_i;
+  input wire jet_row_last_i;
+  input wire [ETA_W-1:0] jet_row_eta_i;
+  input wire jet_row_bank_i;
+  input wire [JET_SLOTS-1:0] jet_slot_valid_i;
+  input wire [JET_SLOTS*PHI_W-1:0] jet_slot_phi_i;
+  input wire [JET_SLOTS*JET_SUM_W-1:0] jet_slot_sum_i;
+  input wire [JET_SLOTS*SLOT_STRIPS_W-1:0] jet_slot_strips_i;
+  input wire [JET_SLOTS-1:0] jet_slot_sat_i;
+  input wire [1:0] cfg_pus_mode_i;
+  input wire cfgbus_valid_i;
+  output wire cfgbus_ready_o;
+  input wire cfgbus_write_i;
+  input wire cfgbus_bank_i;
+  input wire [CFGBUS_ADDR_W-1:0] cfgbus_addr_i;
+  input wire [CFGBUS_DATA_W-1:0] cfgbus_wdata_i;
+  output wire cfgbus_rvalid_o;
+  output wire [CFGBUS_DATA_W-1:0] cfgbus_rdata_o;
+  output wire clear_done_o;
+  output wire pus_row_valid_o;
+  output wire pus_row_first_o;
+  output wire pus_row_last_o;
+  output wire [ETA_W-1:0] pus_row_eta_o;
+  output wire [JET_SLOTS*CAND_W-1:0] pus_row_cand_o;
+
+  // SIDEBAND
+  reg [STAGES-1:0] valid_q;
+  reg [STAGES-1:0] first_q;
+  reg [STAGES-1:0] last_q;
+  reg [STAGES*ETA_W-1:0] eta_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= {STAGES{1'b0}};
+      first_q <= {STAGES{1'b0}};
+      last_q  <= {STAGES{1'b0}};
+      eta_q   <= {(STAGES * ETA_W) {1'b0}};
+    end else begin
+      valid_q <= {valid_q[STAGES-2:0], jet_row_valid_i};
+      first_q <= {first_q[STAGES-2:0], jet_row_valid_i & jet_row_first_i};
+      last_q  <= {last_q[STAGES-2:0], jet_row_valid_i & jet_row_last_i};
+      eta_q   <= {eta_q[(STAGES-1)*ETA_W-1:0], jet_row_eta_i};
+    end
+  end
+
+  assign pus_row_valid_o = valid_q[STAGES-1];
+  assign pus_row_first_o = first_q[STAGES-1];
+  assign pus_row_last_o  = last_q[STAGES-1];
+  assign pus_row_eta_o   = eta_q[(STAGES-1)*ETA_W+:ETA_W];
+
+  // CALIBRATION TABLE
+  wire [RING_W-1:0] ring_table;
+
+  amu_pus_table u_table (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .read_i         (jet_row_valid_i),
+      .read_bank_i    (jet_row_bank_i),
+      .read_ring_i    (jet_row_eta_i[RING_ADDR_W-1:0]),
+      .table_o        (ring_table),
+      .cfgbus_valid_i (cfgbus_valid_i),
+      .cfgbus_ready_o (cfgbus_ready_o),
+      .cfgbus_write_i (cfgbus_write_i),
+      .cfgbus_bank_i  (cfgbus_bank_i),
+      .cfgbus_addr_i  (cfgbus_addr_i),
+      .cfgbus_wdata_i (cfgbus_wdata_i),
+      .cfgbus_rvalid_o(cfgbus_rvalid_o),
+      .cfgbus_rdata_o (cfgbus_rdata_o),
+      .clear_done_o   (clear_done_o)
+  );
+
+  // SLOTS
+  wire strips_mode = cfg_pus_mode_i[jet_row_bank_i] == PUS_MODE_STRIPS[0];
+  wire [ETA_W-1:0] last_eta = eta_q[(ETA_STAGE-1)*ETA_W+:ETA_W];
+
+  genvar slot;
+  generate
+    for (slot = 0; slot < JET_SLOTS; slot = slot + 1) begin : g_slot
+      amu_pus_jcal u_jcal (
+          .clk_i        (clk_i),
+          .rst_ni       (rst_ni),
+          .strips_mode_i(strips_mode),
+          .slot_valid_i (jet_row_valid_i & jet_slot_valid_i[slot]),
+          .slot_phi_i   (jet_slot_phi_i[slot*PHI_W+:PHI_W]),
+          .slot_sum_i   (jet_slot_sum_i[slot*JET_SUM_W+:JET_SUM_W]),
+          .slot_strips_i(jet_slot_strips_i[slot*SLOT_STRIPS_W+:SLOT_STRIPS_W]),
+          .slot_sat_i   (jet_slot_sat_i[slot]),
+          .table_i      (ring_table),
+          .row_eta_i    (last_eta),
+          .cand_o       (pus_row_cand_o[slot*CAND_W+:CAND_W])
+      );
+    end
+  endgenerate
+
+endmodule
