@@ -1,0 +1,34 @@
++incdir+rtl/include
++define+AMU_BUILD_SMALL
+rtl/common/amu_sync.v
+rtl/common/amu_reset_sync.v
+rtl/common/amu_crc32.v
+rtl/common/amu_ram_sp.v
+rtl/common/amu_ram_1r1w.v
+rtl/units/amu_cal.v
+rtl/units/amu_cal_tower.v
+rtl/units/amu_cfg.v
+rtl/units/amu_cfg_axil.v
+rtl/units/amu_cfg_bus.v
+rtl/units/amu_cfg_commit.v
+rtl/units/amu_cfg_decode.v
+rtl/units/amu_cfg_regs.v
+rtl/units/amu_cfg_timing.v
+rtl/units/amu_jet.v
+rtl/units/amu_jet_pack.v
+rtl/units/amu_jet_seed.v
+rtl/units/amu_jet_sums.v
+rtl/units/amu_lbf.v
+rtl/units/amu_lnk.v
+rtl/units/amu_lnk_count.v
+rtl/units/amu_lnk_regs.v
+rtl/units/amu_lnk_rx.v
+rtl/units/amu_ofm.v
+rtl/units/amu_pus.v
+rtl/units/amu_pus_jcal.v
+rtl/units/amu_pus_table.v
+rtl/units/amu_srt.v
+rtl/units/amu_srt_cmp.v
+rtl/units/amu_srt_pick.v
+rtl/units/amu_srt_row.v
+rtl/amu_top.v
