@@ -32,6 +32,7 @@ module amu_ofm (
 
   `include "amu_defs.vh"
 
+  localparam integer START_DELAY = OFM_FRAME_START - 1;  // record to the cycle before word 0
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_PTR_W = 2;
   localparam integer LIST_W = TOP_N * CAND_W;
@@ -89,7 +90,7 @@ module amu_ofm (
   wire [QUEUE_PTR_W-1:0] queue_newest;
 
   // FRAME SEQUENCER
-  reg [OFM_FRAME_START-1:0] start_pipe_q;
+  reg [START_DELAY-1:0] start_pipe_q;
   reg frame_sent_q;
   reg frame_bank_q;
   reg frame_sat_q;
@@ -112,15 +113,15 @@ module amu_ofm (
   integer word;
 
   assign queue_newest = queue_tail_q - 1'b1;
-  assign frame_pop = start_pipe_q[OFM_FRAME_START-1];
+  assign frame_pop = start_pipe_q[START_DELAY-1];
   assign pop_dropped = queue_dropped_q[queue_head_q] | tmg_resync_i;
 
   // START DELAY LINE
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      start_pipe_q <= {OFM_FRAME_START{1'b0}};
+      start_pipe_q <= {START_DELAY{1'b0}};
     end else begin
-      start_pipe_q <= {start_pipe_q[OFM_FRAME_START-2:0], evt_valid_i};
+      start_pipe_q <= {start_pipe_q[START_DELAY-2:0], evt_valid_i};
     end
   end
 
