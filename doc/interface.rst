@@ -165,8 +165,8 @@ no event is started.
   every table read as zero, the active bank is 0, every link is unlocked
   and masked, and the event count is not loaded.
 * The first event starts in the slot that begins at the first orbit marker
-  after the sweep has ended. Orbit markers during the sweep start no event,
-  and the first marker after reset is excused from the orbit check.
+  after the sweep has ended. Orbit markers during the sweep are ignored, and
+  the first marker after the sweep is excused from the orbit check.
 * A TCK reset alone resets the TAP and the JTAG bridge. A core transaction
   already issued by the bridge finishes and its response is discarded. The
   next request after the TCK reset is never taken for the old one.
@@ -191,8 +191,8 @@ first crossing.
   3,563 to 0.
 * An orbit marker is expected in the same cycle as a crossing strobe and
   exactly 3,564 crossing strobes after the previous marker. A marker that
-  breaks either rule, other than the first after reset or resync,
-  increments ORBIT_ERRORS. Every marker realigns the slot phase.
+  breaks either rule, other than the first after the sweep or after a
+  resync, increments ORBIT_ERRORS. Every marker realigns the slot phase.
 * Each accept strobe increments ACCEPTS.
 * A resync strobe is described under Resync.
 

@@ -101,7 +101,7 @@ module amu_cfg_timing (
 
   // ORBIT CHECK
   reg  [STROBE_W-1:0] strobes_q;
-  reg                 first_q;  // next marker is the first after reset or resync
+  reg                 first_q;  // next marker is the first after the sweep or a resync
   reg                 orbit_error_q;
   wire                marker_bad = ~tmg_bc_i | (strobes_q != STROBES_EXPECTED);
 
@@ -111,7 +111,7 @@ module amu_cfg_timing (
       first_q       <= 1'b1;
       orbit_error_q <= 1'b0;
     end else begin
-      orbit_error_q <= tmg_orbit_i & ~first_q & marker_bad;
+      orbit_error_q <= tmg_orbit_i & sweep_done_q & ~first_q & marker_bad;
       if (tmg_orbit_i) begin
         strobes_q <= {STROBE_W{1'b0}};
       end else if (tmg_bc_i && (strobes_q != STROBES_MAX)) begin
@@ -119,7 +119,7 @@ module amu_cfg_timing (
       end
       if (tmg_resync_i) begin
         first_q <= 1'b1;
-      end else if (tmg_orbit_i) begin
+      end else if (tmg_orbit_i && sweep_done_q) begin
         first_q <= 1'b0;
       end
     end
