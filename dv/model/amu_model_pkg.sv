@@ -1,0 +1,957 @@
+package amu_model_pkg;
+
+  import amu_dpi_pkg::*;
+
+`include "amu_defs.vh"
+
+  localparam integer HIST_DEPTH = 256;
+  localparam integer CNT_EVENTS = 0;
+  localparam integer CNT_FRAMES = 1;
+  localparam integer CNT_COMMITS = 2;
+  localparam integer CNT_REFUSED_WRITE_PENDING = 3;
+  localparam integer CNT_REFUSED_BUSY = 4;
+  localparam integer CNT_REFUSED_TOO_LATE = 5;
+  localparam integer CNT_REFUSED_CRC = 6;
+  localparam integer CNT_ACCEPTS = 7;
+  localparam integer CNT_RESYNCS = 8;
+  localparam integer CNT_ORBIT_ERRORS = 9;
+  localparam integer CNT_SATURATIONS = 10;
+  localparam integer CNT_DROPPED = 11;
+  localparam integer NUM_COUNTERS = 12;
+
+  // COMMIT STATES AND OUTCOMES
+  localparam integer COMMIT_IDLE = 0;
+  localparam integer COMMIT_CHECKING = 1;
+  localparam integer COMMIT_ARMED = 2;
+
+  localparam integer OUTCOME_NONE = 0;
+  localparam integer OUTCOME_CHECKING = 1;
+  localparam integer OUTCOME_ARMED = 2;
+  localparam integer OUTCOME_SWITCHED = 3;
+  localparam integer OUTCOME_WRITE_PENDING = 4;
+  localparam integer OUTCOME_BUSY = 5;
+  localparam integer OUTCOME_TOO_LATE = 6;
+  localparam integer OUTCOME_CRC_MISMATCH = 7;
+
+  localparam [1:0] RESP_OKAY = 2'b00;
+  localparam [1:0] RESP_SLVERR = 2'b10;
+
+  localparam integer SCALAR_WORD_MASK[CFG_SCALAR_WORDS] = '{
+      'h7FFF, 'h1, 'h3FF, 'h3FF, 'h3FFF, 'h7, 'h3F3F, 'h3F3F, 'hFFFF
+  };
+
+  typedef struct {
+    int unsigned et;
+    int eta;
+    int phi;
+    bit sat;
+  } jet_t;
+
+  // a - b modulo 2^32 below 2^31
+  function automatic bit serial_ge(bit [31:0] a, bit [31:0] b);
+    bit [31:0] difference;
+    difference = a - b;
+    return difference[31] == 1'b0;
+  endfunction
+
+  // BANKED SPACE MAP
+
+  // Implemented bits of a banked offset. Returns 0 for an offset outside
+  // the built part of the map.
+  function automatic bit bank_word_info(int unsigned offset, output bit [31:0] implemented);
+    int unsigned index;
+    implemented = '0;
+    if (offset[1:0] != 2'b00) return 1'b0;
+    index = offset >> 2;
+    if (offset <= 'h20) begin
+      implemented = SCALAR_WORD_MASK[index];
+      return 1'b1;
+    end
+    if (offset >= 'h800 && offset < 'h800 + 4 * NUM_ROWS * CAL_SEGMENTS) begin
+      implemented = 32'h7FFF_FFFF;
+      return 1'b1;
+    end
+    if (offset >= 'h1000 && offset < 'h1000 + 16 * NUM_ROWS) begin
+      case ((offset >> 2) % 4)
+        0, 1: implemented = 32'hFFFF_FFFF;
+        2: implemented = 32'h0000_00FF;
+        default: return 1'b0;
+      endcase
+      return 1'b1;
+    end
+    if (offset >= 'h2000 && offset < 'h2000 + 4 * NUM_ROWS * 2 * JCAL_SEGMENTS) begin
+      implemented = (((offset - 'h2000) >> 2) % 2 == 0) ? 32'h1FFF_FFFF : 32'h0000_FFFF;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Offsets in the order the bank check reads them
+  function automatic void bank_crc_order(ref int unsigned order[$]);
+    order.delete();
+    for (int i = 0; i < CFG_SCALAR_WORDS; i++) order.push_back(4 * i);
+    for (int i = 0; i < NUM_ROWS * CAL_SEGMENTS; i++) order.push_back('h800 + 4 * i);
+    for (int r = 0; r < NUM_ROWS; r++)
+      for (int w = 0; w < CAL_MASK_WORDS; w++) order.push_back('h1000 + 4 * (4 * r + w));
+    for (int i = 0; i < NUM_ROWS * 2 * JCAL_SEGMENTS; i++) order.push_back('h2000 + 4 * i);
+  endfunction
+
+  // BANK CONTENT
+
+  class amu_bank;
+    bit [31:0] word[int unsigned];
+
+    function bit [31:0] get(int unsigned offset);
+      return word.exists(offset) ? word[offset] : 32'h0;
+    endfunction
+
+    function void set(int unsigned offset, bit [31:0] value);
+      bit [31:0] implemented;
+      if (bank_word_info(offset, implemented)) word[offset] = value & implemented;
+    endfunction
+
+    function void clear();
+      word.delete();
+    endfunction
+
+    function amu_bank copy();
+      amu_bank other = new();
+      other.word = word;
+      return other;
+    endfunction
+
+    function bit [31:0] crc();
+      int unsigned order[$];
+      bit [31:0] value;
+      value = 32'h0;
+      bank_crc_order(order);
+      foreach (order[i]) value = amu_dpi_crc32_word(value, {32'h0, get(order[i])}, 4);
+      return value;
+    endfunction
+  endclass
+
+  // Decoded fields of one bank, as an event sees them
+  class amu_bank_cfg;
+    bit [14:0] config_id;
+    bit pus_mode;
+    bit [9:0] jet_seed_thr;
+    bit [8:0] cal_bp[NUM_ROWS][CAL_SEGMENTS];
+    bit [11:0] cal_slope[NUM_ROWS][CAL_SEGMENTS];
+    bit [9:0] cal_offset[NUM_ROWS][CAL_SEGMENTS];
+    bit [NUM_PHI-1:0] tower_mask[NUM_ROWS];
+    bit [16:0] jcal_bp[NUM_ROWS][JCAL_SEGMENTS];
+    bit [11:0] jcal_slope[NUM_ROWS][JCAL_SEGMENTS];
+    bit [15:0] jcal_offset[NUM_ROWS][JCAL_SEGMENTS];
+
+    function new(amu_bank bank = null);
+      bit [31:0] value;
+      if (bank == null) return;
+      config_id = bank.get('h0) & 'h7FFF;
+      pus_mode = bank.get('h4) & 1;
+      jet_seed_thr = bank.get('h8) & 'h3FF;
+      for (int r = 0; r < NUM_ROWS; r++) begin
+        for (int s = 0; s < CAL_SEGMENTS; s++) begin
+          value = bank.get('h800 + 4 * (8 * r + s));
+          cal_bp[r][s] = value[8:0];
+          cal_slope[r][s] = value[20:9];
+          cal_offset[r][s] = value[30:21];
+        end
+        tower_mask[r] = {bank.get('h1000 + 4 * (4 * r + 2)) & 'hFF,
+                         bank.get('h1000 + 4 * (4 * r + 1)),
+                         bank.get('h1000 + 4 * (4 * r))};
+        for (int s = 0; s < JCAL_SEGMENTS; s++) begin
+          value = bank.get('h2000 + 4 * (16 * r + 2 * s));
+          jcal_bp[r][s] = value[16:0];
+          jcal_slope[r][s] = value[28:17];
+          value = bank.get('h2004 + 4 * (16 * r + 2 * s));
+          jcal_offset[r][s] = value[15:0];
+        end
+      end
+    endfunction
+  endclass
+
+  // TOWER CALIBRATION
+
+  function automatic bit [17:0] calibrate_et(bit [8:0] raw, int ring, amu_bank_cfg cfg);
+    int segment;
+    longint y;
+    if (raw == 0) return 18'h0;
+    if (raw == TWR_ET_SAT) return CAL_ET_MAX;
+    segment = -1;
+    for (int s = 0; s < CAL_SEGMENTS; s++) if (raw >= cfg.cal_bp[ring][s]) segment = s;
+    if (segment < 0) return 18'h0;
+    y = longint'(cfg.cal_offset[ring][segment]) * 256
+        + longint'(cfg.cal_slope[ring][segment]) * (longint'(raw) - cfg.cal_bp[ring][segment]);
+    if (y > CAL_ET_MAX) y = CAL_ET_MAX;
+    return y[17:0];
+  endfunction
+
+  // JET CALIBRATION
+
+  function automatic int unsigned calibrate_jet(longint x, int ring, amu_bank_cfg cfg);
+    int segment;
+    longint y;
+    longint et;
+    if (x <= 0) return 0;
+    segment = -1;
+    for (int s = 0; s < JCAL_SEGMENTS; s++)
+      if (x >= longint'(cfg.jcal_bp[ring][s]) * 256) segment = s;
+    if (segment < 0) return 0;
+    y = longint'(cfg.jcal_offset[ring][segment]) * (longint'(1) << 18)
+        + longint'(cfg.jcal_slope[ring][segment]) * (x - longint'(cfg.jcal_bp[ring][segment]) * 256);
+    et = (y + (longint'(1) << 17)) >>> 18;
+    if (et > 'hFFFF) et = 'hFFFF;
+    return int'(et);
+  endfunction
+
+  // JET FINDER
+
+  class amu_jet_finder;
+    int unsigned et[NUM_ROWS][NUM_PHI];
+    bit sat[NUM_ROWS][NUM_PHI];
+
+    function int unsigned at(int eta, int phi);
+      if (eta < 0 || eta >= NUM_ROWS) return 0;
+      return et[eta][(phi % NUM_PHI + NUM_PHI) % NUM_PHI];
+    endfunction
+
+    function bit sat_at(int eta, int phi);
+      if (eta < 0 || eta >= NUM_ROWS) return 0;
+      return sat[eta][(phi % NUM_PHI + NUM_PHI) % NUM_PHI];
+    endfunction
+
+    function longint box(int eta0, int eta1, int phi0, int phi1);
+      longint total = 0;
+      for (int e = eta0; e <= eta1; e++) for (int p = phi0; p <= phi1; p++) total += at(e, p);
+      return total;
+    endfunction
+
+    // Centre-row tie-break of one row
+    function void row_condition(int eta, output bit centre[NUM_PHI]);
+      bit t[NUM_PHI];
+      bit f[NUM_PHI];
+      bit any_clean;
+      int highest_t;
+      int unsigned e;
+      any_clean = 0;
+      highest_t = -1;
+      for (int p = 0; p < NUM_PHI; p++) begin
+        e = at(eta, p);
+        t[p] = 1;
+        f[p] = 0;
+        for (int k = 1; k <= WIN_HALF; k++) begin
+          if (e < at(eta, p + k) || e < at(eta, p - k)) t[p] = 0;
+          if (e == at(eta, p + k)) f[p] = 1;
+        end
+        if (t[p] && !f[p]) any_clean = 1;
+        if (t[p]) highest_t = p;
+      end
+      for (int p = 0; p < NUM_PHI; p++)
+        centre[p] = t[p] && (!f[p] || (!any_clean && p == highest_t));
+    endfunction
+
+    function bit is_seed(int eta, int phi, bit centre_ok, int unsigned thr);
+      int unsigned e;
+      e = at(eta, phi);
+      if (e < thr * 256) return 0;
+      if (!centre_ok) return 0;
+      for (int d = 1; d <= WIN_HALF; d++)
+        for (int k = -WIN_HALF; k <= WIN_HALF; k++) begin
+          if (e <= at(eta + d, phi + k)) return 0;
+          if (e < at(eta - d, phi + k)) return 0;
+        end
+      return 1;
+    endfunction
+
+    // Jets of the event in raster order, ET 0 included
+    function void find(amu_bank_cfg cfg, ref jet_t jets[$]);
+      bit centre[NUM_PHI];
+      longint sum;
+      longint strip[4];
+      longint pileup;
+      longint low3;
+      bit window_sat;
+      jet_t jet;
+      jets.delete();
+      for (int eta = 0; eta < NUM_ROWS; eta++) begin
+        row_condition(eta, centre);
+        for (int phi = 0; phi < NUM_PHI; phi++) begin
+          if (!is_seed(eta, phi, centre[phi], cfg.jet_seed_thr)) continue;
+          sum = box(eta - WIN_HALF, eta + WIN_HALF, phi - WIN_HALF, phi + WIN_HALF);
+          if (cfg.pus_mode) begin
+            strip[0] = box(eta - WIN_REACH, eta - WIN_HALF - 1, phi - WIN_HALF, phi + WIN_HALF);
+            strip[1] = box(eta + WIN_HALF + 1, eta + WIN_REACH, phi - WIN_HALF, phi + WIN_HALF);
+            strip[2] = box(eta - WIN_HALF, eta + WIN_HALF, phi - WIN_REACH, phi - WIN_HALF - 1);
+            strip[3] = box(eta - WIN_HALF, eta + WIN_HALF, phi + WIN_HALF + 1, phi + WIN_REACH);
+            low3 = strip[0] + strip[1] + strip[2] + strip[3];
+            pileup = strip[0];
+            for (int i = 1; i < 4; i++) if (strip[i] > pileup) pileup = strip[i];
+            pileup = low3 - pileup;
+            sum = (sum > pileup) ? sum - pileup : 0;
+          end
+          window_sat = 0;
+          for (int e = eta - WIN_HALF; e <= eta + WIN_HALF; e++)
+            for (int p = phi - WIN_HALF; p <= phi + WIN_HALF; p++)
+              if (sat_at(e, p)) window_sat = 1;
+          jet.eta = eta;
+          jet.phi = phi;
+          jet.et = window_sat ? 'hFFFF : calibrate_jet(sum, eta, cfg);
+          jet.sat = (jet.et == 'hFFFF);
+          jets.push_back(jet);
+        end
+      end
+    endfunction
+  endclass
+
+  function automatic bit jet_before(jet_t a, jet_t b);
+    if (a.et != b.et) return a.et > b.et;
+    if (a.eta != b.eta) return a.eta < b.eta;
+    return a.phi < b.phi;
+  endfunction
+
+  // Best TOP_N of non-zero ET, padded with zero words
+  function automatic void jet_list(jet_t jets[$], output bit [31:0] words[TOP_N]);
+    jet_t kept[$];
+    jet_t item;
+    int position;
+    foreach (jets[i]) begin
+      if (jets[i].et == 0) continue;
+      position = kept.size();
+      while (position > 0 && jet_before(jets[i], kept[position-1])) position--;
+      kept.insert(position, jets[i]);
+    end
+    for (int i = 0; i < TOP_N; i++) begin
+      words[i] = 32'h0;
+      if (i < kept.size()) begin
+        item = kept[i];
+        words[i][15:0] = item.et[15:0];
+        words[i][21:16] = item.eta[5:0];
+        words[i][28:22] = item.phi[6:0];
+        words[i][29] = item.sat;
+      end
+    end
+  endfunction
+
+  // EVENT RECORD
+
+  class amu_event;
+    longint slot_start;
+    longint tag_cycle;
+    longint trailer_cycle;      // latest allowed trailer arrival
+    longint crc_cycle;
+    longint frame_start;
+    longint last_word_cycle;    // latest trailer actually received, -1 if none
+    int window;
+    bit [11:0] bcid;
+    bit [31:0] number;
+    bit predicted;
+    bit restart;
+    bit bank;
+    amu_bank_cfg cfg;
+    bit [NUM_LINKS-1:0] mask;
+    bit [NUM_LINKS-1:0] errored;
+    bit [NUM_LINKS-1:0] checked;   // SOF at its locked position, rows and trailer checked
+    int position[NUM_LINKS];       // cycle of the SOF of each checked link
+    bit saturated;
+    bit built;
+    bit dropped;
+    bit [31:0] raw_rows[NUM_ROWS][NUM_LINKS];
+    bit [63:0] frame[OFM_LINKS][OFM_FRAME_WORDS];
+    bit [31:0] jet_words[TOP_N];
+  endclass
+
+  function automatic void build_frame(amu_event ev);
+    bit [31:0] slot[OFM_SLOTS];
+    bit [63:0] header0;
+    bit [31:0] crc;
+    foreach (slot[i]) slot[i] = 32'h0;
+    for (int i = 0; i < TOP_N; i++) slot[OFM_JET_SLOT0+i] = ev.jet_words[i];
+
+    header0 = '0;
+    header0[31:0] = ev.number;
+    header0[43:32] = ev.bcid;
+    header0[58:44] = ev.cfg.config_id;
+    header0[59] = ev.bank;
+    header0[60] = ev.predicted;
+    header0[61] = ev.saturated;
+    header0[62] = |ev.errored;
+    header0[63] = ev.restart;
+
+    for (int k = 0; k < OFM_LINKS; k++) begin
+      ev.frame[k][0] = header0;
+      ev.frame[k][1] = '0;
+      ev.frame[k][1][35:0] = ev.mask;
+      ev.frame[k][1][44:36] = ev.errored[9*k+:9];
+      for (int p = 0; p < OFM_PAYLOAD_WORDS; p++)
+        ev.frame[k][2+p] = {slot[8*p+2*k+1], slot[8*p+2*k]};
+      crc = 32'h0;
+      for (int w = 0; w < 2 + OFM_PAYLOAD_WORDS; w++)
+        crc = amu_dpi_crc32_word(crc, ev.frame[k][w], 8);
+      ev.frame[k][2+OFM_PAYLOAD_WORDS] = {32'h0, crc};
+    end
+  endfunction
+
+  // Towers, jets and frame of an event whose rows are in place
+  function automatic void process_event(amu_event ev);
+    amu_jet_finder finder = new();
+    jet_t jets[$];
+    bit [15:0] tower;
+    int phi;
+    bit [17:0] et;
+    ev.saturated = 0;
+    for (int r = 0; r < NUM_ROWS; r++)
+      for (int l = 0; l < NUM_LINKS; l++)
+        for (int h = 0; h < TOWERS_PER_LINK; h++) begin
+          phi = 2 * l + h;
+          tower = ev.raw_rows[r][l][16*h+:16];
+          if (ev.cfg.tower_mask[r][phi]) tower = '0;
+          et = calibrate_et(tower[8:0], r, ev.cfg);
+          finder.et[r][phi] = et;
+          finder.sat[r][phi] = (et == CAL_ET_MAX);
+          if (et == CAL_ET_MAX) ev.saturated = 1;
+        end
+    finder.find(ev.cfg, jets);
+    jet_list(jets, ev.jet_words);
+    build_frame(ev);
+    ev.built = 1;
+  endfunction
+
+  // CHIP MODEL
+
+  class amu_model;
+    // Timing
+    bit sweep_done;
+    bit running;
+    bit anchored;
+    longint anchor;
+    bit first_marker;
+    int strobes_since_marker;
+    int window;
+
+    // Link history, one entry per cycle
+    bit [31:0] hist_data[HIST_DEPTH][NUM_LINKS];
+    bit [NUM_LINKS-1:0] hist_ctrl[HIST_DEPTH];
+    longint hist_cycle[HIST_DEPTH];
+
+    // Link state
+    bit [NUM_LINKS-1:0] locked;
+    bit [NUM_LINKS-1:0] masked;
+    bit [NUM_LINKS-1:0] last_mask;
+    int skew[NUM_LINKS];
+    int good[NUM_LINKS];
+    int link_crc_errors[NUM_LINKS];
+    int link_align_losses[NUM_LINKS];
+    int link_masked_events[NUM_LINKS];
+
+    // Event count
+    bit count_loaded;
+    bit [31:0] count;
+    bit [31:0] predicted_next;
+    bit vote_missed;
+    bit [31:0] missed_vote;
+    bit restart_pending;
+    bit [31:0] last_event;
+
+    // Banks and commit
+    amu_bank bank[2];
+    bit active;
+    int commit_state;
+    int outcome;
+    bit [31:0] commit_event;
+    longint check_end;
+    bit [31:0] bank_crc;
+    bit [31:0] computed_crc;
+    bit entered_valid;
+    bit [31:0] last_entered;
+    int inflight[2];
+    bit [31:0] counter[NUM_COUNTERS];
+
+    // Events between slot start and last frame word
+    amu_event pending[$];
+    amu_event flight[$];
+    amu_event frames[$];
+    bit verbose;
+
+    function new();
+      bank[0] = new();
+      bank[1] = new();
+      reset();
+    endfunction
+
+    function void reset();
+      sweep_done = 0;
+      running = 0;
+      anchored = 0;
+      first_marker = 1;
+      strobes_since_marker = 0;
+      window = LNK_WINDOW_RESET;
+      foreach (hist_cycle[i]) hist_cycle[i] = -1;
+      locked = '0;
+      masked = '1;
+      last_mask = '1;
+      foreach (skew[l]) begin
+        skew[l] = 0;
+        good[l] = 0;
+        link_crc_errors[l] = 0;
+        link_align_losses[l] = 0;
+        link_masked_events[l] = 0;
+      end
+      count_loaded = 0;
+      count = 0;
+      predicted_next = 0;
+      vote_missed = 0;
+      restart_pending = 1;
+      last_event = 0;
+      bank[0].clear();
+      bank[1].clear();
+      active = 0;
+      commit_state = COMMIT_IDLE;
+      outcome = OUTCOME_NONE;
+      bank_crc = 0;
+      computed_crc = 0;
+      entered_valid = 0;
+      inflight[0] = 0;
+      inflight[1] = 0;
+      foreach (counter[i]) counter[i] = 0;
+      pending.delete();
+      flight.delete();
+      frames.delete();
+    endfunction
+
+    function void bump(int index);
+      if (counter[index] != 32'hFFFF_FFFF) counter[index]++;
+    endfunction
+
+    function bit shadow_locked();
+      return commit_state != COMMIT_IDLE || inflight[!active] != 0;
+    endfunction
+
+    // PIN SAMPLES
+
+    function void sample_links(longint cycle, bit [NUM_LINKS*LINK_W-1:0] data,
+                               bit [NUM_LINKS-1:0] ctrl);
+      int slot;
+      slot = int'(cycle % HIST_DEPTH);
+      for (int l = 0; l < NUM_LINKS; l++) hist_data[slot][l] = data[l*LINK_W+:LINK_W];
+      hist_ctrl[slot] = ctrl;
+      hist_cycle[slot] = cycle;
+    endfunction
+
+    function bit word_at(longint cycle, int link, output bit [31:0] data);
+      int slot;
+      slot = int'(cycle % HIST_DEPTH);
+      if (cycle < 0 || hist_cycle[slot] != cycle) begin
+        data = LNK_IDLE_WORD;
+        return 1'b1;
+      end
+      data = hist_data[slot][link];
+      return hist_ctrl[slot][link];
+    endfunction
+
+    // Timing inputs sampled in this cycle, after tick()
+    function void timing(longint cycle, bit bc, bit orbit, bit accept, bit resync);
+      if (!sweep_done) return;
+      if (bc) strobes_since_marker++;
+      if (accept) bump(CNT_ACCEPTS);
+      if (orbit) begin
+        if (!first_marker && (!bc || strobes_since_marker != ORBIT_CROSSINGS))
+          bump(CNT_ORBIT_ERRORS);
+        first_marker = 0;
+        strobes_since_marker = 0;
+        anchor = cycle + 1;
+        anchored = 1;
+        running = 1;
+      end
+      if (resync) do_resync(cycle);
+    endfunction
+
+    function void do_resync(longint cycle);
+      amu_event keep[$];
+      bump(CNT_RESYNCS);
+      running = 0;
+      first_marker = 1;
+      pending.delete();
+      foreach (flight[i]) begin
+        if (flight[i].frame_start > cycle + 1) begin
+          flight[i].dropped = 1;
+          bump(CNT_DROPPED);
+        end
+      end
+      foreach (frames[i]) if (!frames[i].dropped) keep.push_back(frames[i]);
+      frames = keep;
+      count_loaded = 0;
+      predicted_next = 0;
+      vote_missed = 0;
+      restart_pending = 1;
+    endfunction
+
+    // CYCLE STEP
+
+    function void tick(longint cycle);
+      amu_event ev;
+      amu_event keep[$];
+
+      // slot start
+      if (running && anchored && cycle >= anchor && (cycle - anchor) % SLOT_CYCLES == 0) begin
+        ev = new();
+        ev.slot_start = cycle;
+        ev.window = window;
+        ev.bcid = ((cycle - anchor) / SLOT_CYCLES * SLOT_CROSSINGS) % ORBIT_CROSSINGS;
+        ev.tag_cycle = cycle + window + LNK_DLY;
+        ev.trailer_cycle = cycle + window + NUM_ROWS + 2;
+        ev.crc_cycle = ev.trailer_cycle + LATENCY_FIXED;
+        ev.frame_start = ev.crc_cycle - (OFM_FRAME_WORDS - 1);
+        pending.push_back(ev);
+      end
+
+      // tag
+      while (pending.size() > 0 && pending[0].tag_cycle == cycle) begin
+        ev = pending.pop_front();
+        header(ev);
+        tag(ev);
+        flight.push_back(ev);
+      end
+
+      // check end
+      if (commit_state == COMMIT_CHECKING && cycle == check_end) begin
+        computed_crc = bank[!active].crc();
+        if (computed_crc != bank_crc) begin
+          commit_state = COMMIT_IDLE;
+          refuse(OUTCOME_CRC_MISMATCH);
+        end else if (entered_valid && serial_ge(last_entered, commit_event)) begin
+          commit_state = COMMIT_IDLE;
+          refuse(OUTCOME_TOO_LATE);
+        end else begin
+          commit_state = COMMIT_ARMED;
+          outcome = OUTCOME_ARMED;
+        end
+      end
+
+      // rows and trailer
+      foreach (flight[i]) begin
+        if (!flight[i].built && cycle == flight[i].trailer_cycle + 1) begin
+          trailer(flight[i]);
+          process_event(flight[i]);
+          if (!flight[i].dropped) frames.push_back(flight[i]);
+        end
+      end
+
+      // drain
+      foreach (flight[i]) begin
+        if (cycle == flight[i].crc_cycle) begin
+          inflight[flight[i].bank]--;
+          if (!flight[i].dropped) begin
+            bump(CNT_FRAMES);
+            if (flight[i].saturated) bump(CNT_SATURATIONS);
+          end
+        end
+      end
+      foreach (flight[i]) if (cycle < flight[i].crc_cycle) keep.push_back(flight[i]);
+      flight = keep;
+    endfunction
+
+    // A refusal leaves a commit in progress alone
+    function void refuse(int code);
+      outcome = code;
+      case (code)
+        OUTCOME_WRITE_PENDING: bump(CNT_REFUSED_WRITE_PENDING);
+        OUTCOME_BUSY: bump(CNT_REFUSED_BUSY);
+        OUTCOME_TOO_LATE: bump(CNT_REFUSED_TOO_LATE);
+        OUTCOME_CRC_MISMATCH: bump(CNT_REFUSED_CRC);
+        default: ;
+      endcase
+    endfunction
+
+    // LINK HEADER, EVENT NUMBER AND MASK
+
+    function bit sof_ok(bit ctrl, bit [31:0] data, bit [11:0] bcid);
+      return ctrl && data[31:24] == LNK_SOF_CODE && data[23:0] == {12'h0, bcid};
+    endfunction
+
+    function void header(amu_event ev);
+      bit [31:0] data;
+      bit ctrl;
+      bit [31:0] word1[NUM_LINKS];
+      bit [NUM_LINKS-1:0] voter;
+      bit [NUM_LINKS-1:0] align_loss;
+      bit [NUM_LINKS-1:0] mismatch;
+      int ones[32];
+      int voters;
+      bit [31:0] vote;
+      longint latest;
+
+      voter = '0;
+      align_loss = '0;
+      mismatch = '0;
+      latest = ev.slot_start + ev.window;
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        ev.position[l] = -1;
+        if (locked[l]) begin
+          ctrl = word_at(latest - skew[l], l, data);
+          if (sof_ok(ctrl, data, ev.bcid)) begin
+            voter[l] = 1;
+          end else begin
+            align_loss[l] = 1;
+            locked[l] = 0;
+            masked[l] = 1;
+            good[l] = 0;
+            if (link_align_losses[l] < 'hFFFF) link_align_losses[l]++;
+          end
+        end else begin
+          for (int k = LNK_SKEW_MAX; k >= 0; k--) begin
+            ctrl = word_at(latest - k, l, data);
+            if (sof_ok(ctrl, data, ev.bcid)) begin
+              locked[l] = 1;
+              skew[l] = k;
+              voter[l] = 1;
+              break;
+            end
+          end
+        end
+        if (voter[l]) begin
+          ev.position[l] = int'(latest - skew[l] - ev.slot_start);
+          void'(word_at(latest - skew[l] + 1, l, word1[l]));
+        end
+      end
+
+      // vote
+      voters = 0;
+      foreach (ones[b]) ones[b] = 0;
+      for (int l = 0; l < NUM_LINKS; l++)
+        if (voter[l]) begin
+          voters++;
+          for (int b = 0; b < 32; b++) ones[b] += word1[l][b];
+        end
+      for (int b = 0; b < 32; b++) vote[b] = (2 * ones[b] > voters);
+
+      if (!count_loaded) begin
+        if (voters > 0) begin
+          count_loaded = 1;
+          count = vote;
+          vote_missed = 0;
+        end
+      end else begin
+        count = count + 1;
+        if (voters == 0) vote_missed = 0;
+        else if (vote == count) vote_missed = 0;
+        else if (vote_missed && vote == missed_vote + 1) begin
+          count = vote;
+          vote_missed = 0;
+        end else begin
+          vote_missed = 1;
+          missed_vote = vote;
+        end
+      end
+
+      if (count_loaded) begin
+        ev.number = count;
+        ev.predicted = 0;
+        for (int l = 0; l < NUM_LINKS; l++)
+          if (voter[l] && word1[l] != count) begin
+            mismatch[l] = 1;
+            if (link_align_losses[l] < 'hFFFF) link_align_losses[l]++;
+          end
+      end else begin
+        ev.number = predicted_next;
+        predicted_next++;
+        ev.predicted = 1;
+      end
+      last_event = ev.number;
+      ev.restart = restart_pending;
+      restart_pending = 0;
+
+      ev.checked = voter;
+      ev.mask = masked | mismatch | align_loss | ~locked;
+      ev.errored = align_loss | mismatch;
+      last_mask = ev.mask;
+      for (int l = 0; l < NUM_LINKS; l++)
+        if (ev.mask[l] && link_masked_events[l] < 'hFFFF) link_masked_events[l]++;
+      for (int l = 0; l < NUM_LINKS; l++) if (mismatch[l]) good[l] = -1;
+    endfunction
+
+    function void tag(amu_event ev);
+      if (!ev.predicted) begin
+        if (commit_state == COMMIT_ARMED && serial_ge(ev.number, commit_event)) begin
+          active = !active;
+          commit_state = COMMIT_IDLE;
+          outcome = OUTCOME_SWITCHED;
+          bump(CNT_COMMITS);
+        end
+        entered_valid = 1;
+        last_entered = ev.number;
+      end
+      ev.bank = active;
+      ev.cfg = new(bank[active]);
+      if (verbose)
+        $display("model: cycle %0d tag event 0x%08h%s bank %0d mask 0x%09h", ev.tag_cycle,
+                 ev.number, ev.predicted ? " predicted" : "", active, ev.mask);
+      inflight[active]++;
+      bump(CNT_EVENTS);
+    endfunction
+
+    // ROWS AND TRAILER
+
+    function void trailer(amu_event ev);
+      bit [31:0] data;
+      bit ctrl;
+      bit missing;
+      bit [31:0] crc;
+      longint sof;
+      longint last_word;
+
+      ev.last_word_cycle = -1;
+      for (int r = 0; r < NUM_ROWS; r++)
+        for (int l = 0; l < NUM_LINKS; l++) ev.raw_rows[r][l] = 32'h0;
+
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (!ev.checked[l]) begin
+          if (!locked[l]) good[l] = 0;
+          continue;
+        end
+        sof = ev.slot_start + ev.position[l];
+        missing = 0;
+        crc = 32'h0;
+        for (int w = 0; w < NUM_ROWS + 2; w++) begin
+          ctrl = word_at(sof + w, l, data);
+          crc = amu_dpi_crc32_word(crc, {32'h0, data}, 4);
+          if (w >= 2) begin
+            if (ctrl) missing = 1;
+            else if (!ev.mask[l]) ev.raw_rows[w-2][l] = data;
+          end
+        end
+        last_word = sof + NUM_ROWS + 2;
+        if (last_word > ev.last_word_cycle) ev.last_word_cycle = last_word;
+        ctrl = word_at(sof + NUM_ROWS + 2, l, data);
+        if (ctrl) missing = 1;
+        if (data != crc && link_crc_errors[l] < 'hFFFF) link_crc_errors[l]++;
+        if (missing || data != crc) begin
+          ev.errored[l] = 1;
+          masked[l] = 1;
+          good[l] = 0;
+        end else if (good[l] < 0) begin
+          good[l] = 0;
+        end else begin
+          if (good[l] < LNK_RECOVER_FRAMES) good[l]++;
+          if (good[l] == LNK_RECOVER_FRAMES) masked[l] = 0;
+        end
+      end
+    endfunction
+
+    // HOST PORT
+
+    function bit [1:0] host_write(longint cycle, bit [15:0] address, bit [31:0] data,
+                                  bit [3:0] strobe);
+      bit [31:0] implemented;
+      if (strobe != 4'hF) return RESP_SLVERR;
+      if (address >= 'h8000 && address < 'hC000) begin
+        if (!bank_word_info(address - 'h8000, implemented)) return RESP_SLVERR;
+        if (shadow_locked()) return RESP_SLVERR;
+        bank[!active].set(address - 'h8000, data);
+        return RESP_OKAY;
+      end
+      if (address >= 'hC000) return RESP_SLVERR;
+      case (address)
+        'h010: begin
+          commit(cycle, data);
+          return RESP_OKAY;
+        end
+        'h014: begin
+          if (shadow_locked()) return RESP_SLVERR;
+          bank_crc = data;
+          return RESP_OKAY;
+        end
+        'h020: begin
+          return RESP_OKAY;
+        end
+        'h400: begin
+          window = data[6:0];
+          return RESP_OKAY;
+        end
+        default: return RESP_SLVERR;
+      endcase
+    endfunction
+
+    function void commit(longint cycle, bit [31:0] number);
+      if (commit_state != COMMIT_IDLE || inflight[!active] != 0) begin
+        refuse(OUTCOME_BUSY);
+        return;
+      end
+      if (entered_valid && serial_ge(last_entered, number)) begin
+        refuse(OUTCOME_TOO_LATE);
+        return;
+      end
+      commit_state = COMMIT_CHECKING;
+      outcome = OUTCOME_CHECKING;
+      commit_event = number;
+      check_end = cycle + CFG_CHECK_CYCLES;
+      if (verbose)
+        $display("model: cycle %0d commit for 0x%08h, check ends in cycle %0d", cycle, number,
+                 check_end);
+    endfunction
+
+    // Expected read data, and the bits of it that the model predicts
+    function bit [1:0] host_read(bit [15:0] address, output bit [31:0] data,
+                                 output bit [31:0] care);
+      bit [31:0] implemented;
+      data = 32'h0;
+      care = '1;
+      if (address >= 'h8000) begin
+        if (!bank_word_info(address & 'h3FFF, implemented)) return RESP_SLVERR;
+        data = (address >= 'hC000) ? bank[active].get(address - 'hC000)
+                                   : bank[!active].get(address - 'h8000);
+        return RESP_OKAY;
+      end
+      if (address >= 'h040 && address <= 'h06C && address[1:0] == 0) begin
+        data = counter[(address - 'h40) >> 2];
+        return RESP_OKAY;
+      end
+      if (address >= 'h0C0 && address <= 'h0EC && address[1:0] == 0) begin
+        care = 0;
+        return RESP_OKAY;
+      end
+      if (address >= 'h800 && address < 'h800 + 16 * NUM_LINKS && address[1:0] == 0) begin
+        int l = (address - 'h800) >> 4;
+        case (address[3:2])
+          0: data = link_crc_errors[l];
+          1: data = link_align_losses[l];
+          2: data = link_masked_events[l];
+          3: begin
+            data = {19'h0, skew[l][4:0], 1'b0, good[l] < 0 ? 5'd0 : 5'(good[l]), masked[l],
+                    locked[l]};
+            if (!locked[l]) care = 32'h7F;
+          end
+        endcase
+        return RESP_OKAY;
+      end
+      if (address >= 'hC00 && address < 'hC00 + 16 * NUM_LINKS && address[3:2] != 3 &&
+          address[1:0] == 0) begin
+        care = 0;
+        return RESP_OKAY;
+      end
+      case (address)
+        'h000: data = 32'h414D_5543;
+        'h004: data = {8'h0, 8'(TOP_N), 8'(SLOT_CYCLES), 8'(NUM_ROWS)};
+        'h008:
+        data = {26'h0, 2'(commit_state), !shadow_locked(), active, running, sweep_done};
+        'h00C: data = outcome;
+        'h010: care = 0;
+        'h014: data = bank_crc;
+        'h018: data = computed_crc;
+        'h01C: data = {20'h0, 4'(inflight[1]), 4'h0, 4'(inflight[0])};
+        'h020: data = 0;
+        'h400: data = window;
+        'h404: data = locked[31:0];
+        'h408: data = locked[35:32];
+        'h40C: data = last_mask[31:0];
+        'h410: data = last_mask[35:32];
+        'h414: data = count_loaded;
+        'h418: data = last_event;
+        default: begin
+          return RESP_SLVERR;
+        end
+      endcase
+      return RESP_OKAY;
+    endfunction
+  endclass
+
+endpackage

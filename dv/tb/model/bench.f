@@ -1,0 +1,2 @@
+dv/model/amu_model_pkg.sv
+dv/tb/model/tb_model.sv

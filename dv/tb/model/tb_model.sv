@@ -1,0 +1,363 @@
+module tb_model;
+
+  import amu_dpi_pkg::*;
+  import amu_model_pkg::*;
+
+  int errors = 0;
+
+  task automatic expect_equal(string what, longint seen, longint expected);
+    if (seen !== expected) begin
+      $error("%s: expected %0d (0x%0h), seen %0d (0x%0h)", what, expected, expected, seen, seen);
+      errors++;
+    end
+  endtask
+
+  // Every segment out of reach, so that the highest segment is the one set
+  function automatic amu_bank base_bank();
+    amu_bank bank = new();
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      for (int s = 0; s < CAL_SEGMENTS; s++) bank.set('h800 + 4 * (8 * r + s), 511);
+      for (int s = 0; s < JCAL_SEGMENTS; s++) bank.set('h2000 + 4 * (16 * r + 2 * s), 'h1FFFF);
+    end
+    return bank;
+  endfunction
+
+  // Calibration of every ring with one segment from zero
+  function automatic amu_bank_cfg flat_cfg(int tower_slope, int jet_slope);
+    amu_bank bank = base_bank();
+    amu_bank_cfg cfg;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      bank.set('h800 + 4 * (8 * r), (tower_slope & 'hFFF) << 9);
+      bank.set('h2000 + 4 * (16 * r), (jet_slope & 'hFFF) << 17);
+    end
+    bank.set('h0, 'h1234);
+    cfg = new(bank);
+    return cfg;
+  endfunction
+
+  function automatic amu_event blank_event(amu_bank_cfg cfg);
+    amu_event ev = new();
+    ev.cfg = cfg;
+    ev.mask = '0;
+    ev.errored = '0;
+    for (int r = 0; r < NUM_ROWS; r++) for (int l = 0; l < NUM_LINKS; l++) ev.raw_rows[r][l] = 0;
+    return ev;
+  endfunction
+
+  function automatic void put(amu_event ev, int eta, int phi, bit [15:0] tower);
+    phi = (phi % NUM_PHI + NUM_PHI) % NUM_PHI;
+    ev.raw_rows[eta][phi/2][16*(phi%2)+:16] = tower;
+  endfunction
+
+  function automatic int jets_in(amu_event ev);
+    int n = 0;
+    for (int i = 0; i < TOP_N; i++) if (ev.jet_words[i] != 0) n++;
+    return n;
+  endfunction
+
+  // CALIBRATION
+  task automatic test_calibration();
+    amu_bank bank = base_bank();
+    amu_bank_cfg cfg;
+    bank.set('h800 + 4 * (8 * 3 + 0), (0) | (256 << 9) | (0 << 21));
+    bank.set('h800 + 4 * (8 * 3 + 1), (100) | (512 << 9) | (120 << 21));
+    bank.set('h800 + 4 * (8 * 3 + 2), (50) | (1 << 9) | (1023 << 21));
+    bank.set('h800 + 4 * (8 * 4 + 5), (20) | (300 << 9) | (2 << 21));
+    cfg = new(bank);
+    expect_equal("cal zero", calibrate_et(0, 3, cfg), 0);
+    expect_equal("cal 511", calibrate_et(511, 3, cfg), 'h3FFFF);
+    expect_equal("cal seg0", calibrate_et(10, 3, cfg), 2560);
+    expect_equal("cal seg2 over seg1", calibrate_et(120, 3, cfg), 1023 * 256 + 70);
+    expect_equal("cal below every bp", calibrate_et(19, 4, cfg), 0);
+    expect_equal("cal seg5", calibrate_et(21, 4, cfg), 2 * 256 + 300);
+    bank.set('h800 + 4 * (8 * 5), (0) | (4095 << 9) | (1023 << 21));
+    cfg = new(bank);
+    expect_equal("cal clamp", calibrate_et(510, 5, cfg), 'h3FFFF);
+  endtask
+
+  // 80 towers of 1 and a centre of 5 with slope 1.25
+  task automatic test_slope_example();
+    amu_bank_cfg cfg = flat_cfg(320, 1024);
+    amu_event ev = blank_event(cfg);
+    for (int e = 6; e <= 14; e++) for (int p = 30; p <= 38; p++) put(ev, e, p, 1);
+    put(ev, 10, 34, 5);
+    process_event(ev);
+    expect_equal("slope example J", cfg.jcal_slope[10][0], 1024);
+    expect_equal("slope example jets", jets_in(ev), 1);
+    // 106.25 rounds to 106
+    expect_equal("slope example ET", ev.jet_words[0][15:0], 106);
+    expect_equal("slope example eta", ev.jet_words[0][21:16], 10);
+    expect_equal("slope example phi", ev.jet_words[0][28:22], 34);
+    // slope 1.5 gives 159.375 and rounds to 159
+    cfg = flat_cfg(320, 1536);
+    ev.cfg = cfg;
+    process_event(ev);
+    expect_equal("slope example 1.5", ev.jet_words[0][15:0], 159);
+  endtask
+
+  // PLATEAUS
+  task automatic test_plateaus();
+    amu_bank_cfg cfg = flat_cfg(256, 1024);
+    amu_event ev;
+
+    ev = blank_event(cfg);
+    for (int p = 71; p <= 76; p++) put(ev, 10, p, 7);
+    process_event(ev);
+    expect_equal("six-tower plateau jets", jets_in(ev), 1);
+    expect_equal("six-tower plateau phi", ev.jet_words[0][28:22], 4);
+    // phi 71 lies outside the window of the seed at phi 4
+    expect_equal("six-tower plateau ET", ev.jet_words[0][15:0], 35);
+
+    ev = blank_event(cfg);
+    for (int p = 70; p <= 73; p++) put(ev, 10, p, 9);
+    process_event(ev);
+    expect_equal("wrap plateau jets", jets_in(ev), 1);
+    expect_equal("wrap plateau phi", ev.jet_words[0][28:22], 1);
+
+    ev = blank_event(cfg);
+    for (int p = 0; p < NUM_PHI; p++) put(ev, 5, p, 3);
+    process_event(ev);
+    expect_equal("ring plateau jets", jets_in(ev), 1);
+    expect_equal("ring plateau phi", ev.jet_words[0][28:22], 71);
+    expect_equal("ring plateau eta", ev.jet_words[0][21:16], 5);
+    expect_equal("ring plateau ET", ev.jet_words[0][15:0], 27);
+
+    // equal towers in a column: the lower row wins
+    ev = blank_event(cfg);
+    put(ev, 12, 40, 8);
+    put(ev, 13, 40, 8);
+    process_event(ev);
+    expect_equal("column pair jets", jets_in(ev), 1);
+    expect_equal("column pair eta", ev.jet_words[0][21:16], 13);
+  endtask
+
+  // SATURATION AND MASK
+  task automatic test_saturation();
+    amu_bank bank = base_bank();
+    amu_bank_cfg cfg;
+    amu_event ev;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      bank.set('h800 + 4 * (8 * r), 256 << 9);
+      bank.set('h2000 + 4 * (16 * r), 1024 << 17);
+    end
+    bank.set('h1000 + 4 * (4 * 8 + 0), 32'h0000_0400);  // ring 8, phi 10
+    cfg = new(bank);
+    ev = blank_event(cfg);
+    put(ev, 8, 11, 511);
+    put(ev, 8, 10, 511);
+    process_event(ev);
+    expect_equal("saturated seed jets", jets_in(ev), 1);
+    expect_equal("saturated seed word", ev.jet_words[0], {2'b01, 7'd11, 6'd8, 16'hFFFF});
+    expect_equal("saturated flag", ev.saturated, 1);
+
+    ev = blank_event(cfg);
+    put(ev, 8, 10, 511);
+    process_event(ev);
+    expect_equal("masked saturated tower", jets_in(ev) + ev.saturated, 0);
+  endtask
+
+  // PILE-UP AND ORDERING
+  task automatic test_pileup_and_order();
+    amu_bank bank = base_bank();
+    amu_bank_cfg cfg;
+    amu_event ev;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      bank.set('h800 + 4 * (8 * r), 256 << 9);
+      bank.set('h2000 + 4 * (16 * r), 1024 << 17);
+    end
+    bank.set('h4, 1);
+    bank.set('h8, 5);
+    cfg = new(bank);
+
+    // strips: top 27, bottom 27, left 9, right 0; P = 36, J = 10 gives 0
+    ev = blank_event(cfg);
+    put(ev, 10, 20, 10);
+    for (int p = 16; p <= 24; p++) for (int e = 3; e <= 5; e++) put(ev, e, p, 1);
+    for (int p = 16; p <= 24; p++) for (int e = 15; e <= 17; e++) put(ev, e, p, 1);
+    for (int e = 6; e <= 14; e++) put(ev, e, 13, 1);
+    process_event(ev);
+    expect_equal("subtracted to zero", jets_in(ev), 0);
+
+    // J = 50, P = 9 + 0 + 27 = 36 with the largest strip 27 left out
+    put(ev, 10, 20, 50);
+    process_event(ev);
+    expect_equal("pile-up jets", jets_in(ev), 1);
+    expect_equal("pile-up ET", ev.jet_words[0][15:0], 14);
+
+    // equal ET sorted by eta then phi, list truncated at TOP_N
+    cfg.pus_mode = 0;
+    cfg.jet_seed_thr = 0;
+    ev = blank_event(cfg);
+    for (int i = 0; i < TOP_N + 2; i++) put(ev, 40 % NUM_ROWS - (i % 2) * 10 + 0, 5 + 5 * i, 20);
+    process_event(ev);
+    expect_equal("full list", jets_in(ev), TOP_N);
+    for (int i = 1; i < TOP_N; i++)
+      if ({ev.jet_words[i-1][21:16], ev.jet_words[i-1][28:22]} >=
+          {ev.jet_words[i][21:16], ev.jet_words[i][28:22]}) begin
+        $error("list order at %0d: %08h then %08h", i, ev.jet_words[i-1], ev.jet_words[i]);
+        errors++;
+      end
+  endtask
+
+  // FRAME LAYOUT AND CRC
+  task automatic test_frame();
+    amu_bank_cfg cfg = flat_cfg(256, 1024);
+    amu_event ev = blank_event(cfg);
+    bit [31:0] crc;
+    ev.number = 32'hDEAD_BEEF;
+    ev.bcid = 12'hABC;
+    ev.bank = 1;
+    ev.predicted = 1;
+    ev.restart = 1;
+    ev.mask = 36'h8_0000_0001;
+    ev.errored = 36'h0_0000_0200;
+    put(ev, 0, 0, 100);
+    process_event(ev);
+    expect_equal("hdr0 number", ev.frame[2][0][31:0], 32'hDEAD_BEEF);
+    expect_equal("hdr0 bcid", ev.frame[2][0][43:32], 12'hABC);
+    expect_equal("hdr0 config", ev.frame[3][0][58:44], 'h1234);
+    expect_equal("hdr0 flags", ev.frame[0][0][63:59], 5'b11011);
+    expect_equal("hdr1 masked", ev.frame[1][1][35:0], 36'h8_0000_0001);
+    expect_equal("hdr1 errored link 9", ev.frame[1][1][44:36], 9'h1);
+    expect_equal("hdr1 errored link 0", ev.frame[0][1][44:36], 9'h0);
+    expect_equal("slot 0", ev.frame[0][2][31:0], ev.jet_words[0]);
+    for (int k = 0; k < OFM_LINKS; k++) begin
+      amu_dpi_buffer_clear(1);
+      for (int w = 0; w < 2 + OFM_PAYLOAD_WORDS; w++)
+        void'(amu_dpi_buffer_push_word(1, ev.frame[k][w], 8));
+      crc = amu_dpi_buffer_crc32(1);
+      expect_equal("frame crc", ev.frame[k][2+OFM_PAYLOAD_WORDS], {32'h0, crc});
+    end
+  endtask
+
+  // LINK LAYER AND EVENT COUNT
+
+  bit [31:0] link_word[NUM_LINKS];
+  bit link_ctrl[NUM_LINKS];
+
+  // One frame per link per slot, drives the model's history directly
+  task automatic run_slots(amu_model model, ref longint cycle, input int slots, bit [31:0] first_number,
+                           int bad_word1_link, int bad_word1_slot, int crc_link, int crc_slot,
+                           input int solo_slots, ref bit [63:0] seen[$], ref bit [63:0] seen1[$]);
+    longint start;
+    bit [NUM_LINKS*LINK_W-1:0] data;
+    bit [NUM_LINKS-1:0] ctrl;
+    bit [31:0] crc[NUM_LINKS];
+    int phase;
+    int slot;
+    bit [31:0] word;
+    for (int c = 0; c < slots * SLOT_CYCLES; c++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        int position;
+        // a frame may run on into the next slot
+        slot = c / SLOT_CYCLES;
+        phase = c % SLOT_CYCLES;
+        position = phase - (LNK_WINDOW_RESET - (l % 17));
+        if (position < 0 && slot > 0) begin
+          slot--;
+          position += SLOT_CYCLES;
+        end
+        ctrl[l] = 1;
+        word = LNK_IDLE_WORD;
+        if (slot < solo_slots && l != 0) position = -1;
+        if (position == 0) word = {8'hFB, 12'h0, 12'((slot * SLOT_CROSSINGS) % ORBIT_CROSSINGS)};
+        else if (position == 1) begin
+          ctrl[l] = 0;
+          word = first_number + slot;
+          if (l == bad_word1_link && slot == bad_word1_slot) word = 32'h5555_0000;
+        end else if (position >= 2 && position < NUM_ROWS + 2) begin
+          ctrl[l] = 0;
+          word = {16'h0, 16'(position)};
+        end else if (position == NUM_ROWS + 2) begin
+          ctrl[l] = 0;
+          word = crc[l];
+          if (l == crc_link && slot == crc_slot) word = ~word;
+        end
+        if (position == 0) crc[l] = 0;
+        if (position >= 0 && position < NUM_ROWS + 2)
+          crc[l] = amu_dpi_crc32_word(crc[l], {32'h0, word}, 4);
+        data[l*LINK_W+:LINK_W] = word;
+      end
+      cycle++;
+      model.sample_links(cycle, data, ctrl);
+      model.tick(cycle);
+      model.timing(cycle, 0, (c == 0 && !model.running), 0, 0);
+      while (model.frames.size() > 0) begin
+        amu_event ev = model.frames.pop_front();
+        seen.push_back(ev.frame[0][0]);
+        seen1.push_back(ev.frame[0][1]);
+      end
+    end
+  endtask
+
+  task automatic test_link_layer();
+    amu_model model = new();
+    longint cycle = 0;
+    bit [63:0] seen[$];
+    bit [63:0] seen1[$];
+    bit [31:0] data;
+    bit [31:0] care;
+    model.sweep_done = 1;
+    // marker in the first cycle, frames follow from slot 0
+    model.timing(cycle, 1, 1, 0, 0);
+    run_slots(model, cycle, 25, 1000, -1, -1, 5, 3, 0, seen, seen1);
+    expect_equal("first event number", seen[0][31:0], 1000);
+    expect_equal("first event restart", seen[0][63], 1);
+    expect_equal("first event predicted", seen[0][60], 0);
+    expect_equal("all locked", model.locked, {NUM_LINKS{1'b1}});
+    // link 5 CRC error in slot 3: good count restarts, unmasked 16 frames later
+    expect_equal("link 5 crc error flag", seen[3][62], 1);
+    expect_equal("link 4 masked in frame 16", seen1[15][4], 1);
+    expect_equal("link 4 unmasked from frame 17", seen1[16][4], 0);
+    expect_equal("link 5 masked in frame 20", seen1[19][5], 1);
+    expect_equal("link 5 unmasked from frame 21", seen1[20][5], 0);
+    void'(model.host_read('h80C + 16 * 5, data, care));
+    expect_equal("link 5 status", data[12:0], {5'd5, 1'b0, 5'd16, 2'b01});
+    for (int i = 1; i < 24; i++) expect_equal("numbers", seen[i][31:0], 1000 + i);
+  endtask
+
+  task automatic test_count_reload();
+    amu_model model = new();
+    longint cycle = 0;
+    bit [63:0] seen[$];
+    bit [63:0] seen1[$];
+    model.sweep_done = 1;
+    model.timing(cycle, 1, 1, 0, 0);
+    // one link votes 0x55550000 in slot 2 against the majority
+    run_slots(model, cycle, 7, 77, 3, 2, -1, -1, 0, seen, seen1);
+    expect_equal("outvoted link", seen[2][31:0], 79);
+    expect_equal("outvoted link errored", seen[2][62], 1);
+    expect_equal("outvoted link masked", seen1[2][3], 1);
+    expect_equal("outvoted link stays locked", model.locked[3], 1);
+    expect_equal("count after", seen[5][31:0], 82);
+
+    // link 0 alone first, with a bad number: the count reloads in the third event
+    model = new();
+    cycle = 0;
+    seen.delete();
+    seen1.delete();
+    model.sweep_done = 1;
+    model.timing(cycle, 1, 1, 0, 0);
+    run_slots(model, cycle, 6, 500, 0, 0, -1, -1, 1, seen, seen1);
+    expect_equal("solo load", seen[0][31:0], 32'h5555_0000);
+    expect_equal("solo next", seen[1][31:0], 32'h5555_0001);
+    expect_equal("reloaded", seen[2][31:0], 502);
+    expect_equal("reloaded no error", seen[2][62], 0);
+    expect_equal("after reload", seen[4][31:0], 504);
+  endtask
+
+  initial begin
+    test_calibration();
+    test_slope_example();
+    test_plateaus();
+    test_saturation();
+    test_pileup_and_order();
+    test_frame();
+    test_link_layer();
+    test_count_reload();
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED: %0d errors", errors);
+    $finish;
+  end
+
+endmodule
