@@ -250,7 +250,9 @@ A link is unlocked or locked, and masked or unmasked. After reset every link
 is unlocked and masked.
 
 * **Acquisition.** An unlocked link locks on a frame whose start-of-frame
-  word falls in the window with the expected crossing ID. It measures its
+  word (control flag set, bits 31:24 = 0xFB, bits 23:0 the crossing ID)
+  falls in the window with the expected crossing ID. With several such
+  words in one window the earliest is taken. It measures its
   skew from that word, and that frame is checked as a locked frame.
 * **Checks.** A frame of a locked link is good when the start-of-frame word
   is at its locked position with the expected crossing ID, the event number
@@ -300,7 +302,8 @@ The event number is the chip's own count, so no single link can change it.
   vote is the first plus one, the count is reloaded with the second vote in
   that second event, and its links are checked against the reloaded value.
   A single misnumbered first link at start-up therefore costs at most two
-  events.
+  events. An event in which no link votes breaks the pair. Word 1 is taken
+  as it arrives, and its control flag is not checked.
 
 Calibration
 -----------
@@ -318,6 +321,10 @@ For a raw ET x:
   result is 0.
 * y = offset[s] × 256 + slope[s] × (x − bp[s]), and the result is
   min(y, 0x3FFFF).
+
+The segment index decides, not the breakpoint order, so software parks an
+unused segment at breakpoint 511. A cleared bank has every breakpoint at 0,
+chooses segment 7 with slope and offset 0, and gives 0 for every tower.
 
 A tower whose calibrated ET is 0x3FFFF is saturated. A tower whose bit is
 set in the ring's tower mask is zero in every field. The hadronic code and
@@ -360,9 +367,11 @@ either F(φ) is false, or no position of the row has T true and F false and
 
 Ties are thus broken by row against the rows above and below, and along the
 row against the towers that follow in φ, across the 71/0 wrap. A plateau
-that closes round the whole ring gives its seed at its highest φ. Any
-plateau that fits in a 9 × 9 window gives exactly one seed. Two seeds in one
-row are at least five columns apart.
+that closes round the whole ring gives its seed at its highest φ. A plateau
+whose towers all lie within four rows and four columns of each other gives
+exactly one seed. A plateau that is wider, even inside one 9 × 9 window, can
+give one seed at each end, because two equal towers five columns apart are
+not neighbours. Two seeds in one row are at least five columns apart.
 
 Pile-up and jet calibration
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -850,7 +859,8 @@ that applies:
 #. BUSY when a commit is checking or armed, or the shadow is draining.
 #. TOO_LATE when an event with number E or later (32-bit serial order, in
    which a follows b when a − b modulo 2^32 is below 2^31) has been tagged
-   in cycle a or earlier.
+   in cycle a or earlier. The comparison is made against the most recent
+   entered event.
 
 Otherwise the commit is checking. The shadow is locked and read in the CRC
 order, one word per cycle. The check ends in cycle
