@@ -59,15 +59,27 @@ module amu_jet_chk (
   endfunction
 
   // WINDOW HISTORY
-  // The window of each output row is kept so that a seed can be checked
-  // against its own threshold and neighbourhood.
+  // The sideband and window of each row are kept for JET_DLY cycles, so that
+  // the row out and its seeds can be checked against them.
+  localparam int SIDE_W = 3 + ETA_W + 1;  // valid, first, last, eta, bank
+
+  logic [SIDE_W-1:0] side_in;
+  logic [SIDE_W-1:0] side_out;
+  logic [SIDE_W-1:0] side_hist_q[JET_DLY];
   logic [WIN_FULL_W-1:0] full_hist_q[JET_DLY];
   logic [JET_SEED_THR_W-1:0] thr_hist_q[JET_DLY];
 
+  assign side_in = {win_valid_i, win_first_i, win_last_i, win_eta_i, win_bank_i};
+  assign side_out = {
+    jet_row_valid_o, jet_row_first_o, jet_row_last_o, jet_row_eta_o, jet_row_bank_o
+  };
+
   always_ff @(posedge clk_i) begin
+    side_hist_q[0] <= side_in;
     full_hist_q[0] <= win_full_i;
     thr_hist_q[0]  <= cfg_jet_seed_thr_i[win_bank_i*JET_SEED_THR_W+:JET_SEED_THR_W];
     for (int stage = 1; stage < JET_DLY; stage++) begin
+      side_hist_q[stage] <= side_hist_q[stage-1];
       full_hist_q[stage] <= full_hist_q[stage-1];
       thr_hist_q[stage]  <= thr_hist_q[stage-1];
     end
@@ -101,13 +113,14 @@ module amu_jet_chk (
       off_group[slot] = phi / GROUP != slot;
       crowded[slot] = 1'b0;
       for (int other = 0; other < JET_SLOTS; other++) begin
-        if (other != slot && jet_slot_valid_o[other]
-            && ring_distance(phi, int'(jet_slot_phi_o[other*PHI_W+:PHI_W])) < SPACING) begin
+        int distance;
+        distance = ring_distance(phi, int'(jet_slot_phi_o[other*PHI_W+:PHI_W]));
+        if (other != slot && jet_slot_valid_o[other] && distance < SPACING) begin
           crowded[slot] = 1'b1;
         end
       end
       below_thr[slot] = centre[CAL_ET_W-1:CAL_FRAC_W] < thr_hist_q[JET_DLY-1];
-      not_peak[slot] = 1'b0;
+      not_peak[slot]  = 1'b0;
       sat_wrong[slot] = jet_slot_sat_o[slot];
       for (int row = 0; row < WIN_FULL_ROWS; row++) begin
         for (int offset = -WIN_HALF; offset <= WIN_HALF; offset++) begin
@@ -132,16 +145,19 @@ module amu_jet_chk (
   assert property (@(posedge clk_i) disable iff (in_reset) !$isunknown(win_valid_i))
   else $error("amu_jet: win_valid_i unknown");
 
+  logic win_known;
+  logic valid_known;
+  assign win_known   = !$isunknown({side_in, win_full_i, win_outer_i, cfg_jet_seed_thr_i});
+  assign valid_known = !$isunknown({jet_row_valid_o, jet_slot_valid_o});
+
   a_win_known :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      win_valid_i |-> !$isunknown({win_first_i, win_last_i, win_eta_i, win_bank_i,
-                                   win_full_i, win_outer_i, cfg_jet_seed_thr_i}))
+  assert property (@(posedge clk_i) disable iff (in_reset) win_valid_i |-> win_known)
   else $error("amu_jet: unknown window input");
 
   a_win_rows_unbroken :
   assert property (@(posedge clk_i) disable iff (in_reset)
       win_valid_i && !win_last_i |=> win_valid_i && !win_first_i
-          && win_eta_i == $past(win_eta_i) + 1'b1 && win_bank_i == $past(win_bank_i))
+          && win_eta_i == side_hist_q[0][ETA_W:1] + 1'b1 && win_bank_i == side_hist_q[0][0])
   else $error("amu_jet: window centres of an event not consecutive");
 
   // ROW TIMING
@@ -152,16 +168,11 @@ module amu_jet_chk (
 
   a_row_sideband :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      jet_row_valid_o |-> $past(win_valid_i, JET_DLY)
-          && jet_row_first_o == $past(win_first_i, JET_DLY)
-          && jet_row_last_o == $past(win_last_i, JET_DLY)
-          && jet_row_eta_o == $past(win_eta_i, JET_DLY)
-          && jet_row_bank_o == $past(win_bank_i, JET_DLY))
+      jet_row_valid_o |-> side_out == side_hist_q[JET_DLY-1])
   else $error("amu_jet: row out without the window's sideband %0d cycles before", JET_DLY);
 
   a_row_valid_known :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      !$isunknown({jet_row_valid_o, jet_slot_valid_o}))
+  assert property (@(posedge clk_i) disable iff (in_reset) valid_known)
   else $error("amu_jet: row or slot valid unknown");
 
   a_slot_needs_row :
@@ -171,14 +182,18 @@ module amu_jet_chk (
 
   // SLOTS
   for (genvar slot = 0; slot < JET_SLOTS; slot++) begin : g_slot
-    a_slot_known :
-    assert property (@(posedge clk_i) disable iff (in_reset)
-        jet_slot_valid_o[slot] |-> !$isunknown({
+    logic known;
+    assign known = !$isunknown(
+        {
           jet_slot_phi_o[slot*PHI_W+:PHI_W],
           jet_slot_sum_o[slot*JET_SUM_W+:JET_SUM_W],
           jet_slot_strips_o[slot*4*STRIP_SUM_W+:4*STRIP_SUM_W],
           jet_slot_sat_o[slot]
-        }))
+        }
+    );
+
+    a_slot_known :
+    assert property (@(posedge clk_i) disable iff (in_reset) jet_slot_valid_o[slot] |-> known)
     else $error("amu_jet: slot %0d unknown", slot);
 
     a_slot_group :

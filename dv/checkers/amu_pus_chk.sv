@@ -41,23 +41,17 @@ module amu_pus_chk (
   input logic jet_row_bank_i;
   input logic [JET_SLOTS-1:0] jet_slot_valid_i;
   input logic [JET_SLOTS*PHI_W-1:0] jet_slot_phi_i;
-  // Bound with every port of the unit, some of which no assertion reads
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic [JET_SLOTS*JET_SUM_W-1:0] jet_slot_sum_i;
-  input logic [JET_SLOTS*4*STRIP_SUM_W-1:0] jet_slot_strips_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   input logic [JET_SLOTS-1:0] jet_slot_sat_i;
-  // Bound with every port of the unit, some of which no assertion reads
-  /* verilator lint_off UNUSEDSIGNAL */
-  input logic [1:0] cfg_pus_mode_i;
-  /* verilator lint_on UNUSEDSIGNAL */
   input logic cfgbus_valid_i;
   input logic cfgbus_ready_o;
   input logic cfgbus_write_i;
   input logic cfgbus_bank_i;
   input logic [CFGBUS_ADDR_W-1:0] cfgbus_addr_i;
-  // Bound with every port of the unit, some of which no assertion reads
+  // The bind passes every port of the unit, and no assertion reads these
   /* verilator lint_off UNUSEDSIGNAL */
+  input logic [JET_SLOTS*JET_SUM_W-1:0] jet_slot_sum_i;
+  input logic [JET_SLOTS*4*STRIP_SUM_W-1:0] jet_slot_strips_i;
+  input logic [1:0] cfg_pus_mode_i;
   input logic [CFGBUS_DATA_W-1:0] cfgbus_wdata_i;
   /* verilator lint_on UNUSEDSIGNAL */
   input logic cfgbus_rvalid_o;
@@ -79,6 +73,44 @@ module amu_pus_chk (
 
   logic read_accept;
   assign read_accept = cfgbus_valid_i && cfgbus_ready_o && !cfgbus_write_i;
+
+  // ROW AND READ HISTORY
+  localparam int SIDE_W = 3 + ETA_W;  // valid, first, last, eta
+
+  logic [SIDE_W-1:0] side_in;
+  logic [SIDE_W-1:0] side_out;
+  logic [SIDE_W-1:0] side_hist_q[PUS_DLY];
+  logic [JET_SLOTS-1:0] jet_hist_q[PUS_DLY];  // slot holds a jet
+  logic [JET_SLOTS-1:0] sat_hist_q[PUS_DLY];  // slot holds a saturated jet
+  logic [JET_SLOTS*PHI_W-1:0] phi_hist_q[PUS_DLY];
+  logic [CFGBUS_RD_LAT-1:0] read_hist_q;
+  logic [CFGBUS_RD_LAT-1:0] word_hist_q;  // JCAL_SEG1 read
+
+  assign side_in  = {jet_row_valid_i, jet_row_first_i, jet_row_last_i, jet_row_eta_i};
+  assign side_out = {pus_row_valid_o, pus_row_first_o, pus_row_last_o, pus_row_eta_o};
+
+  always_ff @(posedge clk_i) begin
+    side_hist_q[0] <= side_in;
+    jet_hist_q[0]  <= jet_slot_valid_i & {JET_SLOTS{jet_row_valid_i}};
+    sat_hist_q[0]  <= jet_slot_valid_i & jet_slot_sat_i & {JET_SLOTS{jet_row_valid_i}};
+    phi_hist_q[0]  <= jet_slot_phi_i;
+    for (int stage = 1; stage < PUS_DLY; stage++) begin
+      side_hist_q[stage] <= side_hist_q[stage-1];
+      jet_hist_q[stage]  <= jet_hist_q[stage-1];
+      sat_hist_q[stage]  <= sat_hist_q[stage-1];
+      phi_hist_q[stage]  <= phi_hist_q[stage-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_hist_q <= '0;
+      word_hist_q <= '0;
+    end else begin
+      read_hist_q <= {read_hist_q[CFGBUS_RD_LAT-2:0], read_accept};
+      word_hist_q <= {word_hist_q[CFGBUS_RD_LAT-2:0], cfgbus_addr_i[0]};
+    end
+  end
 
   // CANDIDATE FIELDS
   logic [JET_SLOTS-1:0] bad_shape;  // flag bits, eta or phi group wrong
@@ -116,26 +148,27 @@ module amu_pus_chk (
 
   a_row_sideband :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      pus_row_valid_o |-> $past(jet_row_valid_i, PUS_DLY)
-          && pus_row_first_o == $past(jet_row_first_i, PUS_DLY)
-          && pus_row_last_o == $past(jet_row_last_i, PUS_DLY)
-          && pus_row_eta_o == $past(jet_row_eta_i, PUS_DLY))
+      pus_row_valid_o |-> side_out == side_hist_q[PUS_DLY-1])
   else $error("amu_pus: row out without the input row's sideband %0d cycles before", PUS_DLY);
 
   a_row_valid_known :
   assert property (@(posedge clk_i) disable iff (in_reset) !$isunknown(pus_row_valid_o))
   else $error("amu_pus: pus_row_valid_o unknown");
 
+  logic cand_known;
+  assign cand_known = !$isunknown(pus_row_cand_o);
+
   a_row_cand_known :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      pus_row_valid_o |-> !$isunknown(pus_row_cand_o))
+  assert property (@(posedge clk_i) disable iff (in_reset) pus_row_valid_o |-> cand_known)
   else $error("amu_pus: unknown candidate in a row");
 
   // CANDIDATES
   for (genvar slot = 0; slot < JET_SLOTS; slot++) begin : g_slot
+    logic [CAND_W-1:0] cand;
+    assign cand = pus_row_cand_o[slot*CAND_W+:CAND_W];
+
     a_cand_shape :
-    assert property (@(posedge clk_i) disable iff (in_reset)
-        pus_row_valid_o |-> !bad_shape[slot])
+    assert property (@(posedge clk_i) disable iff (in_reset) pus_row_valid_o |-> !bad_shape[slot])
     else $error("amu_pus: slot %0d candidate fields malformed", slot);
 
     a_cand_flag :
@@ -145,21 +178,19 @@ module amu_pus_chk (
 
     a_cand_needs_jet :
     assert property (@(posedge clk_i) disable iff (in_reset)
-        pus_row_valid_o && !$past(jet_slot_valid_i[slot], PUS_DLY) |-> !filled[slot])
+        pus_row_valid_o && !jet_hist_q[PUS_DLY-1][slot] |-> !filled[slot])
     else $error("amu_pus: slot %0d candidate without a jet", slot);
 
     a_cand_phi :
     assert property (@(posedge clk_i) disable iff (in_reset)
         pus_row_valid_o && filled[slot] |->
-            pus_row_cand_o[slot*CAND_W+CAND_PHI_LSB+:PHI_W]
-                == $past(jet_slot_phi_i[slot*PHI_W+:PHI_W], PUS_DLY))
+            cand[CAND_PHI_LSB+:PHI_W] == phi_hist_q[PUS_DLY-1][slot*PHI_W+:PHI_W])
     else $error("amu_pus: slot %0d candidate phi differs from its seed", slot);
 
     a_cand_sat :
     assert property (@(posedge clk_i) disable iff (in_reset)
-        pus_row_valid_o && $past(jet_slot_valid_i[slot] && jet_slot_sat_i[slot], PUS_DLY) |->
-            pus_row_cand_o[slot*CAND_W+CAND_ET_LSB+:CAND_ET_W] == ET_MAX
-            && pus_row_cand_o[slot*CAND_W+CAND_SAT_BIT])
+        pus_row_valid_o && sat_hist_q[PUS_DLY-1][slot] |->
+            cand[CAND_ET_LSB+:CAND_ET_W] == ET_MAX && cand[CAND_SAT_BIT])
     else $error("amu_pus: slot %0d saturated jet without ET 0xFFFF and its flag", slot);
   end
 
@@ -177,14 +208,19 @@ module amu_pus_chk (
   else $error("amu_pus: request taken before the bank clear ended");
 
   // CONFIGURATION BUS
+  logic handshake_known;
+  logic request_known;
+  logic rdata_known;
+  assign handshake_known = !$isunknown({cfgbus_valid_i, cfgbus_ready_o, cfgbus_rvalid_o});
+  assign request_known   = !$isunknown({cfgbus_write_i, cfgbus_bank_i, cfgbus_addr_i});
+  assign rdata_known     = !$isunknown(cfgbus_rdata_o);
+
   a_bus_known :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      !$isunknown({cfgbus_valid_i, cfgbus_ready_o, cfgbus_rvalid_o}))
+  assert property (@(posedge clk_i) disable iff (in_reset) handshake_known)
   else $error("amu_pus: bus handshake unknown");
 
   a_request_known :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      cfgbus_valid_i |-> !$isunknown({cfgbus_write_i, cfgbus_bank_i, cfgbus_addr_i}))
+  assert property (@(posedge clk_i) disable iff (in_reset) cfgbus_valid_i |-> request_known)
   else $error("amu_pus: bus request fields unknown");
 
   a_pipeline_first :
@@ -199,19 +235,27 @@ module amu_pus_chk (
 
   a_rvalid_needs_read :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      cfgbus_rvalid_o |-> $past(read_accept, CFGBUS_RD_LAT))
+      cfgbus_rvalid_o |-> read_hist_q[CFGBUS_RD_LAT-1])
   else $error("amu_pus: read data without a read %0d cycles before", CFGBUS_RD_LAT);
 
   a_rdata_idle_zero :
   assert property (@(posedge clk_i) disable iff (in_reset) !cfgbus_rvalid_o |-> cfgbus_rdata_o == '0)
   else $error("amu_pus: rdata not zero without rvalid");
 
-  a_rdata_reserved :
+  a_rdata_known :
+  assert property (@(posedge clk_i) disable iff (in_reset) cfgbus_rvalid_o |-> rdata_known)
+  else $error("amu_pus: read data unknown");
+
+  a_rdata_reserved_seg0 :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      cfgbus_rvalid_o |-> !$isunknown(cfgbus_rdata_o)
-          && ($past(cfgbus_addr_i[0], CFGBUS_RD_LAT) ?
-              cfgbus_rdata_o[CFGBUS_DATA_W-1:WORD1_BITS] == '0 :
-              cfgbus_rdata_o[CFGBUS_DATA_W-1:WORD0_BITS] == '0))
-  else $error("amu_pus: read data unknown or reserved bits set");
+      cfgbus_rvalid_o && !word_hist_q[CFGBUS_RD_LAT-1] |->
+          cfgbus_rdata_o[CFGBUS_DATA_W-1:WORD0_BITS] == '0)
+  else $error("amu_pus: reserved bits of JCAL_SEG0 read as set");
+
+  a_rdata_reserved_seg1 :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      cfgbus_rvalid_o && word_hist_q[CFGBUS_RD_LAT-1] |->
+          cfgbus_rdata_o[CFGBUS_DATA_W-1:WORD1_BITS] == '0)
+  else $error("amu_pus: reserved bits of JCAL_SEG1 read as set");
 
 endmodule

@@ -19,7 +19,7 @@ module amu_jet_pack (
   `include "amu_defs.vh"
 
   localparam integer GROUP = NUM_PHI / JET_SLOTS;  // phi positions per slot
-  localparam integer GROUP_W = 2;
+  localparam integer GROUP_W = $clog2(GROUP);
   localparam integer OUTER_W = CAL_ET_W + 4;
   localparam integer BLOCK_W = STRIP_SUM_W;
   localparam integer STEP = 3;  // columns per block

@@ -25,8 +25,8 @@ module amu_pus_jcal (
   localparam integer INT_W = JET_SUM_W - CAL_FRAC_W;  // integer part of J'
   localparam integer SPLIT = 13;  // low part of the multiplier operand
   localparam integer HIGH_W = JET_SUM_W - SPLIT;
-  localparam integer ROUND_LSB = 18;  // y is scaled by 2^18
-  localparam integer Y_W = ROUND_LSB + CAND_ET_W + 4;
+  localparam integer ROUND_LSB = JCAL_SLOPE_FRAC + CAL_FRAC_W;  // y is in units of 2^-18
+  localparam integer Y_W = ROUND_LSB + CAND_ET_W + 4;  // y + 2^17 stays below 2^38
   localparam [CAND_ET_W-1:0] ET_MAX = {CAND_ET_W{1'b1}};
 
   input wire clk_i;
