@@ -34,6 +34,8 @@ module amu_lnk (
   `include "amu_defs.vh"
 
   localparam integer WINDOW_W = 7;
+  localparam integer SLOT_ID_W = 2;
+  localparam integer SLOT_IDS = 4;
   localparam integer POS_W = $clog2(LNK_SKEW_MAX + 1);
   localparam integer GOOD_W = $clog2(LNK_RECOVER_FRAMES + 1);
   localparam integer DESKEW_ADDR_W = $clog2(LNK_DESKEW_DEPTH);
@@ -117,8 +119,42 @@ module amu_lnk (
     end
   end
 
+  // SLOT OF EACH WINDOW
+  // Every window belongs to one slot, and a slot takes at most one window,
+  // so a WINDOW write in mid-slot cannot open a second frame for the slot.
+  // The run state at each slot start is kept so that an event starts only
+  // when run was high at the start of its own slot.
+  reg [SLOT_ID_W-1:0] slot_id_q;
+  reg [SLOT_ID_W-1:0] win_slot_q;
+  reg win_slot_valid_q;
+  reg [SLOT_IDS-1:0] slot_run_q;
+  wire slot_start = tmg_phase_i == {PHASE_W{1'b0}};
+  wire [SLOT_ID_W-1:0] slot_id_now = slot_start ? slot_id_q + 1'b1 : slot_id_q;
+  wire [SLOT_ID_W-1:0] win_target = win_in_slot_q ? slot_id_now : slot_id_now + 1'b1;
+  wire win_phase_hit = tmg_phase_i == win_open_phase_q;
+  wire win_open_pin = win_phase_hit & ~(win_slot_valid_q & (win_target == win_slot_q));
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      slot_id_q        <= {SLOT_ID_W{1'b0}};
+      win_slot_q       <= {SLOT_ID_W{1'b0}};
+      win_slot_valid_q <= 1'b0;
+      slot_run_q       <= {SLOT_IDS{1'b0}};
+    end else begin
+      slot_id_q <= slot_id_now;
+      if (slot_start) begin
+        slot_run_q[slot_id_now] <= tmg_run_i;
+      end
+      if (win_open_pin) begin
+        win_slot_q       <= win_target;
+        win_slot_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  wire slot_run = slot_run_q[win_slot_q];
+
   // EXPECTED CROSSING ID
-  wire win_open_pin = tmg_phase_i == win_open_phase_q;
   wire bcid_wraps = tmg_bcid_i >= LAST_SLOT_BCID;
   wire [BCID_W-1:0] next_bcid = bcid_wraps ? tmg_bcid_i + SLOT_CROSSINGS[BCID_W-1:0]
       - ORBIT_CROSSINGS[BCID_W-1:0] : tmg_bcid_i + SLOT_CROSSINGS[BCID_W-1:0];
@@ -273,7 +309,7 @@ module amu_lnk (
       .loss_i         (loss),
       .masked_i       (link_masked),
       .exp_bcid_i     (exp_bcid_q),
-      .tmg_run_i      (tmg_run_i),
+      .tmg_run_i      (tmg_run_i & slot_run),
       .tmg_resync_i   (tmg_resync_i),
       .evt_valid_o    (lnk_evt_valid_o),
       .evt_num_o      (lnk_evt_num_o),
