@@ -1,0 +1,4 @@
+dv/checkers/amu_cfg_chk.sv
+dv/checkers/amu_cfg_bind.sv
+dv/tb/cfg/cfg_regs_dpi.c
+dv/tb/cfg/tb_cfg.sv

@@ -1,0 +1,1072 @@
+`timescale 1ns / 1ps
+
+module tb_lnk;
+
+  import amu_dpi_pkg::*;
+
+  `include "amu_defs.vh"
+
+  import "DPI-C" function int unsigned lnk_tb_offset(input string name);
+  import "DPI-C" function int unsigned lnk_tb_link_offset(
+    input int snapshot,
+    input int link,
+    input int field
+  );
+  import "DPI-C" function int unsigned lnk_tb_status(
+    input int unsigned locked,
+    input int unsigned masked,
+    input int unsigned good,
+    input int unsigned skew
+  );
+
+  localparam int FRAME_WORDS = NUM_ROWS + 3;
+  localparam int RING = 1024;
+  localparam int RING_CLEAR_LAG = 300;
+  localparam int COUNTER_MAX = 'hFFFF;
+  localparam int MAX_ERRORS = 20;
+  localparam bit [32:0] IDLE = {1'b1, LNK_IDLE_WORD};
+  localparam int LINK_BLOCK = 'h400;
+  localparam int HISTORY = 64;  // slots of remembered windows
+
+  // fault kinds
+  localparam int F_CRC = 1;
+  localparam int F_DROP = 2;  // arg: first word replaced by idle
+  localparam int F_NO_SOF = 3;
+  localparam int F_BCID = 4;  // arg: crossing ID xor
+  localparam int F_NUMBER = 5;  // arg: event number xor
+  localparam int F_SILENT = 6;
+  localparam int F_EARLY = 7;  // arg: frame sent this many cycles early
+
+  typedef struct {
+    longint slot;
+    int link;
+    int kind;
+    int arg;
+  } fault_t;
+
+  typedef struct {
+    bit locked;
+    int skew;
+    bit masked;
+    int good;
+    int crc_errors;
+    int align_losses;
+    int masked_events;
+    int snap[3];
+  } link_t;
+
+  typedef struct {
+    bit [31:0] num;
+    bit [BCID_W-1:0] bcid;
+    bit [NUM_LINKS-1:0] masked;
+    bit predicted;
+    bit restart;
+    longint slot;
+  } record_t;
+
+  typedef struct {
+    bit first;
+    bit last;
+    int eta;
+    bit [ROW_RAW_W-1:0] data;
+    longint slot;
+  } row_t;
+
+  typedef struct {
+    bit write;
+    int unsigned address;  // unit word address
+    bit [31:0] wdata;
+  } bus_op_t;
+
+  typedef struct {
+    int unsigned address;
+    bit [31:0] value;
+    bit [31:0] care;
+  } read_exp_t;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.25 clk = ~clk;
+
+  // DUT PORTS
+  logic [NUM_LINKS*LINK_W-1:0] lnk_data = '0;
+  logic [NUM_LINKS-1:0] lnk_ctrl = '1;
+  logic [PHASE_W-1:0] tmg_phase = '0;
+  logic [BCID_W-1:0] tmg_bcid = '0;
+  logic tmg_run = 1'b0;
+  logic tmg_resync = 1'b0;
+  logic cnt_snapshot = 1'b0;
+  logic bus_valid = 1'b0;
+  logic bus_write = 1'b0;
+  logic [CFGBUS_ADDR_W-1:0] bus_addr = '0;
+  logic [CFGBUS_DATA_W-1:0] bus_wdata = '0;
+  wire bus_ready;
+  wire bus_rvalid;
+  wire [CFGBUS_DATA_W-1:0] bus_rdata;
+  wire evt_valid;
+  wire [EVT_NUM_W-1:0] evt_num;
+  wire [BCID_W-1:0] evt_bcid;
+  wire [NUM_LINKS-1:0] evt_masked;
+  wire evt_predicted;
+  wire evt_restart;
+  wire row_valid;
+  wire row_first;
+  wire row_last;
+  wire [ETA_W-1:0] row_eta;
+  wire [ROW_RAW_W-1:0] row_data;
+  wire err_valid;
+  wire [NUM_LINKS-1:0] err_links;
+
+  amu_lnk u_dut (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .lnk_data_i         (lnk_data),
+      .lnk_ctrl_i         (lnk_ctrl),
+      .tmg_phase_i        (tmg_phase),
+      .tmg_bcid_i         (tmg_bcid),
+      .tmg_run_i          (tmg_run),
+      .tmg_resync_i       (tmg_resync),
+      .cnt_snapshot_i     (cnt_snapshot),
+      .cfgbus_valid_i     (bus_valid),
+      .cfgbus_ready_o     (bus_ready),
+      .cfgbus_write_i     (bus_write),
+      .cfgbus_addr_i      (bus_addr),
+      .cfgbus_wdata_i     (bus_wdata),
+      .cfgbus_rvalid_o    (bus_rvalid),
+      .cfgbus_rdata_o     (bus_rdata),
+      .lnk_evt_valid_o    (evt_valid),
+      .lnk_evt_num_o      (evt_num),
+      .lnk_evt_bcid_o     (evt_bcid),
+      .lnk_evt_masked_o   (evt_masked),
+      .lnk_evt_predicted_o(evt_predicted),
+      .lnk_evt_restart_o  (evt_restart),
+      .lnk_row_valid_o    (row_valid),
+      .lnk_row_first_o    (row_first),
+      .lnk_row_last_o     (row_last),
+      .lnk_row_eta_o      (row_eta),
+      .lnk_row_data_o     (row_data),
+      .lnk_err_valid_o    (err_valid),
+      .lnk_err_links_o    (err_links)
+  );
+
+  // BENCH STATE
+  string test_name;
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;  // cycle whose inputs are on the pins
+  longint watchdog = 400000;
+
+  // stimulus controls, changed by the test between clock edges
+  int skew[NUM_LINKS];
+  bit link_on[NUM_LINKS];
+  longint traffic_from = 1 << 30;  // first slot with frames
+  longint traffic_to = 1 << 30;  // first slot without frames
+  int gen_window = LNK_WINDOW_RESET;  // window the senders aim at
+  fault_t faults[$];
+  longint num_slot0 = 0;  // senders number slot num_slot0 as num_base
+  bit [31:0] num_base = 0;
+  longint run_from_slot = -1;  // raise tmg_run at this slot start
+  bit resync_request = 1'b0;
+  bit snapshot_request = 1'b0;
+  longint ignore_from = -1;
+  longint ignore_to = -1;
+
+  // link words by cycle
+  bit [32:0] ring[NUM_LINKS][RING];
+
+  // REFERENCE STATE
+  link_t lk[NUM_LINKS];
+  bit count_loaded;
+  bit [31:0] count;
+  bit [31:0] predicted_next;
+  bit restart_pending;
+  bit previous_differ;
+  bit [31:0] previous_vote;
+  bit [31:0] last_event;
+  bit [NUM_LINKS-1:0] last_mask;
+  int window_reg;
+  int slot_window[HISTORY];
+  longint run_since = -1;
+  longint next_slot = 0;
+  longint quiet_lo = 0;
+  longint quiet_hi = 0;
+  int events_started = 0;
+
+  record_t rec_exp[longint];
+  row_t row_exp[longint];
+  bit [NUM_LINKS-1:0] err_exp[longint];
+  record_t rec_seen[longint];  // by slot, for the tests' own checks
+
+  bus_op_t bus_now[$];  // issued at once
+  int unsigned bus_quiet[$];  // reads issued in quiet windows
+  read_exp_t read_pending[$];
+
+  // SLOT ARITHMETIC
+  function automatic longint slot_start(longint slot);
+    return slot * SLOT_CYCLES;
+  endfunction
+
+  function automatic bit [BCID_W-1:0] slot_bcid(longint slot);
+    return BCID_W'((slot * SLOT_CROSSINGS) % ORBIT_CROSSINGS);
+  endfunction
+
+  function automatic int window_of(longint slot);
+    return slot_window[int'(slot % HISTORY)];
+  endfunction
+
+  function automatic longint record_cycle(longint slot);
+    return slot_start(slot) + window_of(slot) + LNK_DLY;
+  endfunction
+
+  function automatic bit [32:0] word_at(int link, longint at);
+    return ring[link][int'(at % RING)];
+  endfunction
+
+  function automatic bit is_sof(bit [32:0] word, bit [BCID_W-1:0] bcid);
+    return word[32] && word[31:24] == LNK_SOF_CODE && word[23:12] == '0 && word[11:0] == bcid;
+  endfunction
+
+  function automatic int saturate(int value);
+    return value >= COUNTER_MAX ? COUNTER_MAX : value + 1;
+  endfunction
+
+  function automatic void fail(string text);
+    errors++;
+    if (errors <= MAX_ERRORS) $error("cycle %0d: %s", cycle, text);
+  endfunction
+
+  // FRAME GENERATION
+  function automatic bit [31:0] sender_number(longint slot);
+    return num_base + 32'(slot - num_slot0);
+  endfunction
+
+  function automatic void make_frame(longint slot, int link);
+    bit [32:0] words[FRAME_WORDS];
+    bit [31:0] crc = 0;
+    longint first = slot_start(slot) + gen_window - skew[link];
+    int drop_from = FRAME_WORDS;
+    bit silent = 1'b0;
+
+    words[0] = {1'b1, LNK_SOF_CODE, 12'd0, slot_bcid(slot)};
+    words[1] = {1'b0, sender_number(slot)};
+    for (int eta = 0; eta < NUM_ROWS; eta++) words[2+eta] = {1'b0, $urandom()};
+    foreach (faults[index]) begin
+      if (faults[index].slot != slot || faults[index].link != link) continue;
+      case (faults[index].kind)
+        F_BCID: words[0][11:0] ^= 12'(faults[index].arg);
+        F_NUMBER: words[1][31:0] ^= 32'(faults[index].arg);
+        F_EARLY: first -= faults[index].arg;
+        default: ;
+      endcase
+    end
+    for (int index = 0; index < FRAME_WORDS - 1; index++) begin
+      crc = amu_dpi_crc32_word(crc, 64'(words[index][31:0]), 4);
+    end
+    words[FRAME_WORDS-1] = {1'b0, crc};
+    foreach (faults[index]) begin
+      if (faults[index].slot != slot || faults[index].link != link) continue;
+      case (faults[index].kind)
+        F_CRC: words[FRAME_WORDS-1][0] ^= 1'b1;
+        F_DROP: drop_from = faults[index].arg;
+        F_NO_SOF: words[0] = IDLE;
+        F_SILENT: silent = 1'b1;
+        default: ;
+      endcase
+    end
+    if (silent) return;
+    for (int index = 0; index < FRAME_WORDS; index++) begin
+      ring[link][int'((first + index) % RING)] = index >= drop_from ? IDLE : words[index];
+    end
+  endfunction
+
+  // REFERENCE
+  function automatic void reference_reset();
+    foreach (lk[link]) begin
+      lk[link] = '{default: 0};
+      lk[link].masked = 1'b1;
+    end
+    count_loaded = 1'b0;
+    count = 0;
+    predicted_next = 0;
+    restart_pending = 1'b1;
+    previous_differ = 1'b0;
+    previous_vote = 0;
+    last_event = 0;
+    last_mask = '1;
+    window_reg = LNK_WINDOW_RESET;
+    rec_exp.delete();
+    row_exp.delete();
+    err_exp.delete();
+  endfunction
+
+  // One slot of every link, decided at its record cycle from the whole frame
+  function automatic void reference_slot(longint slot, bit started);
+    int window = window_of(slot);
+    longint latest = slot_start(slot) + window;
+    bit [BCID_W-1:0] bcid = slot_bcid(slot);
+    bit checked[NUM_LINKS];
+    longint position[NUM_LINKS];
+    bit [NUM_LINKS-1:0] mask;
+    bit [NUM_LINKS-1:0] errored = '0;
+    int voters = 0;
+    int ones[32];
+    bit [31:0] vote = 0;
+    bit [31:0] number;
+    bit predicted = 1'b0;
+    record_t record;
+    longint row0 = latest + 2 + LNK_DLY;
+
+    foreach (ones[bit_index]) ones[bit_index] = 0;
+
+    // HEADER
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      checked[link] = 1'b0;
+      if (lk[link].locked) begin
+        position[link] = latest - lk[link].skew;
+        if (is_sof(word_at(link, position[link]), bcid)) begin
+          checked[link] = 1'b1;
+        end else begin
+          errored[link] = 1'b1;
+          lk[link].locked = 1'b0;
+          lk[link].masked = 1'b1;
+          lk[link].good = 0;
+          lk[link].align_losses = saturate(lk[link].align_losses);
+        end
+      end else begin
+        for (longint at = latest - LNK_SKEW_MAX; at <= latest; at++) begin
+          if (is_sof(word_at(link, at), bcid)) begin
+            checked[link] = 1'b1;
+            position[link] = at;
+            lk[link].locked = 1'b1;
+            lk[link].skew = int'(latest - at);
+            break;
+          end
+        end
+      end
+      if (checked[link]) begin
+        bit [31:0] word1 = word_at(link, position[link] + 1);
+        voters++;
+        for (int bit_index = 0; bit_index < 32; bit_index++) ones[bit_index] += word1[bit_index];
+      end
+    end
+    for (int bit_index = 0; bit_index < 32; bit_index++) vote[bit_index] = 2 * ones[bit_index] > voters;
+
+    // EVENT NUMBER
+    number = 0;
+    if (started) begin
+      if (!count_loaded) begin
+        if (voters > 0) begin
+          count_loaded = 1'b1;
+          number = vote;
+          previous_differ = 1'b0;
+        end else begin
+          number = predicted_next;
+          predicted_next++;
+          predicted = 1'b1;
+        end
+      end else if (voters > 0 && vote != count + 1) begin
+        if (previous_differ && vote == previous_vote + 1) begin
+          number = vote;
+          previous_differ = 1'b0;
+        end else begin
+          number = count + 1;
+          previous_differ = 1'b1;
+          previous_vote = vote;
+        end
+      end else begin
+        number = count + 1;
+        previous_differ = 1'b0;
+      end
+      if (!predicted) count = number;
+    end
+
+    // MASK AT THE HEADER
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      mask[link] = lk[link].masked;
+      if (checked[link] && count_loaded && started
+          && word_at(link, position[link] + 1) != {1'b0, number}) begin
+        mask[link] = 1'b1;
+        errored[link] = 1'b1;
+        lk[link].align_losses = saturate(lk[link].align_losses);
+        checked[link] = 1'b0;  // not a good frame, still locked
+        lk[link].good = 0;
+      end
+    end
+
+    // ROWS
+    for (int eta = 0; eta < NUM_ROWS; eta++) begin
+      row_t row;
+      row.first = eta == 0;
+      row.last = eta == NUM_ROWS - 1;
+      row.eta = eta;
+      row.slot = slot;
+      row.data = '0;
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        bit [32:0] word = word_at(link, latest - lk[link].skew + 2 + eta);
+        if (!mask[link] && lk[link].locked && !word[32]) row.data[link*LINK_W+:LINK_W] = word[31:0];
+      end
+      if (started) row_exp[row0+eta] = row;
+    end
+
+    // TRAILER AND RECOVERY
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      bit missing = 1'b0;
+      bit crc_bad = 1'b0;
+      bit [31:0] crc = 0;
+      bit [32:0] trailer;
+      if (!checked[link]) continue;
+      for (int index = 2; index < FRAME_WORDS; index++) begin
+        missing |= word_at(link, position[link] + index)[32];
+      end
+      for (int index = 0; index < FRAME_WORDS - 1; index++) begin
+        crc = amu_dpi_crc32_word(crc, 64'(word_at(link, position[link] + index)), 4);
+      end
+      trailer = word_at(link, position[link] + FRAME_WORDS - 1);
+      crc_bad = !missing && trailer[31:0] != crc;
+      if (crc_bad) lk[link].crc_errors = saturate(lk[link].crc_errors);
+      if (missing || crc_bad) begin
+        errored[link] = 1'b1;
+        lk[link].masked = 1'b1;
+        lk[link].good = 0;
+      end else begin
+        if (lk[link].good < LNK_RECOVER_FRAMES) lk[link].good++;
+        if (lk[link].good == LNK_RECOVER_FRAMES) lk[link].masked = 1'b0;
+      end
+    end
+
+    quiet_lo = row0 + NUM_ROWS + LNK_ERR_LAG;
+    if (!started) return;
+
+    // RECORD AND ERROR RECORD
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (mask[link]) lk[link].masked_events = saturate(lk[link].masked_events);
+    end
+    record.num = number;
+    record.bcid = bcid;
+    record.masked = mask;
+    record.predicted = predicted;
+    record.restart = restart_pending;
+    record.slot = slot;
+    restart_pending = 1'b0;
+    last_event = number;
+    last_mask = mask;
+    events_started++;
+    rec_exp[row0-LNK_REC_LEAD] = record;
+    rec_seen[slot] = record;
+    err_exp[row0+NUM_ROWS-1+LNK_ERR_LAG] = errored;
+  endfunction
+
+  // Register value expected now, unit word address
+  function automatic void expected_register(int unsigned address, output bit [31:0] value,
+                                            output bit [31:0] care);
+    int unsigned host = address * 4 + LINK_BLOCK;
+    value = 0;
+    care  = '1;
+    if (host == lnk_tb_offset("LNK_WINDOW")) value = window_reg;
+    else if (host == lnk_tb_offset("LNK_LOCKED_LO") || host == lnk_tb_offset("LNK_LOCKED_HI")) begin
+      bit [63:0] locked = 0;
+      foreach (lk[link]) locked[link] = lk[link].locked;
+      value = host == lnk_tb_offset("LNK_LOCKED_LO") ? locked[31:0] : locked[63:32];
+    end else if (host == lnk_tb_offset("LNK_MASKED_LO")) value = last_mask[31:0];
+    else if (host == lnk_tb_offset("LNK_MASKED_HI")) value = 32'(last_mask[NUM_LINKS-1:32]);
+    else if (host == lnk_tb_offset("LNK_COUNT_STATUS")) value = count_loaded;
+    else if (host == lnk_tb_offset("LNK_LAST_EVENT")) value = last_event;
+    else begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        for (int field = 0; field < 4; field++) begin
+          if (host == lnk_tb_link_offset(0, link, field)) begin
+            case (field)
+              0: value = lk[link].crc_errors;
+              1: value = lk[link].align_losses;
+              2: value = lk[link].masked_events;
+              default: begin
+                value = lnk_tb_status(lk[link].locked, lk[link].masked, lk[link].good, lk[link].skew);
+                if (!lk[link].locked) care[12:8] = '0;  // skew of an unlocked link is free
+              end
+            endcase
+            return;
+          end
+          if (field < 3 && host == lnk_tb_link_offset(1, link, field)) begin
+            value = lk[link].snap[field];
+            return;
+          end
+        end
+      end
+      fail($sformatf("bench asked for unknown register 0x%0h", host));
+    end
+  endfunction
+
+  function automatic int unsigned unit_address(int unsigned host);
+    return (host - LINK_BLOCK) >> 2;
+  endfunction
+
+  // Quiet window end: the next latest allowed arrival, or earlier where a
+  // link of the next slot changes state at its own arrival (a lock, or a
+  // header fault of a locked link)
+  function automatic longint quiet_end(longint slot);
+    longint latest = slot_start(slot) + window_reg;
+    longint limit = latest;
+    bit [BCID_W-1:0] bcid = slot_bcid(slot);
+    for (int link = 0; link < NUM_LINKS; link++) begin
+      if (lk[link].locked) begin
+        longint at = latest - lk[link].skew;
+        bit [32:0] word1 = word_at(link, at + 1);
+        if (!is_sof(word_at(link, at), bcid) || (count_loaded && word1[31:0] != count + 1)) begin
+          if (at < limit) limit = at;
+        end
+        continue;
+      end
+      for (longint at = latest - LNK_SKEW_MAX; at < limit; at++) begin
+        if (word_at(link, at)[32] && word_at(link, at)[31:24] == LNK_SOF_CODE) begin
+          limit = at;
+          break;
+        end
+      end
+    end
+    return limit;
+  endfunction
+
+  // CYCLE LOOP
+  bit [31:0] read_value;
+  bit [31:0] read_care;
+
+  always @(posedge clk) begin
+    automatic longint now = cycle;
+
+    // OUTPUTS OF THE CYCLE THAT ENDS
+    if (rst_n) begin
+      while (next_slot >= 0 && record_cycle(next_slot) <= now) begin
+        automatic bit started = tmg_run && run_since >= 0 && run_since <= slot_start(next_slot)
+            && record_cycle(next_slot) == now;
+        reference_slot(next_slot, started);
+        if ($test$plusargs("verbose"))
+          $display("cycle %0d: slot %0d started %0d quiet %0d..%0d", now, next_slot, started, quiet_lo,
+                   quiet_end(next_slot + 1));
+        quiet_hi = quiet_end(next_slot + 1);
+        next_slot++;
+      end
+      if ($test$plusargs("verbose") && evt_valid === 1'b1)
+        $display("cycle %0d: record num %0d bcid %0d mask %h", now, evt_num, evt_bcid, evt_masked);
+      if ($test$plusargs("verbose") && row_valid === 1'b1 && (row_first || row_last))
+        $display("cycle %0d: row %0d", now, row_eta);
+      if (now >= ignore_from && now < ignore_to) begin
+        rec_exp.delete(now);
+        row_exp.delete(now);
+        err_exp.delete(now);
+      end else begin
+        // link record
+        if (rec_exp.exists(now)) begin
+          automatic record_t want = rec_exp[now];
+          checks++;
+          if (!evt_valid) fail($sformatf("no link record for slot %0d", want.slot));
+          else if (evt_num !== want.num || evt_bcid !== want.bcid || evt_masked !== want.masked
+                   || evt_predicted !== want.predicted || evt_restart !== want.restart)
+            fail($sformatf(
+                 "record of slot %0d: seen num %0d bcid %0d mask %h pred %0d restart %0d, expected num %0d bcid %0d mask %h pred %0d restart %0d",
+                 want.slot, evt_num, evt_bcid, evt_masked, evt_predicted, evt_restart, want.num,
+                 want.bcid, want.masked, want.predicted, want.restart));
+          rec_exp.delete(now);
+        end else if (evt_valid === 1'b1) begin
+          fail($sformatf("unexpected link record num %0d bcid %0d", evt_num, evt_bcid));
+        end
+        // rows
+        if (row_exp.exists(now)) begin
+          automatic row_t want = row_exp[now];
+          checks++;
+          if (row_valid !== 1'b1) fail($sformatf("slot %0d: row %0d missing", want.slot, want.eta));
+          else if (row_first !== want.first || row_last !== want.last || row_eta !== want.eta)
+            fail($sformatf("slot %0d: row %0d sideband first %b last %b eta %0d", want.slot,
+                           want.eta, row_first, row_last, row_eta));
+          else if (row_data !== want.data) begin
+            for (int link = 0; link < NUM_LINKS; link++) begin
+              if (row_data[link*LINK_W+:LINK_W] !== want.data[link*LINK_W+:LINK_W]) begin
+                fail($sformatf("slot %0d row %0d link %0d: seen %h expected %h", want.slot,
+                               want.eta, link, row_data[link*LINK_W+:LINK_W],
+                               want.data[link*LINK_W+:LINK_W]));
+                break;
+              end
+            end
+          end
+          row_exp.delete(now);
+        end else if (row_valid === 1'b1) begin
+          fail($sformatf("unexpected row eta %0d", row_eta));
+        end
+        // error record
+        if (err_exp.exists(now)) begin
+          checks++;
+          if (err_valid !== 1'b1) fail("error record missing");
+          else if (err_links !== err_exp[now])
+            fail($sformatf("error record: seen %h expected %h", err_links, err_exp[now]));
+          err_exp.delete(now);
+        end else if (err_valid === 1'b1) begin
+          fail($sformatf("unexpected error record %h", err_links));
+        end
+      end
+
+      // register reads
+      if (bus_rvalid === 1'b1) begin
+        if (read_pending.size() == 0) fail("read data without a read");
+        else begin
+          automatic read_exp_t want = read_pending.pop_front();
+          checks++;
+          if ((bus_rdata & want.care) !== (want.value & want.care))
+            fail($sformatf("register 0x%0h: seen %h expected %h (care %h)",
+                           want.address * 4 + LINK_BLOCK, bus_rdata, want.value, want.care));
+        end
+      end
+    end
+
+    // INPUTS OF THE NEXT CYCLE
+    cycle <= now + 1;
+    begin
+      automatic longint next = now + 1;
+      automatic int phase = int'(next % SLOT_CYCLES);
+      automatic longint slot = next / SLOT_CYCLES;
+      automatic bit [NUM_LINKS*LINK_W-1:0] data;
+      automatic bit [NUM_LINKS-1:0] ctrl;
+
+      if (phase == 0) begin
+        slot_window[int'(slot % HISTORY)] = window_reg;
+        for (int link = 0; link < NUM_LINKS; link++) begin
+          if (link_on[link] && slot + 1 >= traffic_from && slot + 1 < traffic_to) begin
+            make_frame(slot + 1, link);
+          end
+        end
+        if (slot == run_from_slot) begin
+          tmg_run <= 1'b1;
+          run_since = next;
+        end
+      end
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        automatic bit [32:0] word = word_at(link, next);
+        data[link*LINK_W+:LINK_W] = word[31:0];
+        ctrl[link] = word[32];
+        ring[link][int'((next + RING - RING_CLEAR_LAG) % RING)] = IDLE;
+      end
+      lnk_data  <= data;
+      lnk_ctrl  <= ctrl;
+      tmg_phase <= PHASE_W'(phase);
+      tmg_bcid  <= slot_bcid(slot);
+
+      tmg_resync <= 1'b0;
+      if (resync_request) begin
+        resync_request = 1'b0;
+        tmg_resync <= 1'b1;
+        tmg_run <= 1'b0;
+        run_since = -1;
+        count_loaded = 1'b0;
+        predicted_next = 0;
+        restart_pending = 1'b1;
+        previous_differ = 1'b0;
+      end
+
+      cnt_snapshot <= 1'b0;
+      if (snapshot_request && rst_n && next >= quiet_lo && next < quiet_hi) begin
+        snapshot_request = 1'b0;
+        cnt_snapshot <= 1'b1;
+        if ($test$plusargs("verbose")) $display("snapshot in cycle %0d", next);
+        foreach (lk[link]) begin
+          lk[link].snap[0] = lk[link].crc_errors;
+          lk[link].snap[1] = lk[link].align_losses;
+          lk[link].snap[2] = lk[link].masked_events;
+        end
+      end
+
+      bus_valid <= 1'b0;
+      bus_write <= 1'b0;
+      if (rst_n && bus_now.size() > 0) begin
+        automatic bus_op_t op = bus_now.pop_front();
+        bus_valid <= 1'b1;
+        bus_write <= op.write;
+        bus_addr  <= CFGBUS_ADDR_W'(op.address);
+        bus_wdata <= op.wdata;
+        if (op.write) begin
+          if (op.address == unit_address(lnk_tb_offset("LNK_WINDOW"))) window_reg = op.wdata[6:0];
+        end else begin
+          expected_register(op.address, read_value, read_care);
+          read_pending.push_back('{op.address, read_value, read_care});
+        end
+      end else if (rst_n && bus_quiet.size() > 0 && next >= quiet_lo && next + 2 < quiet_hi) begin
+        automatic int unsigned address = bus_quiet.pop_front();
+        bus_valid <= 1'b1;
+        bus_addr  <= CFGBUS_ADDR_W'(address);
+        expected_register(address, read_value, read_care);
+        read_pending.push_back('{address, read_value, read_care});
+      end
+
+      if (next > watchdog) begin
+        $error("cycle watchdog expired at %0d", next);
+        $display("TEST FAILED");
+        $finish;
+      end
+    end
+  end
+
+  // TEST HELPERS
+  task automatic wait_cycle(longint at);
+    while (cycle < at) @(negedge clk);
+  endtask
+
+  task automatic wait_slot(longint slot);
+    wait_cycle(slot_start(slot));
+  endtask
+
+  task automatic add_fault(longint slot, int link, int kind, int arg = 0);
+    if ($test$plusargs("verbose"))
+      $display("fault slot %0d (S %0d) link %0d kind %0d arg %0d", slot, slot_start(slot), link, kind, arg);
+    faults.push_back('{slot, link, kind, arg});
+  endtask
+
+  // Reads every register of the block in quiet windows and waits for them
+  task automatic check_registers(bit links = 1'b1);
+    string names[7] = '{
+        "LNK_WINDOW",
+        "LNK_LOCKED_LO",
+        "LNK_LOCKED_HI",
+        "LNK_MASKED_LO",
+        "LNK_MASKED_HI",
+        "LNK_COUNT_STATUS",
+        "LNK_LAST_EVENT"
+    };
+    snapshot_request = 1'b1;
+    foreach (names[index]) bus_quiet.push_back(unit_address(lnk_tb_offset(names[index])));
+    while (snapshot_request) @(negedge clk);
+    if (links) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        for (int field = 0; field < 4; field++) begin
+          bus_quiet.push_back(unit_address(lnk_tb_link_offset(0, link, field)));
+        end
+        for (int field = 0; field < 3; field++) begin
+          bus_quiet.push_back(unit_address(lnk_tb_link_offset(1, link, field)));
+        end
+      end
+    end
+    while (bus_quiet.size() > 0 || read_pending.size() > 0) @(negedge clk);
+  endtask
+
+  task automatic bus_write_now(int unsigned host, bit [31:0] value);
+    bus_now.push_back('{1'b1, unit_address(host), value});
+  endtask
+
+  task automatic bus_read_now(int unsigned host);
+    bus_now.push_back('{1'b0, unit_address(host), 32'd0});
+  endtask
+
+  // hand-derived record facts, a check on the reference as much as the DUT
+  task automatic expect_record(longint slot, bit [31:0] num, int link, bit masked);
+    checks++;
+    if (!rec_seen.exists(slot)) fail($sformatf("slot %0d was not started", slot));
+    else if (rec_seen[slot].num != num || rec_seen[slot].masked[link] != masked)
+      fail($sformatf("hand check slot %0d: reference num %0d mask[%0d] %0d, hand num %0d mask %0d",
+                     slot, rec_seen[slot].num, link, rec_seen[slot].masked[link], num, masked));
+  endtask
+
+  task automatic start_traffic(longint slot);
+    traffic_from = slot;
+    num_slot0 = slot;
+    run_from_slot = slot;
+  endtask
+
+  task automatic random_skews();
+    foreach (skew[link]) skew[link] = $urandom_range(LNK_SKEW_MAX, 0);
+    skew[$urandom_range(NUM_LINKS - 1, 0)] = 0;
+    skew[$urandom_range(NUM_LINKS - 1, 0)] = LNK_SKEW_MAX;
+  endtask
+
+  task automatic random_faults(longint first, longint last, int per_mille);
+    for (longint slot = first; slot < last; slot++) begin
+      for (int link = 0; link < NUM_LINKS; link++) begin
+        if ($urandom_range(999, 0) < per_mille) begin
+          int kind = $urandom_range(F_SILENT, F_CRC);
+          int arg = 0;
+          case (kind)
+            F_DROP: arg = $urandom_range(FRAME_WORDS - 1, 2);
+            F_BCID: arg = 1 << $urandom_range(BCID_W - 1, 0);
+            F_NUMBER: arg = 1 << $urandom_range(31, 0);
+            default: ;
+          endcase
+          add_fault(slot, link, kind, arg);
+        end
+      end
+    end
+  endtask
+
+  // TESTS
+  initial begin
+    longint first;
+    int link;
+    int events;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "skew_random";
+    if (!$value$plusargs("events=%d", events)) events = 60;
+    reference_reset();
+    foreach (slot_window[index]) slot_window[index] = LNK_WINDOW_RESET;
+    foreach (ring[link_index, at]) ring[link_index][at] = IDLE;
+    foreach (skew[index]) skew[index] = 0;
+    foreach (link_on[index]) link_on[index] = 1'b1;
+    num_base = $urandom();
+
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    first = cycle / SLOT_CYCLES + 3;
+
+    case (test_name)
+      "skew_random": begin
+        random_skews();
+        start_traffic(first);
+        wait_slot(first + 20);
+        check_registers();
+        wait_slot(first + events);
+        check_registers();
+      end
+
+      "skew_zero", "skew_max": begin
+        foreach (skew[index]) skew[index] = test_name == "skew_zero" ? 0 : LNK_SKEW_MAX;
+        start_traffic(first);
+        wait_slot(first + 20);
+        check_registers();
+        wait_slot(first + events);
+      end
+
+      "errors_random": begin
+        random_skews();
+        random_faults(first + 18, first + events, 8);
+        start_traffic(first);
+        for (int block = 1; block <= 4; block++) begin
+          wait_slot(first + 18 + (events - 18) * block / 4);
+          check_registers();
+        end
+        wait_slot(first + events + 20);
+        check_registers();
+      end
+
+      "crc_recovery": begin
+        random_skews();
+        link = 5;
+        add_fault(first + 30, link, F_CRC);
+        add_fault(first + 46, link, F_CRC);  // 15 good frames in between
+        start_traffic(first);
+        wait_slot(first + 31);
+        check_registers();
+        wait_slot(first + 70);
+        check_registers();
+        expect_record(first + 16, num_base + 16, link, 1'b0);
+        expect_record(first + 30, num_base + 30, link, 1'b0);
+        expect_record(first + 31, num_base + 31, link, 1'b1);
+        expect_record(first + 46, num_base + 46, link, 1'b1);
+        expect_record(first + 47, num_base + 47, link, 1'b1);
+        expect_record(first + 62, num_base + 62, link, 1'b1);
+        expect_record(first + 63, num_base + 63, link, 1'b0);
+      end
+
+      "dropout": begin
+        random_skews();
+        link = 7;
+        add_fault(first + 25, link, F_DROP, 2 + NUM_ROWS / 2);
+        add_fault(first + 26, link, F_SILENT);
+        add_fault(first + 30, 30, F_DROP, FRAME_WORDS - 1);  // trailer only
+        start_traffic(first);
+        wait_slot(first + 28);
+        check_registers();
+        wait_slot(first + 50);
+        check_registers();
+        expect_record(first + 25, num_base + 25, link, 1'b0);
+        expect_record(first + 26, num_base + 26, link, 1'b1);
+        expect_record(first + 42, num_base + 42, link, 1'b1);
+        expect_record(first + 43, num_base + 43, link, 1'b0);
+      end
+
+      "sof_missing", "bcid_wrong", "early_sof": begin
+        random_skews();
+        link = 11;
+        if (skew[link] == LNK_SKEW_MAX) skew[link] = 3;
+        add_fault(first + 25, link,
+                  test_name == "sof_missing" ? F_NO_SOF : test_name == "bcid_wrong" ? F_BCID : F_EARLY,
+                  1);
+        start_traffic(first);
+        wait_slot(first + 27);
+        check_registers();
+        wait_slot(first + 50);
+        check_registers();
+        expect_record(first + 24, num_base + 24, link, 1'b0);
+        expect_record(first + 25, num_base + 25, link, 1'b1);
+        expect_record(first + 41, num_base + 41, link, 1'b1);
+        expect_record(first + 42, num_base + 42, link, 1'b0);
+      end
+
+      "number_wrong", "link0_bit_error": begin
+        random_skews();
+        link = test_name == "number_wrong" ? 20 : 0;
+        add_fault(first + 25, link, F_NUMBER, test_name == "number_wrong" ? 'h35 : 'h10);
+        add_fault(first + 30, NUM_LINKS - 1, F_NUMBER, 'h1);
+        start_traffic(first);
+        wait_slot(first + 27);
+        check_registers();
+        wait_slot(first + 40);
+        expect_record(first + 25, num_base + 25, link, 1'b1);
+        expect_record(first + 25, num_base + 25, link + 1, 1'b0);
+        expect_record(first + 26, num_base + 26, link, 1'b0);
+      end
+
+      "startup_solo": begin
+        random_skews();
+        for (int index = 1; index < NUM_LINKS; index++) add_fault(first, index, F_SILENT);
+        add_fault(first, 0, F_NUMBER, 'h5A5);
+        start_traffic(first);
+        wait_slot(first + 5);
+        check_registers();
+        wait_slot(first + 30);
+        check_registers();
+        expect_record(first, num_base ^ 'h5A5, 0, 1'b1);
+        expect_record(first + 1, (num_base ^ 'h5A5) + 1, 3, 1'b1);
+        expect_record(first + 2, num_base + 2, 3, 1'b1);
+        expect_record(first + 17, num_base + 17, 3, 1'b1);
+        expect_record(first + 18, num_base + 18, 3, 1'b0);
+        expect_record(first + 17, num_base + 17, 0, 1'b1);
+        expect_record(first + 18, num_base + 18, 0, 1'b0);
+      end
+
+      "predicted_start": begin
+        random_skews();
+        start_traffic(first);
+        traffic_from = first + 4;
+        num_slot0 = first + 4;
+        run_from_slot = first;
+        wait_slot(first + 2);
+        check_registers(1'b0);
+        wait_slot(first + 30);
+        check_registers();
+        expect_record(first, 0, 0, 1'b1);
+        expect_record(first + 3, 3, 0, 1'b1);
+        expect_record(first + 4, num_base, 0, 1'b1);
+      end
+
+      "resync_midframe": begin
+        bit [31:0] old_base;
+        longint restart;
+        random_skews();
+        start_traffic(first);
+        old_base = num_base;
+        wait_slot(first + 25);
+        wait_cycle(slot_start(first + 25) + gen_window + LNK_DLY + 2 + NUM_ROWS / 2);
+        resync_request = 1'b1;
+        repeat (3) @(negedge clk);
+        bus_read_now(lnk_tb_offset("LNK_COUNT_STATUS"));
+        bus_read_now(lnk_tb_offset("LNK_LAST_EVENT"));
+        run_from_slot = first + 29;
+        wait_slot(first + 27);
+        num_slot0 = first + 29;  // senders restart their numbering
+        num_base = 0;
+        wait_slot(first + 31);
+        check_registers(1'b0);
+        wait_slot(first + 45);
+        check_registers();
+        expect_record(first + 25, old_base + 25, 0, 1'b0);
+        expect_record(first + 29, 0, 0, 1'b0);
+        expect_record(first + 30, 1, 5, 1'b0);
+        checks++;
+        for (longint slot = first + 26; slot < first + 29; slot++) begin
+          if (rec_seen.exists(slot)) fail($sformatf("reference started slot %0d in the resync", slot));
+        end
+        if (!rec_seen.exists(first + 29) || !rec_seen[first+29].restart
+            || rec_seen[first+29].predicted || rec_seen[first+30].restart)
+          fail("reference: restart flag not on the first event after the resync");
+      end
+
+      "reset_midtraffic": begin
+        random_skews();
+        start_traffic(first);
+        traffic_to = first + 22;
+        wait_slot(first + 20);
+        check_registers(1'b0);
+        wait_cycle(slot_start(first + 21) + gen_window + LNK_DLY + 2 + NUM_ROWS / 3);
+        rst_n = 1'b0;
+        tmg_run = 1'b0;
+        run_since = -1;
+        run_from_slot = -1;
+        reference_reset();
+        read_pending.delete();
+        bus_quiet.delete();
+        repeat (3) @(negedge clk);
+        // read in the first cycle out of reset
+        bus_valid = 1'b1;
+        bus_write = 1'b0;
+        bus_addr = CFGBUS_ADDR_W'(unit_address(lnk_tb_offset("LNK_WINDOW")));
+        read_pending.push_back('{bus_addr, LNK_WINDOW_RESET, '1});
+        bus_read_now(lnk_tb_link_offset(0, 4, 3));
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), 32'hFFFF_FF00 | 32'(LNK_WINDOW_RESET));
+        bus_read_now(lnk_tb_offset("LNK_MASKED_LO"));
+        bus_read_now(lnk_tb_offset("LNK_MASKED_HI"));
+        bus_read_now(lnk_tb_offset("LNK_LOCKED_LO"));
+        bus_read_now(lnk_tb_offset("LNK_WINDOW"));
+        rst_n = 1'b1;
+        wait_slot(first + 24);
+        traffic_from = first + 27;
+        traffic_to = 1 << 30;
+        num_slot0 = first + 27;
+        run_from_slot = first + 27;
+        wait_slot(first + 28);
+        check_registers();
+        wait_slot(first + 50);
+        check_registers();
+        expect_record(first + 27, num_base, 0, 1'b1);
+        expect_record(first + 44, num_base + 17, 0, 1'b0);
+      end
+
+      "window_change": begin
+        automatic int new_window = LNK_WINDOW_RESET + 20;
+        if (new_window > SLOT_CYCLES - 1) new_window = SLOT_CYCLES - 1;
+        random_skews();
+        start_traffic(first);
+        traffic_to = first + 22;
+        wait_slot(first + 23);
+        wait_cycle(slot_start(first + 23) + 2);
+        ignore_from = cycle;
+        ignore_to = slot_start(first + 24) + SLOT_CYCLES;
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), new_window);
+        gen_window = new_window;
+        traffic_from = first + 25;
+        num_slot0 = first + 25;
+        num_base = num_base + 25;
+        traffic_to = 1 << 30;
+        wait_slot(first + 27);
+        check_registers(1'b0);
+        wait_slot(first + 50);
+        check_registers();
+        expect_record(first + 21, num_base - 4, 0, 1'b0);
+        expect_record(first + 25, num_base, 0, 1'b1);
+        expect_record(first + 42, num_base + 17, 0, 1'b0);
+      end
+
+      "window_edges": begin
+        int window;
+        if (!$value$plusargs("window=%d", window)) window = 0;
+        if (window < 0) window = SLOT_CYCLES + window;
+        random_skews();
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
+        gen_window = window;
+        start_traffic(first + 1);
+        wait_slot(first + 30);
+        check_registers();
+        wait_slot(first + events);
+        expect_record(first + 18, num_base + 17, 0, 1'b0);
+      end
+
+      default: begin
+        fail($sformatf("unknown test %s", test_name));
+      end
+    endcase
+
+    repeat (4 * SLOT_CYCLES) @(negedge clk);
+    checks++;
+    if (rec_exp.size() != 0 || row_exp.size() != 0 || err_exp.size() != 0 || read_pending.size() != 0)
+      fail("expected outputs left over at the end");
+    if (events_started < 10) fail($sformatf("only %0d events were started", events_started));
+    $display("%s: %0d events, %0d checks, %0d errors", test_name, events_started, checks, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
