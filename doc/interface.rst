@@ -185,7 +185,8 @@ phase (0 to SLOT_CYCLES − 1) and the crossing ID of the current slot's
 first crossing.
 
 * An orbit marker sampled in cycle m starts slot 0 of an orbit in cycle
-  m + 1. Slot s then starts in cycle m + 1 + s × SLOT_CYCLES and its first
+  m + 1. An event is started only when the block was running at the start
+  of its slot and still is in its tag cycle. Slot s then starts in cycle m + 1 + s × SLOT_CYCLES and its first
   crossing has ID s × SLOT_CROSSINGS. The phase wraps every SLOT_CYCLES
   cycles whether or not a marker comes, and the crossing ID wraps from
   3,563 to 0.
@@ -241,7 +242,9 @@ that of slot s. The skew of a link is constant
 while it is locked. The block delays each locked link by its own skew, so
 that every link is processed as if it had arrived at the latest allowed
 time. WINDOW values of SLOT_CYCLES and above are reserved. They are stored as
-written, and no link can lock under them.
+written, and no link can lock under them. Every slot takes at most one frame,
+so a slot whose window moves when WINDOW is written can lose its event, and
+the links then lock again at the new position.
 
 Link states
 ~~~~~~~~~~~
@@ -575,9 +578,9 @@ address. Only whole aligned words are accessed.
   view or BANK_CRC while the shadow is locked.
 * Reserved bits read as zero and writes to them are ignored.
 
-Address bits 1:0 are ignored. A write to a register held in amu_cfg takes
-effect two cycles after it is accepted, and its response follows one cycle
-later. The conditions that refuse a commit are taken as they stood in the
+Address bits 1:0 are ignored. A write to a register held in amu_cfg that is
+accepted in cycle a is visible in reads and on the unit ports from cycle
+a + 3, and its response follows then. The conditions that refuse a commit are taken as they stood in the
 cycle of acceptance.
 
 The map has a plain space and two views of the banked space.
