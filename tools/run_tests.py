@@ -15,7 +15,6 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 BUILDS = ("large", "small")
-OUT = "build/test"
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 
 
@@ -27,8 +26,11 @@ def zlib_library():
     return path[: -len(".so")]
 
 
-def read_tests(bench, problems):
-    path = f"dv/tb/{bench}/tests"
+FIGURE_LINE = re.compile(r"^\s*(LATENCY|FIGURE)\b.*$", re.MULTILINE)
+
+
+def read_tests(bench, problems, tests_file="tests"):
+    path = f"dv/tb/{bench}/{tests_file}"
     if not os.path.isfile(path) or not os.path.isfile(f"dv/tb/{bench}/bench.f"):
         problems.append(f"{bench}: missing {path} or bench.f")
         return []
@@ -52,13 +54,13 @@ def read_tests(bench, problems):
     return tests
 
 
-def run(test, zlib, timeout):
-    folder = os.path.join(OUT, test["bench"], test["build"])
+def run(test, zlib, timeout, out, rtl_dir):
+    folder = os.path.join(out, test["bench"], test["build"])
     os.makedirs(os.path.join(folder, "cache"), exist_ok=True)
     log_path = os.path.join(folder, test["name"] + ".log")
     command = [
         "poppy", "sim",
-        "-f", f"rtl/amu_{test['build']}.f",
+        "-f", os.path.join(rtl_dir, f"amu_{test['build']}.f"),
         "-f", "dv/models/macros.f",
         "dv/common/amu_dpi_pkg.sv",
         "-f", f"dv/tb/{test['bench']}/bench.f",
@@ -84,7 +86,9 @@ def run(test, zlib, timeout):
             log.write(f"\nrun_tests: timed out after {timeout} s\n")
     seconds = time.monotonic() - start
     with open(log_path) as log:
-        passed = code == 0 and PASS_LINE.search(log.read()) is not None
+        text = log.read()
+        passed = code == 0 and PASS_LINE.search(text) is not None
+        figures = [match.group(0).strip() for match in FIGURE_LINE.finditer(text)]
     if test["xfail"]:
         verdict = "XPASS" if passed else "XFAIL"
     else:
@@ -94,6 +98,8 @@ def run(test, zlib, timeout):
             f"({seconds:.1f} s, {exit_text})")
     if test["xfail"]:
         line += f" xfail: {test['xfail']}"
+    for figure in figures:
+        line += f"\n       {test['bench']}/{test['build']}/{test['name']}: {figure}"
     print(line, flush=True)
     return verdict
 
@@ -102,6 +108,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
+    parser.add_argument("--tests-file", default="tests",
+                        help="name of the list in each bench folder (default: tests)")
+    parser.add_argument("--rtl-dir", default="rtl",
+                        help="folder holding amu_large.f and amu_small.f (default: rtl)")
+    parser.add_argument("--out", default="build/test", help="log folder (default: build/test)")
+    parser.add_argument("--only", default="", help="comma-separated test names to run")
+    parser.add_argument("--builds", default="both", choices=BUILDS + ("both",))
     parser.add_argument("benches", nargs="*")
     options = parser.parse_args()
 
@@ -112,14 +125,22 @@ def main():
     zlib = zlib_library()
 
     benches = options.benches or sorted(
-        name for name in os.listdir("dv/tb") if os.path.isfile(f"dv/tb/{name}/tests"))
+        name for name in os.listdir("dv/tb")
+        if os.path.isfile(f"dv/tb/{name}/{options.tests_file}"))
     problems = []
-    tests = [test for bench in benches for test in read_tests(bench, problems)]
+    tests = [test for bench in benches
+             for test in read_tests(bench, problems, options.tests_file)]
+    if options.only:
+        names = set(options.only.split(","))
+        tests = [test for test in tests if test["name"] in names]
+    if options.builds != "both":
+        tests = [test for test in tests if test["build"] == options.builds]
     for problem in problems:
         print(f"FAIL   {problem}")
 
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        verdicts = list(pool.map(lambda test: run(test, zlib, options.timeout), tests))
+        verdicts = list(pool.map(
+            lambda test: run(test, zlib, options.timeout, options.out, options.rtl_dir), tests))
 
     passed = sum(verdict in ("PASS", "XPASS") for verdict in verdicts)
     xfailed = verdicts.count("XFAIL")
