@@ -20,7 +20,7 @@ WRAPPER_SHAPES := \
 	amu_ram_1r1w:64:100 \
 	amu_ram_1r1w:200:64
 
-.PHONY: all lint test elab synth-unit clean
+.PHONY: all lint test elab synth-unit reconfig-long clean
 
 all: lint test elab
 
@@ -29,6 +29,10 @@ lint:
 
 test:
 	$(TEST_RUNNER) -j $(JOBS) $(BENCH)
+
+# 500 commits at random times under traffic with link faults, both builds
+reconfig-long:
+	$(TEST_RUNNER) -j $(JOBS) --tests-file tests_long top
 
 elab:
 	$(ELAB_RUNNER) "$(WRAPPER_SHAPES)"
