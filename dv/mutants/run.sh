@@ -1,0 +1,87 @@
+#!/usr/bin/env bash
+# Apply each mutant of mutants.tsv to a copy of rtl/ and run its bench.
+# Usage: dv/mutants/run.sh [--joined] [ID ...]
+# With --joined only the units listed in dv/mutants/joined are run.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+
+table=dv/mutants/mutants.tsv
+joined_only=0
+ids=()
+for argument in "$@"; do
+  case $argument in
+    --joined) joined_only=1 ;;
+    *) ids+=("$argument") ;;
+  esac
+done
+[ -f "$table" ] || { echo "mutants: $table missing"; exit 1; }
+out=build/mutants
+mkdir -p "$out"
+
+run_one() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 bench=$7
+  local folder=$out/$id
+  rm -rf "$folder"
+  mkdir -p "$folder"
+  if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
+    echo "GONE     $id $file:$line"
+    return
+  fi
+  cp -r rtl "$folder/rtl"
+  OLD="$old" NEW="$new" LINE="$line" python3 - "$folder/$file" <<'PY'
+import os, sys
+path = sys.argv[1]
+lines = open(path).read().split("\n")
+number = int(os.environ["LINE"]) - 1
+assert lines[number] == os.environ["OLD"]
+lines[number] = os.environ["NEW"]
+open(path, "w").write("\n".join(lines))
+PY
+  for build in large small; do
+    sed -E "s#^(\+incdir\+)?rtl/#\1$folder/rtl/#" "rtl/amu_$build.f" > "$folder/amu_$build.f"
+  done
+  if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f "$folder/amu_large.f" \
+    -f dv/models/macros.f --top-module amu_top >"$folder/build.log" 2>&1; then
+    echo "NOBUILD  $id $file:$line"
+    return
+  fi
+  local name result
+  while read -r name _; do
+    result=$(tools/run_tests.py -j 1 --timeout 600 --rtl-dir "$folder" --out "$folder/test" \
+      --only "$name" --builds large "$bench" | head -n 1)
+    case $result in
+      FAIL*time-out*) echo "TIMEOUT  $id $bench/$name (wall clock, no kill)"; return ;;
+      FAIL*) echo "KILLED   $id by $bench/$name"; return ;;
+    esac
+  done < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e '/xfail:/d' "dv/tb/$bench/tests" \
+    | awk '$2 != "small"')
+  echo "SURVIVED $id $unit $file:$line"
+}
+export -f run_one
+export out
+
+rows=$(tail -n +2 "$table")
+selected=$(while IFS=$'\t' read -r id unit file line class operator old new test; do
+  if [ ${#ids[@]} -gt 0 ] && [[ ! " ${ids[*]} " =~ " $id " ]]; then continue; fi
+  if [ $joined_only = 1 ] && ! grep -qx "$unit" dv/mutants/joined 2>/dev/null; then continue; fi
+  printf '%s\n' "$id"
+done <<<"$rows")
+
+results=$(for id in $selected; do
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  IFS=$'\t' read -r _ unit file line _ _ old new test <<<"$row"
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _)
+echo "$results" | sort -k2
+killed=$(grep -c '^KILLED' <<<"$results" || true)
+others=$(grep -v -c -e '^KILLED' -e '^$' <<<"$results" || true)
+waived=0
+while read -r id; do
+  [ -n "$id" ] || continue
+  if grep -q "^SURVIVED $id " <<<"$results" && grep -q "^$id	" dv/mutants/waived 2>/dev/null; then
+    waived=$((waived + 1))
+  fi
+done < <(grep -o '^SURVIVED m[0-9]*' <<<"$results" | cut -d' ' -f2)
+failed=$((others - waived))
+echo "mutants: $killed killed, $waived waived, $failed not killed"
+[ "$failed" -eq 0 ] && [ -n "$selected" ]
