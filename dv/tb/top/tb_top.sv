@@ -194,6 +194,7 @@ module tb_top;
   int link_skew[NUM_LINKS];
   int fault_per_mille = 0;
   bit fixed_grid = 0;
+  bit accuracy_grid = 0;        // events from the accuracy generator
   bit [15:0] grid[NUM_ROWS][NUM_PHI];
   bit [32:0] sched[SCHED_DEPTH][NUM_LINKS];
   longint sched_cycle[SCHED_DEPTH];
@@ -287,7 +288,8 @@ module tb_top;
 
     bcid = (tx_orbit_slot * SLOT_CROSSINGS) % ORBIT_CROSSINGS;
     number = tx_base + 32'(tx_slot);
-    if (!fixed_grid) random_grid();
+    if (accuracy_grid) accuracy_random_grid();
+    else if (!fixed_grid) random_grid();
     for (int l = 0; l < NUM_LINKS; l++) begin
       if (!link_on[l]) continue;
       kind = -1;
@@ -341,6 +343,9 @@ module tb_top;
   bit [31:0] read_expected;
   bit [31:0] read_care;
   bit [1:0] read_resp;
+  bit read_open = 0;
+  bit [31:0] read_seen_data[$];
+  bit [31:0] read_seen_care[$];
   longint last_write_accept = -1;
   bit host_ready_seen = 0;
 
@@ -377,19 +382,31 @@ module tb_top;
           fail($sformatf("write response %0d, expected %0d", axil_bresp, resp));
       end
     end
+    // The design may sample a register in any cycle between AR and R, so
+    // every model state of that interval is an acceptable answer.
     if (axil_arvalid && axil_arready) begin
       read_address = axil_araddr;
       read_resp = model.host_read(axil_araddr, read_expected, read_care);
+      read_open = 1;
+      read_seen_data.delete();
+      read_seen_care.delete();
+    end
+    if (read_open) begin
+      void'(model.host_read(read_address, expected, care));
+      read_seen_data.push_back(expected);
+      read_seen_care.push_back(care);
     end
     if (axil_rvalid && axil_rready) begin
-      resp = model.host_read(read_address, expected, care);
+      bit matched = 0;
+      read_open = 0;
       if (model.verbose)
         $display("host: cycle %0d read 0x%04h = 0x%08h", c, read_address, axil_rdata);
+      foreach (read_seen_data[i])
+        if (((axil_rdata ^ read_seen_data[i]) & read_seen_care[i]) == 0) matched = 1;
       if (axil_rresp !== read_resp)
         fail($sformatf("read 0x%04h response %0d, expected %0d", read_address, axil_rresp,
                        read_resp));
-      else if (read_resp == RESP_OKAY && ((axil_rdata ^ read_expected) & read_care) != 0 &&
-               ((axil_rdata ^ expected) & care) != 0)
+      else if (read_resp == RESP_OKAY && !matched)
         fail($sformatf("read 0x%04h gave 0x%08h, expected 0x%08h (bits 0x%08h)", read_address,
                        axil_rdata, read_expected, read_care));
     end
@@ -412,6 +429,8 @@ module tb_top;
   bit [63:0] header0_of[bit [31:0]];
   bit [63:0] header1_of[bit [31:0]];
   bit [63:0] first_header0[$];
+  int dump_file = 0;            // accuracy dump, open while non-zero
+  int dumped_events = 0;
 
   function automatic void finish_frame(longint c);
     amu_event expected;
@@ -456,6 +475,7 @@ module tb_top;
         if (frame_words[k][w] !== expected.frame[k][w])
           fail($sformatf("event 0x%08h link %0d word %0d: 0x%016h, expected 0x%016h",
                          expected.number, k, w, frame_words[k][w], expected.frame[k][w]));
+    if (dump_file != 0) dump_event(expected);
 
     fixed = int'(c - expected.trailer_cycle);
     if (latency_fixed < 0) latency_fixed = fixed;
@@ -535,6 +555,7 @@ module tb_top;
       w_held = 0;
       expected_bresp.delete();
       host_ready_seen = 0;
+      read_open = 0;
       if (axil_awready === 1'b1 || axil_wready === 1'b1 || axil_arready === 1'b1)
         fail($sformatf("host port ready during reset (aw %b w %b ar %b)", axil_awready,
                        axil_wready, axil_arready));

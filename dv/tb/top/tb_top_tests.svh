@@ -516,6 +516,204 @@
     finish_test(20);
   endtask
 
+  // CALIBRATION ACCURACY
+
+  // Tower segments ascend from a low breakpoint and the unused ones are parked at 511. Offsets
+  // follow the previous segment's line with a small step, as a calibration fit would give.
+  function automatic void accuracy_ring(amu_bank bank, int r);
+    int used;
+    int bp;
+    int next;
+    int slope;
+    int offset;
+    bit steep;
+    bit [31:0] mask[CAL_MASK_WORDS];
+    int phi;
+
+    // a steep last segment in a few rings saturates towers below 511
+    steep = ($urandom_range(15) == 0);
+    used = $urandom_range(1, CAL_SEGMENTS);
+    bp = $urandom_range(0, 3);
+    offset = $urandom_range(0, 4);
+    for (int s = 0; s < CAL_SEGMENTS; s++) begin
+      if (s < used && bp < TWR_ET_SAT) begin
+        slope = (steep && s >= 4 && s == used - 1) ? $urandom_range(900, 4095)
+                                                   : $urandom_range(128, 512);
+        bank.set(reg_address("B_CAL_SEG", r, s), amu_regs_cal_seg(bp, slope, offset));
+        next = bp + $urandom_range(4, 120);
+        offset += slope * (next - bp) / 256 + $urandom_range(0, 3) - 1;
+        if (offset < 0) offset = 0;
+        if (offset > 1023) offset = 1023;
+        bp = next;
+      end else begin
+        bank.set(reg_address("B_CAL_SEG", r, s),
+                 amu_regs_cal_seg(TWR_ET_SAT, $urandom_range(4095), $urandom_range(1023)));
+      end
+    end
+
+    foreach (mask[w]) mask[w] = 0;
+    if ($urandom_range(3) == 0)
+      repeat ($urandom_range(1, 3)) begin
+        phi = $urandom_range(NUM_PHI - 1);
+        mask[phi/32][phi%32] = 1'b1;
+      end
+    foreach (mask[w]) bank.set(reg_address("B_TOWER_MASK", r, w), mask[w]);
+
+    // jet segments beyond the last used one sit above any reachable sum, and a few rings start
+    // high so that jets reach the 0xFFFF limit without a saturated tower
+    used = $urandom_range(1, JCAL_SEGMENTS);
+    bp = $urandom_range(0, 6);
+    offset = ($urandom_range(7) == 0) ? $urandom_range(40000, 65000) : $urandom_range(0, 3);
+    for (int s = 0; s < JCAL_SEGMENTS; s++) begin
+      if (s < used) begin
+        slope = ($urandom_range(9) == 0) ? $urandom_range(1600, 4095) : $urandom_range(600, 1600);
+        bank.set(reg_address("B_JCAL_SEG0", r, s), amu_regs_jcal_seg0(bp, slope));
+        bank.set(reg_address("B_JCAL_SEG1", r, s), offset);
+        next = bp + $urandom_range(8, 600);
+        offset += slope * (next - bp) / 1024 + $urandom_range(0, 4) - 2;
+        if (offset < 0) offset = 0;
+        if (offset > 'hFFFF) offset = 'hFFFF;
+        bp = next;
+      end else begin
+        bank.set(reg_address("B_JCAL_SEG0", r, s),
+                 amu_regs_jcal_seg0((1 << JCAL_BP_W) - 1, $urandom_range(4095)));
+        bank.set(reg_address("B_JCAL_SEG1", r, s), $urandom_range('hFFFF));
+      end
+    end
+  endfunction
+
+  function automatic amu_bank accuracy_bank(bit pus_mode);
+    amu_bank image = new();
+    random_scalars(image);
+    image.set(reg_address("B_PUS_MODE"), pus_mode);
+    image.set(reg_address("B_JET_SEED_THR"), $urandom_range(0, 8));
+    for (int r = 0; r < NUM_ROWS; r++) accuracy_ring(image, r);
+    return image;
+  endfunction
+
+  // Sparse, dense and hot events, a few of them with saturated towers
+  function automatic void accuracy_random_grid();
+    int style;
+    int eta;
+    int phi;
+    int peak;
+    int reach;
+
+    style = $urandom_range(9);
+    for (int r = 0; r < NUM_ROWS; r++)
+      for (int p = 0; p < NUM_PHI; p++) begin
+        grid[r][p] = '0;
+        grid[r][p][15:9] = $urandom;
+        case (style)
+          0, 1, 2, 3, 4:
+            if ($urandom_range(11) == 0) grid[r][p][8:0] = $urandom_range(1, 10);
+          5, 6, 7:
+            grid[r][p][8:0] = ($urandom_range(19) == 0) ? $urandom_range(60, 300)
+                                                        : $urandom_range(0, 60);
+          default:
+            grid[r][p][8:0] = ($urandom_range(3) == 0) ? $urandom_range(200, 510)
+                                                       : $urandom_range(0, 120);
+        endcase
+      end
+
+    if (style <= 4)
+      repeat ($urandom_range(1, 8)) begin
+        eta = $urandom_range(NUM_ROWS - 1);
+        phi = $urandom_range(NUM_PHI - 1);
+        peak = $urandom_range(20, 450);
+        reach = $urandom_range(1, 2);
+        for (int d = -reach; d <= reach; d++)
+          for (int k = -reach; k <= reach; k++)
+            if (eta + d >= 0 && eta + d < NUM_ROWS)
+              grid[eta+d][(phi+k+NUM_PHI)%NUM_PHI][8:0] = $urandom_range(1, peak / 2);
+        grid[eta][phi][8:0] = peak;
+      end
+
+    if ($urandom_range(5) == 0)
+      repeat ($urandom_range(1, 3))
+        grid[$urandom_range(NUM_ROWS - 1)][$urandom_range(NUM_PHI - 1)][8:0] = TWR_ET_SAT;
+  endfunction
+
+  // Raw ET after link masking, the event's coefficients and the jet list of the frame
+  function automatic void dump_event(amu_event ev);
+    string line;
+    int r;
+    int phi;
+    bit [15:0] tower;
+
+    $fdisplay(dump_file, "event %08h bank %0d config %0d pus_mode %0d seed_thr %0d", ev.number,
+              ev.bank, ev.cfg.config_id, ev.cfg.pus_mode, ev.cfg.jet_seed_thr);
+    for (r = 0; r < NUM_ROWS; r++) begin
+      line = $sformatf("cal %0d", r);
+      for (int s = 0; s < CAL_SEGMENTS; s++)
+        line = $sformatf("%s %0d %0d %0d", line, ev.cfg.cal_bp[r][s], ev.cfg.cal_slope[r][s],
+                         ev.cfg.cal_offset[r][s]);
+      $fdisplay(dump_file, "%s", line);
+      line = $sformatf("jcal %0d", r);
+      for (int s = 0; s < JCAL_SEGMENTS; s++)
+        line = $sformatf("%s %0d %0d %0d", line, ev.cfg.jcal_bp[r][s], ev.cfg.jcal_slope[r][s],
+                         ev.cfg.jcal_offset[r][s]);
+      $fdisplay(dump_file, "%s", line);
+      $fdisplay(dump_file, "mask %0d %018h", r, ev.cfg.tower_mask[r]);
+      line = $sformatf("towers %0d", r);
+      for (phi = 0; phi < NUM_PHI; phi++) begin
+        tower = ev.raw_rows[r][phi/TOWERS_PER_LINK][TWR_W*(phi%TOWERS_PER_LINK)+:TWR_W];
+        line = $sformatf("%s %0d", line, tower[TWR_ET_LSB+:TWR_ET_W]);
+      end
+      $fdisplay(dump_file, "%s", line);
+    end
+    line = "jets";
+    foreach (last_jets[i]) line = $sformatf("%s %08h", line, last_jets[i]);
+    $fdisplay(dump_file, "%s", line);
+    $fdisplay(dump_file, "end");
+    dumped_events++;
+  endfunction
+
+  // Three banks in turn, pile-up by strips, none, then strips again, under link faults
+  task automatic test_accuracy();
+    string path;
+    int slots = 30;
+    int outcome;
+    bit [31:0] number;
+
+`ifdef AMU_BUILD_LARGE
+    path = "build/test/top/large/accuracy.dump";
+`else
+    path = "build/test/top/small/accuracy.dump";
+`endif
+    void'($value$plusargs("dump=%s", path));
+    void'($value$plusargs("slots=%d", slots));
+    dump_file = $fopen(path, "w");
+    if (dump_file == 0) begin
+      fail($sformatf("cannot write the dump %s", path));
+      finish_test(0);
+    end
+    $fdisplay(dump_file, "accuracy rows %0d phi %0d top_n %0d", NUM_ROWS, NUM_PHI, TOP_N);
+
+    accuracy_grid = 1;
+    bring_up(accuracy_bank(1));
+    fault_per_mille = 4;
+    for (int k = 2; k < 8; k++) add_fault(slot_start_ahead(k), 5, F_OFF);
+    add_fault(slot_start_ahead(10), 11, F_CRC);
+    wait_slots(slots);
+
+    for (int i = 0; i < 2; i++) begin
+      fill_shadow(accuracy_bank(i == 0 ? 0 : 1), 0);
+      number = number_at(slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 4));
+      commit(number);
+      add_fault(slot_start_ahead(2), 20 + i, F_ROW_CTRL, $urandom_range(2, NUM_ROWS + 1));
+      wait_commit_done(outcome);
+      expect_value("outcome", outcome, OUTCOME_SWITCHED);
+      wait_slots(slots);
+    end
+
+    $fdisplay(dump_file, "end_of_dump %0d", dumped_events);
+    $fclose(dump_file);
+    dump_file = 0;
+    $display("accuracy dump %s, %0d events", path, dumped_events);
+    finish_test(3 * slots);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "smoke": test_smoke();
@@ -537,6 +735,7 @@
       "subtract_zero": test_subtract_zero();
       "orbit_early": test_orbit_early();
       "reset_midtraffic": test_reset_midtraffic();
+      "accuracy": test_accuracy();
       default: begin
         $display("ERROR: unknown test %s", name);
         $fatal(1, "unknown test");
