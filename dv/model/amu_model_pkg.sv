@@ -355,6 +355,7 @@ package amu_model_pkg;
     bit saturated;
     bit built;
     bit dropped;
+    bit ghost;                     // slot without an event, links checked only
     bit [31:0] raw_rows[NUM_ROWS][NUM_LINKS];
     bit [63:0] frame[OFM_LINKS][OFM_FRAME_WORDS];
     bit [31:0] jet_words[TOP_N];
@@ -470,6 +471,7 @@ package amu_model_pkg;
     amu_event pending[$];
     amu_event flight[$];
     amu_event frames[$];
+    amu_event ghosts[$];
     bit verbose;
 
     function new();
@@ -570,7 +572,8 @@ package amu_model_pkg;
       bump(CNT_RESYNCS);
       running = 0;
       first_marker = 1;
-      pending.delete();
+      // slots already begun keep their link checks but start no event
+      foreach (pending[i]) pending[i].ghost = 1;
       foreach (flight[i]) begin
         if (flight[i].frame_start > cycle + 1) begin
           flight[i].dropped = 1;
@@ -591,9 +594,10 @@ package amu_model_pkg;
       amu_event ev;
       amu_event keep[$];
 
-      // slot start
-      if (running && anchored && cycle >= anchor && (cycle - anchor) % SLOT_CYCLES == 0) begin
+      // slot start; while not running the links are still checked
+      if (anchored && cycle >= anchor && (cycle - anchor) % SLOT_CYCLES == 0) begin
         ev = new();
+        ev.ghost = !running;
         ev.slot_start = cycle;
         ev.window = window;
         ev.bcid = ((cycle - anchor) / SLOT_CYCLES * SLOT_CROSSINGS) % ORBIT_CROSSINGS;
@@ -608,8 +612,16 @@ package amu_model_pkg;
       while (pending.size() > 0 && pending[0].tag_cycle == cycle) begin
         ev = pending.pop_front();
         header(ev);
-        tag(ev);
-        flight.push_back(ev);
+        if (ev.ghost) begin
+          ghosts.push_back(ev);
+        end else begin
+          tag(ev);
+          flight.push_back(ev);
+        end
+      end
+      while (ghosts.size() > 0 && cycle == ghosts[0].trailer_cycle + 1) begin
+        ev = ghosts.pop_front();
+        trailer(ev);
       end
 
       // check end
@@ -712,6 +724,14 @@ package amu_model_pkg;
           ev.position[l] = int'(latest - skew[l] - ev.slot_start);
           void'(word_at(latest - skew[l] + 1, l, word1[l]));
         end
+      end
+
+      // a slot without an event takes no vote and no number check
+      if (ev.ghost) begin
+        ev.checked = voter;
+        ev.mask = masked | align_loss | ~locked;
+        ev.errored = align_loss;
+        return;
       end
 
       // vote

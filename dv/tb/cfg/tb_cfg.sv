@@ -1436,6 +1436,14 @@ module tb_cfg;
                          counter[C_ORBIT_ERRORS], counter[C_RESYNCS], counter[C_ACCEPTS]));
       end
 
+      "orbit_missing": begin
+        // no marker for more than an orbit, so the slot crossing ID must wrap
+        // from its last slot to 0 by itself
+        start_running();
+        wait_cycles(ORBIT_CROSSINGS * CYCLES_PER_CROSSING + 3 * SLOT_CYCLES);
+        check_plain_registers();
+      end
+
       "reset_midway": begin
         start_running();
         auto_records = 1'b1;

@@ -313,6 +313,62 @@
     finish_test(20);
   endtask
 
+  // A resync while a commit for a high event number is armed. The links pause
+  // across the resync, so the count restarts predicted from zero, and zero
+  // follows E in serial order. The bank must still switch at E.
+  task automatic test_resync_high_number();
+    int outcome;
+    longint start;
+    bit [31:0] number;
+    int ahead;
+    tx_base = 32'hB2D0_5E00 - 32'd400;
+    bring_up(identity_bank(15'h0600, 1, 0));
+    wait_slots(20);
+    fill_shadow(identity_bank(15'h0601, 1, 0), 0);
+    number = 32'hB2D0_5E00;
+    commit(number);
+    wait_armed();
+    start = slot_start_ahead(2);
+    for (int k = 0; k < 12; k++)
+      for (int l = 0; l < NUM_LINKS; l++) add_fault(start + k * SLOT_CYCLES, l, F_OFF);
+    resync_at = start + 5;
+    while (cycle <= start + 10) @(posedge clk);
+    restart_orbit(2);
+    wait_slots(14);
+    expect_value("predicted event keeps the old bank", header0_for(0)[58:44], 15'h0600);
+    expect_value("predicted flag", header0_for(0)[60], 1);
+    ahead = int'(number - number_at(slot_start_ahead(0)));
+    wait_slots(ahead + 4);
+    wait_commit_done(outcome);
+    expect_value("outcome", outcome, OUTCOME_SWITCHED);
+    expect_value("config of the named event", header0_for(number)[58:44], 15'h0601);
+    expect_value("config of the event before", header0_for(number - 1)[58:44], 15'h0600);
+    finish_test(20);
+  endtask
+
+  // A resync while a frame is on the output links. That frame completes with
+  // its own results, and the next event is dropped.
+  task automatic test_resync_in_frame();
+    longint start;
+    longint frame_start;
+    bit [31:0] number;
+    bit [31:0] data;
+    bring_up(identity_bank(15'h0700, 1, 0));
+    wait_slots(20);
+    start = slot_start_ahead(2);
+    number = number_at(start);
+    frame_start = start + tx_window + NUM_ROWS + 2 + LATENCY_FIXED - (OFM_FRAME_WORDS - 1);
+    resync_at = frame_start + 2;
+    while (cycle <= frame_start + OFM_FRAME_WORDS + 2) @(posedge clk);
+    restart_orbit(2);
+    wait_slots(8);
+    if (!header0_of.exists(number)) fail("frame on the links at the resync was not completed");
+    if (header0_of.exists(number + 1)) fail("event after the resync frame was sent");
+    read_reg("DROPPED", data);
+    $display("dropped events %0d", data);
+    finish_test(10);
+  endtask
+
   // LINKS
 
   task automatic test_link0_dropout();
@@ -736,6 +792,8 @@
       "orbit_early": test_orbit_early();
       "reset_midtraffic": test_reset_midtraffic();
       "accuracy": test_accuracy();
+      "resync_high_number": test_resync_high_number();
+      "resync_in_frame": test_resync_in_frame();
       default: begin
         $display("ERROR: unknown test %s", name);
         $fatal(1, "unknown test");
