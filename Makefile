@@ -20,19 +20,33 @@ WRAPPER_SHAPES := \
 	amu_ram_1r1w:64:100 \
 	amu_ram_1r1w:200:64
 
-.PHONY: all lint test elab synth-unit reconfig-long clean
+.PHONY: all lint test elab synth-unit reconfig-long accuracy mutants clean
 
 all: lint test elab
 
 lint:
 	scripts/lint.sh "$(WRAPPER_SHAPES)" $(BENCH)
 
+# The planted faults of units whose own tests pass run with the full suite.
 test:
 	$(TEST_RUNNER) -j $(JOBS) $(BENCH)
+ifeq ($(BENCH),)
+	dv/mutants/run.sh --joined
+endif
 
 # 500 commits at random times under traffic with link faults, both builds
 reconfig-long:
 	$(TEST_RUNNER) -j $(JOBS) --tests-file tests_long top
+
+# calibrated jet ET against a double-precision model, both builds
+accuracy:
+	$(TEST_RUNNER) -j $(JOBS) --only accuracy top
+	python3 dv/scripts/accuracy.py build/test/top/large/accuracy.dump
+	python3 dv/scripts/accuracy.py build/test/top/small/accuracy.dump
+
+# every planted fault of dv/mutants/mutants.tsv
+mutants:
+	dv/mutants/run.sh
 
 elab:
 	$(ELAB_RUNNER) "$(WRAPPER_SHAPES)"

@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Apply each mutant of mutants.tsv to a copy of rtl/ and run its bench.
 # Usage: dv/mutants/run.sh [--joined] [ID ...]
-# With --joined only the units listed in dv/mutants/joined are run.
+# With --joined only the units listed in dv/mutants/joined are run. A row
+# listed in dv/mutants/equivalent is proved equivalent instead of simulated.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -45,10 +46,16 @@ PY
     echo "NOBUILD  $id $file:$line"
     return
   fi
-  local name result
+  local name result module
+  module=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/equivalent 2>/dev/null)
+  if [ -n "$module" ]; then
+    dv/mutants/prove.sh "$id" "$module" | tail -n 1
+    return
+  fi
   while read -r name _; do
     result=$(tools/run_tests.py -j 1 --timeout 600 --rtl-dir "$folder" --out "$folder/test" \
-      --only "$name" --builds large "$bench" | head -n 1)
+      --only "$name" --builds large "$bench" || true)
+    result=$(head -n 1 <<<"$result")
     case $result in
       FAIL*time-out*) echo "TIMEOUT  $id $bench/$name (wall clock, no kill)"; return ;;
       FAIL*) echo "KILLED   $id by $bench/$name"; return ;;
@@ -74,7 +81,8 @@ results=$(for id in $selected; do
 done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _)
 echo "$results" | sort -k2
 killed=$(grep -c '^KILLED' <<<"$results" || true)
-others=$(grep -v -c -e '^KILLED' -e '^$' <<<"$results" || true)
+proved=$(grep -c '^EQUIV' <<<"$results" || true)
+others=$(grep -v -c -e '^KILLED' -e '^EQUIV' -e '^$' <<<"$results" || true)
 waived=0
 while read -r id; do
   [ -n "$id" ] || continue
@@ -83,5 +91,5 @@ while read -r id; do
   fi
 done < <(grep -o '^SURVIVED m[0-9]*' <<<"$results" | cut -d' ' -f2)
 failed=$((others - waived))
-echo "mutants: $killed killed, $waived waived, $failed not killed"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $failed not killed"
 [ "$failed" -eq 0 ] && [ -n "$selected" ]
