@@ -1,0 +1,109 @@
+Design review
+=============
+
+The architecture was reviewed twice before and during the RTL work. Each
+fault below was shown on a concrete case, and the specification in
+``interface.rst`` carries the fix. The last column names the test that
+covers the case, or says that it does not exist yet.
+
+Test names are ``<bench>/<test>`` and run under ``make test``.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - The event number was taken from the lowest locked link. A bit error in link 0's number word masked the 35 good links and switched an armed bank five events early.
+     - serious
+     - The event number is the chip's own count, loaded by bitwise majority and checked per link. Only the disagreeing link is masked.
+     - top/word1_error_armed, top/link0_dropout, lnk/link0_bit_error
+   * - The output header needed 134 bits in two 64-bit words.
+     - serious
+     - Word 0 is common to all links. Word 1 has the full masked-link mask and the errored bits of the link's own nine inputs.
+     - top/header_states
+   * - Empty list entries outranked real jets of ET 0, so a true top-N jet was dropped and keys were not unique.
+     - serious
+     - A candidate of ET 0 is dropped at the sorter input.
+     - top/subtract_zero, srt/srt_jet_random
+   * - The missing-ET phase of an exactly cancelling vector was arbitrary in double precision, so the phase check could not pass.
+     - serious
+     - A zero vector reports bin 0, and the phase target applies from 4 LSB of magnitude.
+     - not built (energy sums)
+   * - Latency counted from the latest allowed arrival left no margin when links lead by 16 cycles.
+     - serious
+     - Budget of 48 cycles from the fixed point, 39 used in the large build.
+     - top/latency
+   * - A commit check ending in the cycle of event E's tag armed the commit while E took the old bank.
+     - serious
+     - Arming and tagging are one decision. The tie counts E as entered and refuses TOO_LATE.
+     - top/commit_sweep, cfg/commit_tie
+   * - Events could start during the bank-clear sweep with uncleared coefficients.
+     - serious
+     - Events start only from the first orbit marker after the sweep.
+     - top/orbit_early
+   * - A toggle handshake across TCK and core replayed a JTAG write after a core reset.
+     - serious
+     - Four-phase handshake with each domain's reset state seen by the other.
+     - not built (debug plane)
+   * - A plateau round the whole φ ring gave no seed under a relative tie rule.
+     - serious
+     - Tie rule by row order and, in the centre row, by the following towers, with the closing plateau seeded at its highest φ.
+     - top/plateau_ring, jet/jet_rings
+   * - A spy freeze stopped before the triggering event was written.
+     - minor
+     - A freeze names its event and each spy stops after that event.
+     - not built (spy buffers)
+   * - The sorter's running merge could not close a one- or two-cycle loop at 2.5 ns.
+     - serious
+     - Rank merge into two running lists for alternate rows.
+     - ``make synth-unit UNIT=amu_srt`` (synthesis only, no layout)
+   * - A bitonic row selection needed 15 to 20 cycles, and the e/γ path was missing from the budget.
+     - serious
+     - Rank selection per row in three cycles, e/γ added to the schedule.
+     - top/latency, srt/srt_jet_gap14
+   * - Missing HT computed after the last row did not fit the budget.
+     - minor
+     - Products accumulated row by row.
+     - not built (energy sums)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - A six-tower plateau at φ 71, 0, 1, 2, 3 and 4 gave two seeds under the absolute index rule (71 and 4), and three towers at 71, 0 and 1 gave two e/γ seeds.
+     - serious
+     - In the centre row a tower must be strictly greater than the four towers that follow it across the wrap. Only a plateau that closes round the ring is seeded, at its highest φ.
+     - top/plateau_wrap, jet/jet_directed
+   * - After reset, a lone first link with a corrupted number word loaded a wrong count, and every link then failed the number check for good.
+     - serious
+     - A number mismatch keeps the link locked and voting. The count reloads when the vote disagrees in two consecutive events and the votes are consecutive.
+     - top/startup_solo, lnk/startup_solo
+   * - Rounding each calibrated tower to an integer made a jet of 80 towers of 1.25 come out 20 LSB low.
+     - serious
+     - Calibrated towers keep eight fraction bits through the window, the jet and strip sums and pile-up, and the jet is rounded once after its calibration.
+     - model/model, top/accuracy with ``make accuracy``
+   * - After a resync the count restarted at zero, and the serial comparison made an armed commit for a high event number switch at once.
+     - serious
+     - Predicted event numbers never flip a bank or make a commit TOO_LATE. The decisions resume from the event that loads the count.
+     - top/resync_high_number, cfg/resync
+   * - A resync during a frame cleared that event's results while the framer completed it with a good CRC.
+     - serious
+     - A resync does not clear the datapath. Events whose frame has not begun are dropped at the framer, and a frame already begun completes with its own results.
+     - top/resync_in_frame
+   * - A core reset while TCK was stopped let a raised JTAG request be performed again after reset.
+     - serious
+     - The core answers a request found raised after its reset with an error, and takes a new one only after seeing the request line low. The rule is in the specification.
+     - not built (debug plane)
