@@ -47,9 +47,10 @@ PY
     return
   fi
   local name result module
-  module=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' dv/mutants/equivalent 2>/dev/null)
+  module=$(awk -F'\t' -v id="$id" '$1 == id { print $2, $3 }' dv/mutants/equivalent 2>/dev/null)
   if [ -n "$module" ]; then
-    dv/mutants/prove.sh "$id" "$module" | tail -n 1
+    # shellcheck disable=SC2086
+    dv/mutants/prove.sh "$id" $module | tail -n 1
     return
   fi
   while read -r name _; do

@@ -1,0 +1,91 @@
+Verification plan
+=================
+
+Expected values come from references written from ``interface.rst`` by
+engineers who did not read the RTL. The block has one transaction-level
+reference model, ``dv/model/amu_model_pkg.sv``, which takes the link words of
+each slot and the host's register traffic and predicts every frame bit for
+bit, every register read and every commit outcome to the cycle. The hardest
+units also have benches of their own with simpler references. Every bench
+binds the units' checkers from ``dv/checkers/``, so their concurrent
+assertions run in every test.
+
+Benches
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Device under test
+     - Reference
+     - What it covers
+   * - top
+     - amu_top
+     - reference model, zlib through DPI-C
+     - link transmitters with skew, faults and drop-outs, timing receiver, AXI4-Lite host, global-trigger sink, latency, throughput, commits, resync, reset
+   * - lnk
+     - amu_lnk
+     - link-state and event-count reference
+     - lock, skew 0 to 16, every link fault, recovery after 16 frames, vote and reload, resync, WINDOW changes, registers
+   * - cfg
+     - amu_cfg
+     - register and commit reference with fake units
+     - every register and SLVERR case, read barrier, each refusal, tie sweep, drain, resync, timing and orbit checks
+   * - jet
+     - amu_jet
+     - brute-force 80-neighbour seed finder, sums and strips
+     - plateaus across the wrap and round the ring, ties, thresholds per bank, random grids
+   * - srt
+     - amu_srt at 18 and 36 slots
+     - plain sort of all candidates
+     - ties, empty and full rows, ET 0 dropped, 14-cycle gaps, reset in an event
+   * - model
+     - the reference model alone
+     - worked examples from the specification
+     - calibration, the 1.25-slope jet example, the six-tower plateau, recovery and reload
+   * - common_tb
+     - CRC and RAM wrappers, synchronizers
+     - zlib and plain arrays
+     - both RAM mappings, both CRC widths
+
+Acceptance figures
+------------------
+
+* Latency and its constancy are measured in top/latency on every frame, from
+  the latest allowed trailer arrival and, with every link at the earliest
+  arrival, from the actual last input word.
+* Reconfiguration is measured by top/reconfig, with 3 commits in CI and 500
+  in ``make reconfig-long``. Faults are injected on the links throughout, and
+  the sink reports any frame lost, duplicated or shifted.
+* Jet accuracy is measured by ``make accuracy``, which checks every
+  non-saturated jet of top/accuracy against a NumPy model in double
+  precision.
+
+Planted faults
+--------------
+
+Thirty one-line faults were drawn across the units by
+``dv/mutants/draw.sh``. Each is run against its unit's bench (the top bench
+for units without one), and a survivor needs a new test or a proof of
+equivalence (``dv/mutants/prove.sh``).
+
+Cases for parts not built
+-------------------------
+
+These cases are specified and wait for their units.
+
+* JTAG bridge: a core reset while TCK is stopped with a request raised must
+  answer that request with an error and never perform it. A TCK reset alone
+  with a core transaction in flight, and an access in the first cycle after
+  each reset.
+* Energy sums: exactly cancelling vectors report bin 0, and the phase check
+  applies from 4 LSB of magnitude.
+* Spy buffers: a freeze by a commit and by a CRC error keeps the triggering
+  event.
+
+Not yet run
+-----------
+
+Line and branch coverage in Verilator, the test plan's cover points, gate
+level simulation and formal proofs in CI.
