@@ -83,7 +83,7 @@ requirements.
 | Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (334 switched, 104 too late, 62 CRC mismatch), 16,526 frames, no error | 500 commits (335, 107, 58), 20,342 frames, no error | `make reconfig-long` |
 | Same, short run in CI | | 3 commits | 3 commits | `make test` (top/reconfig) |
 | Calibrated jet ET against a double-precision model | within 1 LSB | 2,759 jets, largest error 0.50 LSB | 1,412 jets, largest error 0.50 LSB | `make accuracy` |
-| Planted faults | 30 killed or proved equivalent | 27 killed by their benches, 3 proved equivalent (shared by both builds) | | `make mutants` |
+| Planted faults | 30 killed or proved equivalent | 27 killed by their benches, 3 proved equivalent | not run (the faults are drawn on shared RTL and run on the large build) | `make mutants` |
 
 Unit synthesis at 400 MHz (2,500 ps) with the ASAP7 RVT cells of the slow
 corner, large build, measured by `make synth-unit UNIT=<module>`. These are
