@@ -148,10 +148,9 @@ def main():
     if not tests:
         print("run_tests: no test listed")
         failed += 1
-    summary = f"{passed} passed, {failed} failed"
     if xfailed:
-        summary += f", {xfailed} xfail"
-    print(summary)
+        print(f"{xfailed} expected failures (known issues)")
+    print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
 
