@@ -20,7 +20,7 @@ WRAPPER_SHAPES := \
 	amu_ram_1r1w:64:100 \
 	amu_ram_1r1w:200:64
 
-.PHONY: all lint test elab synth-unit reconfig-long accuracy mutants clean
+.PHONY: all lint test elab synth-unit reconfig-long accuracy mutants formal clean
 
 all: lint test elab
 
@@ -47,6 +47,19 @@ accuracy:
 # every planted fault of dv/mutants/mutants.tsv
 mutants:
 	dv/mutants/run.sh
+
+# Bounded and inductive proofs of the sorter and the commit logic
+FORMAL_JOBS := amu_srt:list2 amu_srt:list3 amu_srt:free2 amu_cfg_commit:wrap amu_cfg_commit:zero
+
+formal:
+	@mkdir -p build/formal
+	@for job in $(FORMAL_JOBS); do \
+	  sby_file=$${job%%:*}; task=$${job##*:}; \
+	  (cd dv/formal && TMPDIR=/tmp sby -f -d ../../build/formal/$$sby_file.$$task $$sby_file.sby $$task) \
+	    > build/formal/$$sby_file.$$task.log 2>&1 \
+	    || { echo "formal: $$sby_file $$task did not pass, see build/formal/$$sby_file.$$task.log"; exit 1; }; \
+	  echo "formal: $$sby_file $$task passed"; \
+	done
 
 elab:
 	$(ELAB_RUNNER) "$(WRAPPER_SHAPES)"

@@ -1,0 +1,33 @@
+[tasks]
+list2
+list3
+free2
+
+[options]
+timeout 600
+mode bmc
+list2: depth 31
+list3: depth 31
+free2: depth 24
+
+[engines]
+abc bmc3
+
+[script]
+list2: read_slang -D AMU_BUILD_SMALL -I . --top amu_srt_formal -G LIST_N=2 -G ET_FREE=3 amu_srt_formal.sv amu_srt.v amu_srt_row.v amu_srt_cmp.v amu_srt_pick.v
+free2: read_slang -D AMU_BUILD_SMALL -I . --top amu_srt_formal -G LIST_N=2 -G ET_FREE=3 -G PINNED=0 amu_srt_formal.sv amu_srt.v amu_srt_row.v amu_srt_cmp.v amu_srt_pick.v
+list3: read_slang -D AMU_BUILD_SMALL -I . --top amu_srt_formal -G LIST_N=3 -G ET_FREE=2 amu_srt_formal.sv amu_srt.v amu_srt_row.v amu_srt_cmp.v amu_srt_pick.v
+prep -flatten -top amu_srt_formal
+opt -full
+techmap
+opt -fast
+setundef -anyseq
+
+[files]
+amu_srt_formal.sv
+../../rtl/units/amu_srt.v
+../../rtl/units/amu_srt_row.v
+../../rtl/units/amu_srt_cmp.v
+../../rtl/units/amu_srt_pick.v
+../../rtl/include/amu_defs.vh
+../../rtl/include/amu_build_small.vh
