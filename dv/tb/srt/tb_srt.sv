@@ -63,3 +63,17 @@ module tb_srt_short;
       .errors_i  (u_env.errors)
   );
 endmodule
+
+// One slot per tower of a row, the widest use of the sorter
+module tb_srt_row;
+  `include "amu_defs.vh"
+  srt_env #(
+      .SLOTS (NUM_PHI),
+      .LIST_N(TOP_N)
+  ) u_env ();
+  srt_finish u_finish (
+      .clk_i     (u_env.clk),
+      .finished_i(u_env.finished),
+      .errors_i  (u_env.errors)
+  );
+endmodule
