@@ -240,17 +240,28 @@ module amu_cfg_bus (
     end
   end
 
+  // The units' ready looks at the bank even without a request, so the bank
+  // is reset to keep it known.
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_bank_q <= 1'b0;
+    end else if (load_check) begin
+      req_bank_q <= chk_bank_i;
+    end else if (load_queue) begin
+      req_bank_q <= queue_bank_q[queue_rd_ptr_q];
+    end else if (load_host) begin
+      req_bank_q <= hrd_bank_i;
+    end
+  end
+
   always @(posedge clk_i) begin
     if (load_check) begin
-      req_bank_q  <= chk_bank_i;
       req_addr_q  <= chk_addr_i;
       req_wdata_q <= {CFGBUS_DATA_W{1'b0}};
     end else if (load_queue) begin
-      req_bank_q  <= queue_bank_q[queue_rd_ptr_q];
       req_addr_q  <= queue_addr_q[queue_rd_ptr_q];
       req_wdata_q <= queue_wdata_q[queue_rd_ptr_q];
     end else if (load_host) begin
-      req_bank_q  <= hrd_bank_i;
       req_addr_q  <= hrd_addr_i;
       req_wdata_q <= {CFGBUS_DATA_W{1'b0}};
     end
