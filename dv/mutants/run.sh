@@ -24,9 +24,15 @@ run_one() {
   local folder=$out/$id
   rm -rf "$folder"
   mkdir -p "$folder"
+  # A line that moved is found again by its text, if it is unique.
   if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
-    echo "GONE     $id $file:$line"
-    return
+    local found
+    found=$(grep -n -x -F -- "$old" "$file" | cut -d: -f1)
+    if [ "$(wc -w <<<"$found")" != 1 ]; then
+      echo "GONE     $id $file:$line"
+      return
+    fi
+    line=$found
   fi
   cp -r rtl "$folder/rtl"
   OLD="$old" NEW="$new" LINE="$line" python3 - "$folder/$file" <<'PY'
