@@ -69,6 +69,7 @@ Other targets:
 | `make synth-unit UNIT=<module>` | synthesis of one module at 400 MHz at the ASAP7 slow corner |
 | `make accuracy` | calibrated jet ET of a top-level run against a double-precision NumPy model |
 | `make mutants` | every planted fault of `dv/mutants/mutants.tsv` against its bench |
+| `make formal` | bounded and inductive proofs of the sorter and the commit logic at small sizes (about eight minutes) |
 
 ## Measured results
 
@@ -84,6 +85,13 @@ requirements.
 | Same, short run in CI | | 3 commits | 3 commits | `make test` (top/reconfig) |
 | Calibrated jet ET against a double-precision model | within 1 LSB | 2,759 jets, largest error 0.50 LSB | 1,412 jets, largest error 0.50 LSB | `make accuracy` |
 | Planted faults | 30 killed or proved equivalent | 27 killed by their benches, 3 proved equivalent | not run (the faults are drawn on shared RTL and run on the large build) | `make mutants` |
+
+`make formal` passes. The sorter is proved at 4 slots with top 2 and top 3,
+bounded at 31 cycles (two whole events) and at 24 cycles with any legal
+schedule. The commit and tag logic (amu_cfg_commit alone) is proved by
+k-induction, with the CRC verdict left free and the port timing of the host
+side assumed. The properties, depths and assumptions are listed in
+[dv/formal/README.rst](dv/formal/README.rst).
 
 Unit synthesis at 400 MHz (2,500 ps) with the ASAP7 RVT cells of the slow
 corner, large build, measured by `make synth-unit UNIT=<module>`. These are
@@ -128,5 +136,10 @@ piece.
   38,000 flops of amu_lnk's 49,000.
 - Timing is known from unit synthesis only. amu_pus (36 ps) and amu_jet
   (77 ps) have thin margins, and amu_lnk met its layout estimate by 8 ps.
+- Some proof properties have no concurrent twin in the bound checkers yet:
+  the sorter's list membership and completeness, and for the commit logic the
+  bank of a tag without a flip, the tie rule, the commit state, outcome codes
+  and event, the exact in-flight counts and the shadow lock. `make formal` is
+  not part of CI.
 - Not run yet: coverage, place and route, equivalence of netlists, gate-level
   simulation, and synthesis of the whole design.
