@@ -37,12 +37,14 @@ module amu_cfg_chk (
     input logic        pus_cfgbus_rvalid_i,
     // events
     input logic        lnk_evt_valid_i,
+    input logic [31:0] lnk_evt_num_i,
     input logic        lnk_evt_predicted_i,
     input logic        cfg_evt_valid_o,
     input logic        cfg_evt_bank_o,
     input logic        ofm_retire_valid_i,
     input logic        ofm_retire_bank_i,
     input logic        cfg_commit_pulse_o,
+    input logic        tmg_resync_o,
     // internal
     input logic        sweep_done,
     input logic        push_valid,
@@ -53,10 +55,14 @@ module amu_cfg_chk (
     input logic        queue_full,
     input logic        active_bank,
     input logic [ 1:0] commit_state,
+    input logic [ 2:0] commit_outcome,
+    input logic [31:0] commit_event,
+    input logic        shadow_locked,
     input logic [ 7:0] inflight,
     input logic        chk_start,
     input logic        check_decide,
     input logic        check_complete,
+    input logic        check_crc_bad,
     input logic        req_check
 );
 
@@ -65,8 +71,17 @@ module amu_cfg_chk (
   localparam int QUEUE_DEPTH = 4;
   localparam int ENTRY_W = 2 + 1 + CFGBUS_ADDR_W + CFGBUS_DATA_W;  // unit, bank, address, data
   localparam int EVT_FIFO_DEPTH = 16;
+  localparam logic [1:0] ST_IDLE = 2'd0;
   localparam logic [1:0] ST_CHECKING = 2'd1;
   localparam logic [1:0] ST_ARMED = 2'd2;
+  localparam logic [2:0] OUT_NONE = 3'd0;
+  localparam logic [2:0] OUT_CHECKING = 3'd1;
+  localparam logic [2:0] OUT_ARMED = 3'd2;
+  localparam logic [2:0] OUT_SWITCHED = 3'd3;
+  localparam logic [2:0] OUT_WRITE_PENDING = 3'd4;
+  localparam logic [2:0] OUT_BUSY = 3'd5;
+  localparam logic [2:0] OUT_TOO_LATE = 3'd6;
+  localparam logic [2:0] OUT_CRC_MISMATCH = 3'd7;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
@@ -121,6 +136,26 @@ module amu_cfg_chk (
       end
     end
   end
+
+  // Fields of the write being accepted
+  logic [15:0] aw_addr_q;
+  logic [31:0] w_data_q;
+  logic [ 3:0] w_strb_q;
+  logic [15:0] write_addr;
+  logic [31:0] write_data;
+  logic [ 3:0] write_strb;
+
+  always_ff @(posedge clk_i) begin
+    if (aw_take) aw_addr_q <= s_axil_awaddr_i;
+    if (w_take) begin
+      w_data_q <= s_axil_wdata_i;
+      w_strb_q <= s_axil_wstrb_i;
+    end
+  end
+
+  assign write_addr = aw_take ? s_axil_awaddr_i : aw_addr_q;
+  assign write_data = w_take ? s_axil_wdata_i : w_data_q;
+  assign write_strb = w_take ? s_axil_wstrb_i : w_strb_q;
 
   // HOST PORT
   a_aw_held :
@@ -376,5 +411,229 @@ module amu_cfg_chk (
   a_check_complete :
   assert property (@(posedge clk_i) disable iff (in_reset) check_decide |-> check_complete)
   else $error("amu_cfg: check ended before every shadow word was folded");
+
+  // COMMIT MODEL
+  // Commit, tag decision and drain counts, fed from the host port and the
+  // link records. The CRC verdict is taken from the design, so the CRC value
+  // itself is not checked here.
+  localparam int TIMER_W = $clog2(CFG_CHECK_CYCLES + 1);
+  localparam int ACCEPT_LAG = 2;  // acceptance to the commit taking effect
+  localparam int COUNT_W = 8;
+  localparam logic [15:0] ADDR_COMMIT = 16'h0010;
+  localparam logic [1:0] UNIT_LNK = 2'd0;
+  localparam logic [1:0] CODE_START = 2'd0;
+  localparam logic [1:0] CODE_PENDING = 2'd1;
+  localparam logic [1:0] CODE_BUSY = 2'd2;
+  localparam logic [1:0] CODE_LATE = 2'd3;
+
+  // Serial order: number is target or follows it
+  function automatic logic reaches(logic [31:0] number, logic [31:0] target);
+    logic [31:0] ahead;
+    ahead = number - target;
+    return !ahead[31];
+  endfunction
+
+  logic [           1:0] model_state_q;
+  logic [           2:0] model_outcome_q;
+  logic [          31:0] model_event_q;
+  logic                  model_active_q;
+  logic [   TIMER_W-1:0] model_timer_q;  // cycles since acceptance
+  logic [   COUNT_W-1:0] model_count_q  [2];
+  logic                  recent_valid_q;  // an entered event since reset or resync
+  logic [          31:0] recent_number_q;  // number of the most recent one
+  logic [ACCEPT_LAG-1:0] pend_q;
+  logic [           1:0] pend_code_q;
+  logic [          31:0] pend_event_q;
+  logic                  late_q;  // entered event of E or later since acceptance
+  logic [          31:0] late_event_q;
+
+  // Banked writes waiting
+  logic                  banked_queued;
+
+  always_comb begin
+    banked_queued = 1'b0;
+    for (int entry = 0; entry <= QUEUE_DEPTH; entry++) begin
+      if (entry < int'(queue_count_q) && queue_model_q[entry][ENTRY_W-1-:2] != UNIT_LNK) begin
+        banked_queued = 1'b1;
+      end
+    end
+  end
+
+  // Refusal at acceptance, against the most recent entered event
+  logic        entered;
+  logic        recent_valid_now;
+  logic [31:0] recent_number_now;
+  logic        commit_accept;
+  logic        accept_busy;
+  logic        accept_late;
+  logic [ 1:0] accept_code;
+
+  assign entered = lnk_evt_valid_i && !lnk_evt_predicted_i;
+  assign recent_valid_now = !tmg_resync_o && (entered || recent_valid_q);
+  assign recent_number_now = entered ? lnk_evt_num_i : recent_number_q;
+  assign commit_accept = write_accept && write_addr[15:2] == ADDR_COMMIT[15:2] && write_strb == '1;
+  assign accept_busy = model_state_q != ST_IDLE || model_count_q[!model_active_q] != '0;
+  assign accept_late = recent_valid_now && reaches(recent_number_now, write_data);
+  assign accept_code = banked_queued ? CODE_PENDING
+      : (accept_busy ? CODE_BUSY : (accept_late ? CODE_LATE : CODE_START));
+
+  // Check end and flip
+  logic pend_due;
+  logic model_decide;
+  logic decide_late;
+  logic model_flip;
+  logic bank_now;
+  logic model_locked;
+
+  assign pend_due = pend_q[ACCEPT_LAG-1];
+  assign model_decide = model_state_q == ST_CHECKING
+      && model_timer_q == TIMER_W'(CFG_CHECK_CYCLES);
+  assign decide_late = !tmg_resync_o && (late_q || (entered && reaches(lnk_evt_num_i, late_event_q)));
+  assign model_flip = model_state_q == ST_ARMED && entered && reaches(lnk_evt_num_i, model_event_q);
+  assign bank_now = model_active_q ^ model_flip;
+  assign model_locked = model_state_q != ST_IDLE || model_count_q[!model_active_q] != '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_state_q    <= ST_IDLE;
+      model_outcome_q  <= OUT_NONE;
+      model_event_q    <= '0;
+      model_active_q   <= 1'b0;
+      model_timer_q    <= '0;
+      model_count_q[0] <= '0;
+      model_count_q[1] <= '0;
+      recent_valid_q   <= 1'b0;
+      recent_number_q  <= '0;
+      pend_q           <= '0;
+      pend_code_q      <= CODE_START;
+      pend_event_q     <= '0;
+      late_q           <= 1'b0;
+      late_event_q     <= '0;
+    end else begin
+      recent_valid_q  <= recent_valid_now;
+      recent_number_q <= recent_number_now;
+
+      // Acceptance snapshot
+      pend_q <= {pend_q[ACCEPT_LAG-2:0], commit_accept};
+      if (commit_accept) begin
+        pend_code_q  <= accept_code;
+        pend_event_q <= write_data;
+      end
+
+      // Entered events that make a running check too late
+      if (commit_accept && accept_code == CODE_START) begin
+        late_q       <= 1'b0;
+        late_event_q <= write_data;
+      end else if (tmg_resync_o) begin
+        late_q <= 1'b0;
+      end else if (entered && reaches(lnk_evt_num_i, late_event_q)) begin
+        late_q <= 1'b1;
+      end
+
+      // State and outcome, the running commit ahead of a refusal
+      if (model_state_q == ST_CHECKING) model_timer_q <= model_timer_q + 1'b1;
+      if (pend_due && pend_code_q == CODE_START) begin
+        model_state_q   <= ST_CHECKING;
+        model_outcome_q <= OUT_CHECKING;
+        model_event_q   <= pend_event_q;
+        model_timer_q   <= TIMER_W'(ACCEPT_LAG + 1);
+      end else if (model_decide) begin
+        model_state_q   <= !check_crc_bad && !decide_late ? ST_ARMED : ST_IDLE;
+        model_outcome_q <= check_crc_bad ? OUT_CRC_MISMATCH
+            : (decide_late ? OUT_TOO_LATE : OUT_ARMED);
+      end else if (model_flip) begin
+        model_state_q   <= ST_IDLE;
+        model_outcome_q <= OUT_SWITCHED;
+      end else if (pend_due) begin
+        case (pend_code_q)
+          CODE_PENDING: model_outcome_q <= OUT_WRITE_PENDING;
+          CODE_BUSY: model_outcome_q <= OUT_BUSY;
+          default: model_outcome_q <= OUT_TOO_LATE;
+        endcase
+      end
+
+      // Bank and drain counts
+      model_active_q <= bank_now;
+      for (int bank = 0; bank < 2; bank++) begin
+        model_count_q[bank] <= model_count_q[bank]
+            + COUNT_W'(lnk_evt_valid_i && bank_now == bank[0])
+            - COUNT_W'(ofm_retire_valid_i && ofm_retire_bank_i == bank[0]);
+      end
+    end
+  end
+
+  // COMMIT RULES
+  a_record_bank :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      cfg_evt_valid_o |-> cfg_evt_bank_o == model_active_q)
+  else
+    $error(
+        "amu_cfg: tagged record carries bank %0d, expected %0d",
+        $sampled(cfg_evt_bank_o),
+        $sampled(model_active_q)
+    );
+
+  a_flip_reaches_event :
+  assert property (@(posedge clk_i) disable iff (in_reset) $changed(
+      active_bank
+  ) |-> $past(
+      reaches(lnk_evt_num_i, model_event_q)
+  ))
+  else $error("amu_cfg: bank switched for an event before the commit's event");
+
+  a_flip_gives_pulse :
+  assert property (@(posedge clk_i) disable iff (in_reset) model_flip |=> cfg_commit_pulse_o)
+  else $error("amu_cfg: armed commit reached its event without a commit pulse");
+
+  a_tie_too_late :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      model_decide && decide_late |=> commit_state != ST_ARMED && commit_outcome != OUT_ARMED
+      && $stable(
+      active_bank
+  ))
+  else $error("amu_cfg: check that ended at or after its event's tag was armed or switched");
+
+  a_commit_state :
+  assert property (@(posedge clk_i) disable iff (in_reset) commit_state == model_state_q)
+  else
+    $error(
+        "amu_cfg: commit state %0d, expected %0d", $sampled(commit_state), $sampled(model_state_q)
+    );
+
+  a_commit_outcome :
+  assert property (@(posedge clk_i) disable iff (in_reset) commit_outcome == model_outcome_q)
+  else
+    $error(
+        "amu_cfg: commit outcome %0d, expected %0d",
+        $sampled(commit_outcome),
+        $sampled(model_outcome_q)
+    );
+
+  a_commit_event :
+  assert property (@(posedge clk_i) disable iff (in_reset) commit_event == model_event_q)
+  else
+    $error(
+        "amu_cfg: commit event %0d, expected %0d", $sampled(commit_event), $sampled(model_event_q)
+    );
+
+  for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+    a_inflight :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        COUNT_W'(inflight_bank[bank]) == model_count_q[bank])
+    else
+      $error(
+          "amu_cfg: %0d events in flight on bank %0d, expected %0d",
+          $sampled(inflight_bank[bank]),
+          bank,
+          $sampled(model_count_q[bank])
+      );
+  end
+
+  a_shadow_lock :
+  assert property (@(posedge clk_i) disable iff (in_reset) shadow_locked == model_locked)
+  else
+    $error(
+        "amu_cfg: shadow lock %0d, expected %0d", $sampled(shadow_locked), $sampled(model_locked)
+    );
 
 endmodule

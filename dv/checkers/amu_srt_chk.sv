@@ -131,8 +131,109 @@ module amu_srt_chk #(
   assert property (@(posedge clk_i) disable iff (in_reset) list_settled |-> $stable(list_o))
   else $error("amu_srt: list changed between list pulses");
 
+  // EVENT STORE
+  // The rows of the current event are kept until its list is judged. The
+  // idle gap is longer than SRT_DLY, so the next event cannot overwrite them
+  // first.
+  localparam int STORE_N = NUM_ROWS * SLOTS;
+  localparam int ROWS_W = $clog2(NUM_ROWS + 1);
+
+  logic [CAND_W-1:0] store_q[STORE_N];
+  logic [ROWS_W-1:0] rows_q;  // rows of the current event held
+  logic [ROWS_W-1:0] row_index;
+  logic              row_fits;
+
+  assign row_index = row_opens ? '0 : rows_q;
+  assign row_fits  = row_index < ROWS_W'(NUM_ROWS);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rows_q <= '0;
+    end else if (row_valid_i && row_fits) begin
+      rows_q <= row_index + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_valid_i && row_fits) begin
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        store_q[int'(row_index)*SLOTS+slot] <= row_cand_i[slot*CAND_W+:CAND_W];
+      end
+    end
+  end
+
+  a_event_fits :
+  assert property (@(posedge clk_i) disable iff (in_reset) row_valid_i |-> row_fits)
+  else $error("amu_srt: event longer than %0d rows", NUM_ROWS);
+
+  // MEMBERSHIP AND COMPLETENESS
+  // Only non-zero ET candidates of the held rows count. A candidate is left
+  // out when no entry equals its word, and it is lost unless a full list
+  // ends in an entry that ranks above it.
+  logic [  LIST_N-1:0] foreign;  // non-zero entry that is no candidate of the event
+  logic                lost;
+  int                  lost_index;
+  logic [  CAND_W-1:0] bottom;
+
+  assign bottom = list_o[(LIST_N-1)*CAND_W+:CAND_W];
+
+  always_comb begin
+    logic found;
+    logic listed;
+    foreign    = '0;
+    lost       = 1'b0;
+    lost_index = 0;
+    found      = 1'b0;
+    listed     = 1'b0;
+    if (list_valid_o) begin
+      for (int entry = 0; entry < LIST_N; entry++) begin
+        found = 1'b0;
+        for (int cand = 0; cand < int'(rows_q) * SLOTS; cand++) begin
+          if (store_q[cand][CAND_ET_LSB+:CAND_ET_W] != '0
+              && store_q[cand] == list_o[entry*CAND_W+:CAND_W]) begin
+            found = 1'b1;
+          end
+        end
+        foreign[entry] = list_o[entry*CAND_W+:CAND_W] != '0 && !found;
+      end
+      for (int cand = 0; cand < int'(rows_q) * SLOTS; cand++) begin
+        if (store_q[cand][CAND_ET_LSB+:CAND_ET_W] != '0) begin
+          listed = 1'b0;
+          for (int entry = 0; entry < LIST_N; entry++) begin
+            if (store_q[cand] == list_o[entry*CAND_W+:CAND_W]) listed = 1'b1;
+          end
+          if (!listed && (bottom == '0 || cand_key(
+                  store_q[cand][CAND_FLAG_LSB-1:0]
+              ) >= cand_key(
+                  bottom[CAND_FLAG_LSB-1:0]
+              ))) begin
+            if (!lost) lost_index = cand;
+            lost = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  a_list_complete :
+  assert property (@(posedge clk_i) disable iff (in_reset) list_valid_o |-> !lost)
+  else
+    $error(
+        "amu_srt: candidate %0d of the event (row %0d) left out of the list but not below it",
+        $sampled(
+            lost_index
+        ),
+        $sampled(
+            lost_index
+        ) / SLOTS
+    );
+
   // LIST CONTENT
   for (genvar entry = 0; entry < LIST_N; entry++) begin : g_entry
+    a_entry_member :
+    assert property (@(posedge clk_i) disable iff (in_reset) list_valid_o |-> !foreign[entry])
+    else $error("amu_srt: entry %0d is not a candidate of the current event", entry);
+
     a_entry_et :
     assert property (@(posedge clk_i) disable iff (in_reset) list_valid_o |-> !no_et[entry])
     else $error("amu_srt: entry %0d has zero ET but is not empty", entry);
