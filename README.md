@@ -136,10 +136,10 @@ piece.
   38,000 flops of amu_lnk's 49,000.
 - Timing is known from unit synthesis only. amu_pus (36 ps) and amu_jet
   (77 ps) have thin margins, and amu_lnk met its layout estimate by 8 ps.
-- Some proof properties have no concurrent twin in the bound checkers yet:
-  the sorter's list membership and completeness, and for the commit logic the
-  bank of a tag without a flip, the tie rule, the commit state, outcome codes
-  and event, the exact in-flight counts and the shadow lock. `make formal` is
-  not part of CI.
+- `make formal` is not part of CI. The commit proofs leave the CRC verdict
+  free and assume the host side's port timing, and the sorter proofs are
+  bounded at small sizes.
+- The precedence of BUSY over WRITE_PENDING is covered only by the formal
+  proof, because the two conditions cannot hold together from the host port.
 - Not run yet: coverage, place and route, equivalence of netlists, gate-level
   simulation, and synthesis of the whole design.
