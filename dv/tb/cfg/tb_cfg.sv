@@ -263,7 +263,6 @@ module tb_cfg;
   bit pipe_bank = 1'b0;  // bank the fake pipeline reads
   longint unit_write_taken[3];
   int clear_delay = 40;
-  bit strict_params = 1'b0;
   longint last_scalar_write = -100;
   localparam int PARAM_SETTLE = 2;
 
@@ -1062,7 +1061,6 @@ module tb_cfg;
     int sweep;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "registers";
-    strict_params = $test$plusargs("strict_params");
     foreach (lnk_init[address]) lnk_init[address] = $urandom();
     foreach (unit_mem[unit, bank, address]) unit_mem[unit][bank][address] = unit == U_LNK ? lnk_init[address] : 0;
     foreach (stall_writes[unit]) stall_writes[unit] = 1'b0;
@@ -1222,7 +1220,10 @@ module tb_cfg;
         compare_units();
       end
 
-      "commit_refusals": begin
+      // commit_precedence names events that have already entered where the
+      // other refusal applies too: a bad CRC must win as CRC_MISMATCH, and a
+      // draining shadow as BUSY.
+      "commit_refusals", "commit_precedence": begin
         retire_lag = 1500;
         start_running();
         // WRITE_PENDING: a banked write held in the queue
@@ -1236,7 +1237,12 @@ module tb_cfg;
         fill_shadow(1);
         // CRC_MISMATCH
         write_ok(cfg_tb_offset("BANK_CRC"), bank_crc_of(!active) ^ 1);
-        commit(32'd500, accepted);
+        if (test_name == "commit_precedence") begin
+          commit(32'd450, accepted);
+          place_record(accepted + 100, 32'd450);
+        end else begin
+          commit(32'd500, accepted);
+        end
         read_check(cfg_tb_offset("STATUS"));
         read_check(cfg_tb_offset("COMMIT_STATUS"));
         wait_until(accepted + CFG_CHECK_CYCLES + 2);
@@ -1266,68 +1272,7 @@ module tb_cfg;
         expect_outcome(O_SWITCHED, "switched");
         // BUSY while the old bank drains, then TOO_LATE
         fill_shadow(0);
-        commit(32'd800, accepted);
-        expect_outcome(O_BUSY, "draining");
-        wait_cycles(retire_lag + 10);
-        read_check(cfg_tb_offset("INFLIGHT"));
-        fill_shadow(5);
-        commit(32'd504, accepted);
-        expect_outcome(O_TOO_LATE, "too late");
-        commit(32'd503, accepted);
-        expect_outcome(O_TOO_LATE, "too late, older");
-        quiet_events();
-        check_plain_registers();
-        compare_units();
-      end
-
-      "commit_precedence": begin
-        // the refusal codes of interface.rst in their order: a late commit
-        // with a bad CRC is CRC_MISMATCH, a late one while draining is BUSY
-        retire_lag = 1500;
-        start_running();
-        // WRITE_PENDING: a banked write held in the queue
-        fill_shadow(30);
-        stall_writes[U_PUS] = 1'b1;
-        write_ok(cfg_tb_offset("BANK_SHADOW") + cfg_tb_jcal_seg1(0, 0), 32'h55);
-        wait_cycles(3);
-        commit(32'd500, accepted);
-        stall_writes[U_PUS] = 1'b0;
-        expect_outcome(O_WRITE_PENDING, "pending");
-        fill_shadow(1);
-        // CRC_MISMATCH
-        write_ok(cfg_tb_offset("BANK_CRC"), bank_crc_of(!active) ^ 1);
-        commit(32'd450, accepted);
-        place_record(accepted + 100, 32'd450);
-        read_check(cfg_tb_offset("STATUS"));
-        read_check(cfg_tb_offset("COMMIT_STATUS"));
-        wait_until(accepted + CFG_CHECK_CYCLES + 2);
-        expect_outcome(O_CRC_MISMATCH, "crc");
-        read_check(cfg_tb_offset("COMPUTED_CRC"));
-        // success, then BUSY while checking and while armed
-        write_ok(cfg_tb_offset("BANK_CRC"), bank_crc_of(!active));
-        commit(32'd500, accepted);
-        first_accept = accepted;
-        commit(32'd600, accepted);
-        expect_outcome(O_BUSY, "busy checking");
-        read_check(cfg_tb_offset("STATUS"));
-        wait_until(first_accept + CFG_CHECK_CYCLES + 2);
-        read_check(cfg_tb_offset("STATUS"));
-        expect_outcome(O_ARMED, "armed after busy");
-        commit(32'd600, accepted);
-        expect_outcome(O_BUSY, "busy armed");
-        // events below E keep the bank, E switches it
-        auto_number = 495;
-        auto_records = 1'b1;
-        while (auto_number < 505) @(negedge clk);
-        auto_records = 1'b0;
-        wait_cycles(20);
-        checks++;
-        if (active != 1'b1 || outcome != O_SWITCHED) fail("reference: no switch at 500");
-        read_check(cfg_tb_offset("STATUS"));
-        expect_outcome(O_SWITCHED, "switched");
-        // BUSY while the old bank drains, then TOO_LATE
-        fill_shadow(0);
-        commit(32'd502, accepted);
+        commit((test_name == "commit_precedence") ? 32'd502 : 32'd800, accepted);
         expect_outcome(O_BUSY, "draining");
         wait_cycles(retire_lag + 10);
         read_check(cfg_tb_offset("INFLIGHT"));
