@@ -20,7 +20,7 @@ WRAPPER_SHAPES := \
 	amu_ram_1r1w:64:100 \
 	amu_ram_1r1w:200:64
 
-.PHONY: all lint test elab synth-unit reconfig-long accuracy mutants formal clean
+.PHONY: all lint test elab synth synth-unit reconfig-long accuracy mutants formal clean
 
 all: lint test elab
 
@@ -63,6 +63,10 @@ formal:
 
 elab:
 	$(ELAB_RUNNER) "$(WRAPPER_SHAPES)"
+
+# The whole of amu_top under syn/amu_top.sdc
+synth:
+	$(SYNTH_TOP_RUNNER) $(BUILD)
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [BUILD=large|small] [PARAMS='NAME=VALUE ...']"; exit 2; }
