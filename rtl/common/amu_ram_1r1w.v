@@ -4,6 +4,7 @@ module amu_ram_1r1w #(
     parameter integer WIDTH = 32
 ) (
     input  wire                     clk_i,
+    input  wire                     rst_ni,
     input  wire                     we_i,
     input  wire [$clog2(DEPTH)-1:0] waddr_i,
     input  wire [        WIDTH-1:0] wdata_i,
@@ -108,14 +109,24 @@ module amu_ram_1r1w #(
       // old word in the macros, as the port promises.
       assign read_hits_pending = pending_q && (pending_addr_q == raddr_i);
 
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          pending_q <= 1'b0;
+          forward_q <= 1'b0;
+        end else begin
+          pending_q <= we_i;
+          if (re_i) begin
+            forward_q <= read_hits_pending;
+          end
+        end
+      end
+
       always @(posedge clk_i) begin
-        pending_q <= we_i;
         if (we_i) begin
           pending_addr_q <= waddr_i;
           pending_data_q <= wdata_i;
         end
         if (re_i) begin
-          forward_q <= read_hits_pending;
           forward_data_q <= pending_data_q;
           read_row_q <= read_row;
         end

@@ -4,6 +4,7 @@ module amu_ram_sp #(
     parameter integer WIDTH = 32
 ) (
     input  wire                     clk_i,
+    input  wire                     rst_ni,
     input  wire                     en_i,
     input  wire                     we_i,
     input  wire [$clog2(DEPTH)-1:0] addr_i,
@@ -179,10 +180,16 @@ module amu_ram_sp #(
       end
 
       // The macro output is only defined in the cycle after a read, so the
-      // wrapper keeps the last read word itself. read_q needs no reset because
-      // it is defined one cycle after en_i and we_i are.
+      // wrapper keeps the last read word itself.
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          read_q <= 1'b0;
+        end else begin
+          read_q <= en_i && !we_i;
+        end
+      end
+
       always @(posedge clk_i) begin
-        read_q <= en_i && !we_i;
         if (en_i && !we_i) begin
           row_sel_q <= row_sel;
         end

@@ -220,6 +220,7 @@ module amu_cal (
           .WIDTH(WORD_W)
       ) u_ram (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .en_i   (ram_en),
           .we_i   (ram_we),
           .addr_i (ram_addr),

@@ -196,6 +196,7 @@ module amu_lnk_rx (
       .WIDTH(WORD_W)
   ) u_deskew (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (1'b1),
       .waddr_i(wptr_i),
       .wdata_i({in_ctrl_q, in_data_q}),

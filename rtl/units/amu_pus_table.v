@@ -148,6 +148,7 @@ module amu_pus_table (
           .WIDTH(RING_W)
       ) u_ram (
           .clk_i  (clk_i),
+          .rst_ni (rst_ni),
           .en_i   (pipe_read | host_read | host_write | clear_write),
           .we_i   (ram_write),
           .addr_i (ram_addr),

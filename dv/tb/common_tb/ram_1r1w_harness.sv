@@ -33,6 +33,7 @@ module ram_1r1w_harness #(
       .WIDTH(WIDTH)
   ) u_dut (
       .clk_i  (clk),
+      .rst_ni (!rst),
       .we_i   (we),
       .waddr_i(waddr),
       .wdata_i(wdata),

@@ -30,6 +30,7 @@ module ram_sp_harness #(
       .WIDTH(WIDTH)
   ) u_dut (
       .clk_i  (clk),
+      .rst_ni (!rst),
       .en_i   (en),
       .we_i   (we),
       .addr_i (addr),
