@@ -32,7 +32,6 @@ localparam [7:0] LNK_SOF_CODE = 8'hFB;
 localparam integer LNK_SOF_CODE_LSB = 24;
 localparam [31:0] LNK_IDLE_WORD = 32'h0707_0707;
 localparam integer LNK_SKEW_MAX = 16;
-localparam integer LNK_DESKEW_DEPTH = 32;
 localparam integer LNK_RECOVER_FRAMES = 16;
 localparam integer LNK_WINDOW_RESET = 16;  // latest allowed start-of-frame phase
 
@@ -175,6 +174,12 @@ localparam integer PUS_DLY = 5;
 localparam integer SRT_DLY = 8;
 localparam integer OFM_PAYLOAD_LAG = 1;  // list valid to payload word 0 on the pins
 localparam integer PIPE_LIST_DLY = CAL_DLY + LBF_DLY + JET_DLY + PUS_DLY + SRT_DLY;
+
+// The oldest word read from the deskew buffer was written LNK_SKEW_MAX +
+// LNK_DLY - 3 cycles before. Its entry is written again in the cycle of that
+// read, and the buffer's port returns the old word then, so that many entries
+// are enough.
+localparam integer LNK_DESKEW_DEPTH = LNK_SKEW_MAX + LNK_DLY - 3;
 
 // Frame word 0 leaves this many cycles after the tagged record
 localparam integer OFM_FRAME_START = LNK_REC_LEAD - CFG_TAG_DLY + NUM_ROWS - 1 + PIPE_LIST_DLY

@@ -56,6 +56,8 @@ module amu_lnk (
   localparam integer VOTE_POS = RECORD_POS - COUNT_STAGES;
   localparam integer FRAME_START_POS = LNK_SKEW_MAX - 2 + BUFFER_LAG;
   localparam integer READ_BASE = LNK_SKEW_MAX + BUFFER_LAG - 2;
+  localparam [DESKEW_ADDR_W-1:0] DESKEW_LAST = LNK_DESKEW_DEPTH - 1;
+  localparam [DESKEW_ADDR_W-1:0] RD_BASE_RESET = (LNK_DESKEW_DEPTH - READ_BASE) % LNK_DESKEW_DEPTH;
   localparam integer TRAILER_WORD = NUM_ROWS + 2;
   localparam integer END_WORD = NUM_ROWS + 1 + LNK_ERR_LAG;
   localparam integer FRM_POS_W = $clog2(END_WORD + 2);
@@ -198,7 +200,7 @@ module amu_lnk (
       raw_pos_q     <= RAW_POS_IDLE;
       frm_pos_q     <= FRM_POS_IDLE;
       wptr_q        <= {DESKEW_ADDR_W{1'b0}};
-      rd_base_q     <= -READ_BASE[DESKEW_ADDR_W-1:0];
+      rd_base_q     <= RD_BASE_RESET;
       frm_word0_q   <= 1'b0;
       frm_crc_q     <= 1'b0;
       frm_row_q     <= 1'b0;
@@ -212,8 +214,8 @@ module amu_lnk (
         raw_pos_q <= raw_pos_q + 1'b1;
       end
       frm_pos_q     <= frm_pos_next;
-      wptr_q        <= wptr_q + 1'b1;
-      rd_base_q     <= rd_base_q + 1'b1;
+      wptr_q        <= (wptr_q == DESKEW_LAST) ? {DESKEW_ADDR_W{1'b0}} : wptr_q + 1'b1;
+      rd_base_q     <= (rd_base_q == DESKEW_LAST) ? {DESKEW_ADDR_W{1'b0}} : rd_base_q + 1'b1;
       frm_word0_q   <= frm_pos_next == {FRM_POS_W{1'b0}};
       frm_crc_q     <= frm_pos_next < TRAILER_POS;
       frm_row_q     <= (frm_pos_next >= ROW_WORD0) & (frm_pos_next < TRAILER_POS);

@@ -186,7 +186,16 @@ module amu_lnk_rx (
   assign loss_o = loss_q;
 
   // DESKEW BUFFER
-  wire [DESKEW_ADDR_W-1:0] read_addr = rd_base_i + {{(DESKEW_ADDR_W - POS_W) {1'b0}}, lock_pos_q};
+  // The pointers wrap at LNK_DESKEW_DEPTH, which need not be a power of two.
+  localparam [DESKEW_ADDR_W:0] DESKEW_SPAN = LNK_DESKEW_DEPTH;
+
+  wire [DESKEW_ADDR_W:0] read_sum = {1'b0, rd_base_i}
+      + {{(DESKEW_ADDR_W + 1 - POS_W) {1'b0}}, lock_pos_q};
+  // The top bit is zero after the wrap.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DESKEW_ADDR_W:0] read_wrapped = (read_sum >= DESKEW_SPAN) ? read_sum - DESKEW_SPAN : read_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DESKEW_ADDR_W-1:0] read_addr = read_wrapped[DESKEW_ADDR_W-1:0];
   wire [WORD_W-1:0] frame_word;
   wire [LINK_W-1:0] frame_data = frame_word[LINK_W-1:0];
   wire frame_ctrl = frame_word[LINK_W];
