@@ -4,7 +4,10 @@ module amu_ram_1r1w #(
     parameter integer WIDTH = 32
 ) (
     input  wire                     clk_i,
+    // Only the macro branch holds flags to reset.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                     rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                     we_i,
     input  wire [$clog2(DEPTH)-1:0] waddr_i,
     input  wire [        WIDTH-1:0] wdata_i,

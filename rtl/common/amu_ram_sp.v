@@ -4,7 +4,10 @@ module amu_ram_sp #(
     parameter integer WIDTH = 32
 ) (
     input  wire                     clk_i,
+    // Only the macro branch holds flags to reset.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire                     rst_ni,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  wire                     en_i,
     input  wire                     we_i,
     input  wire [$clog2(DEPTH)-1:0] addr_i,

@@ -56,8 +56,10 @@ module amu_lnk (
   localparam integer VOTE_POS = RECORD_POS - COUNT_STAGES;
   localparam integer FRAME_START_POS = LNK_SKEW_MAX - 2 + BUFFER_LAG;
   localparam integer READ_BASE = LNK_SKEW_MAX + BUFFER_LAG - 2;
-  localparam [DESKEW_ADDR_W-1:0] DESKEW_LAST = LNK_DESKEW_DEPTH - 1;
-  localparam [DESKEW_ADDR_W-1:0] RD_BASE_RESET = (LNK_DESKEW_DEPTH - READ_BASE) % LNK_DESKEW_DEPTH;
+  localparam integer DESKEW_LAST_ENTRY = LNK_DESKEW_DEPTH - 1;
+  localparam integer RD_BASE_START = (LNK_DESKEW_DEPTH - READ_BASE) % LNK_DESKEW_DEPTH;
+  localparam [DESKEW_ADDR_W-1:0] DESKEW_LAST = DESKEW_LAST_ENTRY[DESKEW_ADDR_W-1:0];
+  localparam [DESKEW_ADDR_W-1:0] RD_BASE_RESET = RD_BASE_START[DESKEW_ADDR_W-1:0];
   localparam integer TRAILER_WORD = NUM_ROWS + 2;
   localparam integer END_WORD = NUM_ROWS + 1 + LNK_ERR_LAG;
   localparam integer FRM_POS_W = $clog2(END_WORD + 2);

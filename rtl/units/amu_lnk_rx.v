@@ -187,7 +187,7 @@ module amu_lnk_rx (
 
   // DESKEW BUFFER
   // The pointers wrap at LNK_DESKEW_DEPTH, which need not be a power of two.
-  localparam [DESKEW_ADDR_W:0] DESKEW_SPAN = LNK_DESKEW_DEPTH;
+  localparam [DESKEW_ADDR_W:0] DESKEW_SPAN = LNK_DESKEW_DEPTH[DESKEW_ADDR_W:0];
 
   wire [DESKEW_ADDR_W:0] read_sum = {1'b0, rd_base_i}
       + {{(DESKEW_ADDR_W + 1 - POS_W) {1'b0}}, lock_pos_q};
