@@ -543,12 +543,12 @@ mask state.
      - Small
      - Limit
    * - from the latest allowed trailer arrival (LATENCY_FIXED)
-     - 39
-     - 37
+     - 40
+     - 38
      - 48
    * - from the actual last word, with every link at the earliest arrival
-     - 55
-     - 53
+     - 56
+     - 54
      - 64
 
 The latest allowed trailer arrival is the cycle of slot s in which the

@@ -32,11 +32,12 @@ module amu_pus (
 
   `include "amu_defs.vh"
 
-  localparam integer STAGES = 5;
-  localparam integer ETA_STAGE = 4;  // the candidate word takes eta in the last stage
+  localparam integer STAGES = PUS_DLY;
+  localparam integer ETA_STAGE = STAGES - 1;  // the candidate word takes eta in the last stage
   localparam integer STRIPS = 4;
   localparam integer SLOT_STRIPS_W = STRIPS * STRIP_SUM_W;
-  localparam integer RING_W = JCAL_SEGMENTS * (JCAL_BP_W + JCAL_SLOPE_W + JCAL_OFS_W);
+  localparam integer SEG_W = JCAL_BP_W + JCAL_SLOPE_W + JCAL_OFS_W;
+  localparam integer RING_W = JCAL_SEGMENTS * SEG_W;
   localparam integer RING_ADDR_W = $clog2(NUM_ROWS);
 
   input wire clk_i;
@@ -113,6 +114,22 @@ module amu_pus (
       .clear_done_o   (clear_done_o)
   );
 
+  // Breakpoints for the compare of stage 3, and the whole ring a cycle later
+  // for the choice of stage 4
+  wire [JCAL_SEGMENTS*JCAL_BP_W-1:0] ring_bp;
+  reg [RING_W-1:0] ring_table_q;
+
+  genvar seg;
+  generate
+    for (seg = 0; seg < JCAL_SEGMENTS; seg = seg + 1) begin : g_bp
+      assign ring_bp[seg*JCAL_BP_W+:JCAL_BP_W] = ring_table[seg*SEG_W+:JCAL_BP_W];
+    end
+  endgenerate
+
+  always @(posedge clk_i) begin
+    ring_table_q <= ring_table;
+  end
+
   // SLOTS
   wire strips_mode = cfg_pus_mode_i[jet_row_bank_i] == PUS_MODE_STRIPS[0];
   wire [ETA_W-1:0] last_eta = eta_q[(ETA_STAGE-1)*ETA_W+:ETA_W];
@@ -129,7 +146,8 @@ module amu_pus (
           .slot_sum_i   (jet_slot_sum_i[slot*JET_SUM_W+:JET_SUM_W]),
           .slot_strips_i(jet_slot_strips_i[slot*SLOT_STRIPS_W+:SLOT_STRIPS_W]),
           .slot_sat_i   (jet_slot_sat_i[slot]),
-          .table_i      (ring_table),
+          .bp_i         (ring_bp),
+          .table_i      (ring_table_q),
           .row_eta_i    (last_eta),
           .cand_o       (pus_row_cand_o[slot*CAND_W+:CAND_W])
       );
