@@ -223,18 +223,42 @@ module amu_lnk_rx (
   // FRAME CHECKS
   reg [31:0] crc_q;
   wire [31:0] crc_next;
+  wire [31:0] crc_of_data;
+  wire [31:0] crc_of_state;
+  wire [31:0] crc_of_init;
   reg frm_tracked_q;
   reg frm_loss_q;
   reg ctrl_err_q;
   reg crc_err_q;
 
+  // The CRC step is linear in the state and the data, so the two parts are
+  // formed apart and the start of frame picks the state part last. This keeps
+  // the word-0 strobe, which fans out to every link, off the XOR trees.
   amu_crc32 #(
       .DATA_W(LINK_W)
-  ) u_crc (
-      .crc_i (frm_word0_i ? CRC_INIT : crc_q),
+  ) u_crc_data (
+      .crc_i (32'h0000_0000),
       .data_i(frame_data),
-      .crc_o (crc_next)
+      .crc_o (crc_of_data)
   );
+
+  amu_crc32 #(
+      .DATA_W(LINK_W)
+  ) u_crc_state (
+      .crc_i (crc_q),
+      .data_i({LINK_W{1'b0}}),
+      .crc_o (crc_of_state)
+  );
+
+  amu_crc32 #(
+      .DATA_W(LINK_W)
+  ) u_crc_init (
+      .crc_i (CRC_INIT),
+      .data_i({LINK_W{1'b0}}),
+      .crc_o (crc_of_init)
+  );
+
+  assign crc_next = crc_of_data ^ (frm_word0_i ? crc_of_init : crc_of_state);
 
   always @(posedge clk_i) begin
     if (frm_crc_i) begin
