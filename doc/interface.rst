@@ -400,16 +400,62 @@ saturated flag of the jet is set in both cases of 0xFFFF.
 e/γ clusters
 ~~~~~~~~~~~~
 
-A seed is a position with e ≥ EG_SEED_THR × 256 that satisfies the seed
-rule with a reach of one instead of four (rows η ± 1, columns φ ± 1). The
-cluster ET C is the 3 × 3 sum and must reach EG_CLUSTER_THR × 256. The
-cluster is dropped when the seed's hadronic code exceeds EG_HAD_MAX. The
-isolation energy is the 7 × 7 sum minus C. The cluster is isolated when the
-isolation energy does not exceed EG_ISO[b][k] × 256, with η bin b = η / 4
-and ET bin k = min(15, floor(C / 16)), C in integer ET. The candidate ET is
-floor(C + 0.5), and the saturated flag is set when the 3 × 3 holds a
-saturated tower. The e/γ finder is not built yet, and the e/γ list is
-empty.
+The e/γ finder looks at the calibrated towers of rows η − 3 to η + 3 around
+each centre, with the same φ wrap and zero rows outside the grid as the jet
+window.
+
+A position (η, φ) with calibrated ET e is an e/γ seed when every condition
+holds:
+
+* e ≥ EG_SEED_THR × 256.
+* e is strictly greater than the towers of row η + 1 in columns φ − 1 to
+  φ + 1.
+* e is greater than or equal to the towers of row η − 1 in columns φ − 1 to
+  φ + 1.
+* In row η, the centre-row condition of the jet seed rule holds with a reach
+  of one. T(φ) holds when e(φ) ≥ e(φ − 1) and e(φ) ≥ e(φ + 1), and F(φ)
+  holds when e(φ) = e(φ + 1), indices modulo 72. The condition holds when
+  T(φ) holds and either F(φ) is false, or no position of the row has T true
+  and F false and φ is the highest position with T true.
+
+A seed is therefore strict against the following tower and the row above,
+and non-strict against the preceding tower and the row below. A run of equal
+towers in a row gives its seed at the run's last tower in φ order, across
+the 71/0 wrap, so three equal towers at φ 71, 0 and 1 give one seed, at
+φ 1. A row of 72 equal towers gives its seed at φ 71. Two seeds in one row
+are at least two columns apart.
+
+Each seed has three sums of calibrated ET, all with the eight fraction bits
+kept:
+
+* The cluster sum C over rows η − 1 to η + 1 and columns φ − 1 to φ + 1.
+* The isolation energy I, which is the sum over rows η − 3 to η + 3 and
+  columns φ − 3 to φ + 3 minus C.
+* The cluster is saturated when one of the nine towers of C is saturated.
+
+The seed gives a cluster when its hadronic code is at most EG_HAD_MAX and
+either C ≥ EG_CLUSTER_THR × 256 or the cluster is saturated. A seed that
+gives no cluster is still a seed, and whether a seed gives a cluster has no
+effect on the seeds around it.
+
+.. list-table:: e/γ candidate fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ET
+     - 0xFFFF when the cluster is saturated, otherwise floor((C + 128) / 256),
+       that is C rounded to integer ET with halves up
+   * - η, φ
+     - the seed
+   * - saturated
+     - the cluster is saturated
+   * - isolated
+     - I ≤ EG_ISO[b][k] × 256, with η bin b = floor(η / 4) and ET bin
+       k = min(15, floor(C / 4096)), that is C / 16 in integer ET
+
+The ET bin uses C as summed, so a saturated cluster is always in bin 15. A
+cluster whose rounded ET is 0 never enters the list.
 
 Energy sums
 ~~~~~~~~~~~
@@ -838,14 +884,14 @@ view). Ring r runs from 0 to NUM_ROWS − 1.
      - 15:0 offset of jet segment s
    * - 0x3000 + 4(16b + k)
      - EG_ISO
-     - 15:0 isolation limit, η bin b, ET bin k (not built, SLVERR)
+     - 15:0 isolation limit of η bin b (0 to NUM_ROWS / 4 − 1) and ET bin k (0 to 15), integer ET
 
 The bank CRC is the zlib CRC-32 of the implemented banked words of the
 shadow in the order of the table (scalars from 0x0000 to 0x0020, then every
-CAL_SEG, TOWER_MASK, JCAL_SEG0 and JCAL_SEG1 word in ascending address),
-each word as read (reserved bits zero) and taken least significant byte
-first. That is CFG_CRC_WORDS words, 1,521 in the large build and 657 in the
-small one.
+CAL_SEG, TOWER_MASK, JCAL_SEG0, JCAL_SEG1 and EG_ISO word in ascending
+address), each word as read (reserved bits zero) and taken least
+significant byte first. That is CFG_CRC_WORDS words, 1,745 in the large
+build and 753 in the small one.
 
 Commit
 ------
@@ -867,7 +913,7 @@ that applies:
 
 Otherwise the commit is checking. The shadow is locked and read in the CRC
 order, one word per cycle. The check ends in cycle
-a + CFG_CHECK_CYCLES (1,529 in the large build, 665 in the small one).
+a + CFG_CHECK_CYCLES (1,753 in the large build, 761 in the small one).
 
 * A CRC mismatch with BANK_CRC refuses the commit with CRC_MISMATCH, which
   takes precedence over TOO_LATE.
@@ -991,7 +1037,7 @@ Requests that meet
 Known omissions
 ---------------
 
-The e/γ finder, the energy sums and the debug plane (TAP, JTAG bridge,
+The energy sums and the debug plane (TAP, JTAG bridge,
 cross-trigger matrix and ports, spy buffers) are specified above only as
 far as they appear in the frame and register map. They are not built, and
 the README lists them as known issues.

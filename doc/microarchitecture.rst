@@ -222,6 +222,14 @@ host port and starts no event until every ``clear_done`` is high.
    * - amu_pus
      - ring × 16 + segment × 2 + word
      - jet calibration segments (banked)
+   * - amu_eg
+     - η bin × 16 + ET bin
+     - isolation limits (banked)
+
+amu_cfg selects the unit with a three-bit code: 0 amu_lnk, 1 amu_cal,
+2 amu_pus and 3 amu_eg. Codes 4 to 7 are free for further units. The
+commit check reads the tables in CRC order, amu_cal first, then amu_pus,
+then amu_eg.
 
 Unit ports
 ----------
@@ -302,8 +310,8 @@ amu_cfg
    * - ``cfgbus_*_o``, ``cfgbus_*_i``
      -
      -
-     - shared request, and ``lnk_``, ``cal_``, ``pus_`` valid, ready, rvalid and rdata
-   * - ``cal_clear_done_i``, ``pus_clear_done_i``
+     - shared request, and ``lnk_``, ``cal_``, ``pus_``, ``eg_`` valid, ready, rvalid and rdata
+   * - ``cal_clear_done_i``, ``pus_clear_done_i``, ``eg_clear_done_i``
      - in
      - 1 each
      - bank-clear sweep finished
@@ -315,6 +323,18 @@ amu_cfg
      - out
      - 2
      - pile-up mode per bank (1 = strips)
+   * - ``cfg_eg_seed_thr_o``
+     - out
+     - 2 × 10
+     - e/γ seed threshold per bank
+   * - ``cfg_eg_cluster_thr_o``
+     - out
+     - 2 × 14
+     - e/γ cluster threshold per bank
+   * - ``cfg_eg_had_max_o``
+     - out
+     - 2 × 3
+     - highest hadronic code kept, per bank
    * - ``ofm_retire_valid_i``, ``ofm_retire_bank_i``, ``ofm_retire_sent_i``, ``ofm_retire_sat_i``
      - in
      - 1 each
@@ -466,10 +486,61 @@ amu_pus
      - 1
      - both banks cleared after reset
 
+amu_eg
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``win_valid_i``, ``win_first_i``, ``win_last_i``, ``win_eta_i``, ``win_bank_i``
+     - in
+     -
+     - centre sideband from amu_lbf
+   * - ``win_full_i``
+     - in
+     - WIN_FULL_W
+     - window from amu_lbf; rows η − 3 to η + 3 are read
+   * - ``cfg_eg_seed_thr_i``
+     - in
+     - 2 × 10
+     - seed threshold per bank, integer ET
+   * - ``cfg_eg_cluster_thr_i``
+     - in
+     - 2 × 14
+     - cluster threshold per bank, integer ET
+   * - ``cfg_eg_had_max_i``
+     - in
+     - 2 × 3
+     - highest hadronic code kept, per bank
+   * - ``eg_row_valid_o``, ``eg_row_first_o``, ``eg_row_last_o``, ``eg_row_eta_o``
+     - out
+     -
+     - row sideband, ``EG_DLY`` after the window
+   * - ``eg_row_cand_o``
+     - out
+     - EG_SLOTS × 32
+     - candidate words; slot k holds the cluster of φ 2k or 2k + 1, and a
+       slot without a cluster, or with rounded ET 0, is zero
+   * - ``clear_done_o``
+     - out
+     - 1
+     - both banks cleared after reset
+
+Two seeds of a row are never in adjacent columns, so each pair of columns
+has at most one cluster and the 36 slots hold every cluster of the row. The
+isolation table holds one word of 16 limits per η bin and bank, read by the
+pipeline once per row.
+
 amu_srt
 ~~~~~~~
 
-Parameters ``SLOTS`` and ``LIST_N``. Ports ``row_valid_i``,
+Parameters ``SLOTS`` and ``LIST_N``. There are two instances, one for the
+jets (``SLOTS`` = JET_SLOTS) and one for the e/γ clusters (``SLOTS`` =
+EG_SLOTS), both with ``LIST_N`` = TOP_N. Ports ``row_valid_i``,
 ``row_first_i``, ``row_last_i``, ``row_cand_i[SLOTS*32]``, ``list_valid_o``
 and ``list_o[LIST_N*32]``. The list is valid exactly ``SRT_DLY`` cycles after
 the last row and holds until the next list. Entry 0 is the best and empty
@@ -549,6 +620,10 @@ at fixed cycles.
      - R + CAL_DLY + LBF_DLY + η
    * - seeds of row η leave amu_jet, then amu_pus
      - + JET_DLY, + PUS_DLY
+   * - clusters of row η leave amu_eg
+     - R + CAL_DLY + LBF_DLY + EG_DLY + η
+   * - e/γ list valid
+     - L − (JET_DLY + PUS_DLY − EG_DLY)
    * - jet list valid (L)
      - R + NUM_ROWS − 1 + PIPE_LIST_DLY
    * - frame word 0
@@ -557,7 +632,9 @@ at fixed cycles.
      - L + OFM_PAYLOAD_WORDS + 1
 
 The e/γ list must be valid by L and the sum words by the cycle before the
-last payload word.
+last payload word. The e/γ list holds until the next event's list, which
+comes at least SLOT_CYCLES − (JET_DLY + PUS_DLY − EG_DLY) cycles after L,
+well after the payload has left.
 
 Resync inside the pipeline
 --------------------------

@@ -90,5 +90,8 @@
   (((unsigned)(bp) & 0x1FFu) | (((unsigned)(slope) & 0xFFFu) << 9) | (((unsigned)(ofs) & 0x3FFu) << 21))
 #define AMU_JCAL_SEG0(bp, slope) \
   (((unsigned)(bp) & 0x1FFFFu) | (((unsigned)(slope) & 0xFFFu) << 17))
+#define AMU_EG_ISO(limit)           ((unsigned)(limit) & 0xFFFFu)
+#define AMU_EG_ET_BINS              16u
+#define AMU_EG_ETA_BIN(eta)         ((unsigned)(eta) / 4u)
 
 #endif

@@ -100,9 +100,16 @@ localparam integer JCAL_OFS_LSB = 0;  // in the second word
 localparam integer JCAL_OFS_W = 16;
 
 // E/GAMMA
-localparam integer EG_SLOTS = 36;
+localparam integer EG_SLOTS = 36;  // one per pair of columns
 localparam integer EG_ET_BINS = 16;
 localparam integer EG_RINGS_PER_BIN = 4;
+localparam integer EG_REACH = 1;  // seed rule and cluster
+localparam integer EG_ISO_REACH = 3;  // isolation sum
+localparam integer EG_CLUSTER_W = 22;  // 9 towers, 14 integer and 8 fraction bits
+localparam integer EG_ISO_SUM_W = 24;  // 40 towers
+localparam integer EG_ET_BIN_LSB = CAL_FRAC_W + 4;  // ET bin is C / 16 in integer ET
+localparam integer EG_ISO_W = 16;
+localparam integer EG_ISO_WORDS = EG_ETA_BINS * EG_ET_BINS;
 
 // CANDIDATE WORD
 localparam integer CAND_W = 32;
@@ -172,6 +179,7 @@ localparam integer CAL_DLY = 4;
 localparam integer LBF_DLY = 8;
 localparam integer JET_DLY = 5;
 localparam integer PUS_DLY = 5;
+localparam integer EG_DLY = 6;  // window centre to e/gamma row out
 localparam integer SRT_DLY = 8;
 localparam integer OFM_PAYLOAD_LAG = 1;  // list valid to payload word 0 on the pins
 localparam integer PIPE_LIST_DLY = CAL_DLY + LBF_DLY + JET_DLY + PUS_DLY + SRT_DLY;
