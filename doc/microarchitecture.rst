@@ -14,6 +14,7 @@ from outside are in ``interface.rst``.
 .. code-block:: text
 
    lnk_* -> amu_lnk -> amu_cal -> amu_lbf -> amu_jet -> amu_pus -> amu_srt -> amu_ofm -> ofm_*
+              |  ^        ^  \-----------------------------------> amu_sum ------^
               |  ^        ^                    \-> amu_eg -> amu_srt (e/g) --/   ^
               |  |        |                                                     |
               v  |        | tagged record                                      |
@@ -475,6 +476,104 @@ and ``list_o[LIST_N*32]``. The list is valid exactly ``SRT_DLY`` cycles after
 the last row and holds until the next list. Entry 0 is the best and empty
 entries are zero.
 
+amu_sum
+~~~~~~~
+
+The energy sums tap the calibrated rows of amu_cal and the candidate rows of
+amu_pus. The four sum words of an event are loaded together and held until
+the next event's words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``cal_row_valid_i``, ``cal_row_first_i``, ``cal_row_last_i``, ``cal_row_eta_i``, ``cal_row_bank_i``
+     - in
+     -
+     - calibrated row sideband from amu_cal
+   * - ``cal_row_data_i``
+     - in
+     - ROW_CAL_W
+     - calibrated towers (CTW layout)
+   * - ``pus_row_valid_i``, ``pus_row_first_i``, ``pus_row_last_i``, ``pus_row_eta_i``
+     - in
+     -
+     - jet row sideband from amu_pus
+   * - ``pus_row_cand_i``
+     - in
+     - 18 × 32
+     - calibrated jets (candidate words)
+   * - ``cfg_sum_eta_i``, ``cfg_ht_eta_i``
+     - in
+     - 2 × SUM_RANGE_W
+     - per bank, last ring in the upper ETA_W bits, first ring in the lower
+   * - ``cfg_ht_thr_i``
+     - in
+     - 2 × SUM_THR_W
+     - HT threshold per bank
+   * - ``sum_valid_o``
+     - out
+     - 1
+     - pulse, the event's words are loaded, ``SUM_DLY`` (13) cycles after its last jet row
+   * - ``sum_words_o``
+     - out
+     - 4 × 32
+     - ET, HT, missing ET, missing HT (sum word layout)
+
+amu_pus has no bank output. Because a row takes exactly ``SUM_JET_LAG``
+(LBF_DLY + JET_DLY + PUS_DLY = 18) cycles from amu_cal to amu_pus, the bank of
+a jet row is ``cal_row_bank_i`` delayed by that many cycles. This also holds
+in the small build, where the next event's calibrated rows start before the
+previous event's last jet row.
+
+The jets are summed as they pass: their ET and their products with COS and
+SIN are added row by row, in four stages from the jet row to the event total.
+The towers are summed per column. After the last row the 72 column sums are
+read ``SUM_COL_GROUP`` (8) at a time over ``SUM_COL_STEPS`` (9) cycles, which
+gives S and the missing-ET products. One vectoring pipeline serves both
+missing vectors, one vector a cycle: a quadrant stage, six stages of two
+steps, a gain stage and an output stage. Missing ET enters it nine cycles
+before missing HT.
+
+.. list-table:: Accumulator widths (two's complement for signed quantities)
+   :header-rows: 1
+
+   * - Quantity
+     - Localparam
+     - Bits
+     - Bound
+   * - column sum K, units 1/256
+     - SUM_COL_W
+     - 24
+     - 56 × (2^18 − 1)
+   * - S, units 1/256
+     - SUM_ET_ACC_W
+     - 31
+     - 4,032 × (2^18 − 1)
+   * - HT
+     - SUM_HT_ACC_W
+     - 27
+     - 1,008 jets × 0xFFFF
+   * - missing-ET X and Y, units 2^−32
+     - SUM_MET_ACC_W
+     - 56 (signed)
+     - 72 × 2^24 × 2^24
+   * - missing-HT X and Y, units 2^−24
+     - SUM_MHT_ACC_W
+     - 52 (signed)
+     - 1,008 × 0xFFFF × 2^24
+   * - x and y of the vectoring steps, units 1/256
+     - VEC_W
+     - 37 (signed)
+     - 1.65 × √2 × 2^34
+   * - z, units 2.5° / 4096
+     - ANGLE_W
+     - 19 (signed)
+     - ± 163,603
+
 amu_ofm
 ~~~~~~~
 
@@ -523,8 +622,12 @@ amu_ofm
      - one pulse per tagged record, in the cycle of its frame's CRC word
 
 Frame word 0 of an event leaves ``OFM_FRAME_START`` cycles after its tagged
-record. The jet list arrives one cycle after frame word 0, and the payload
-follows the header without a gap. amu_ofm queues up to four tagged records.
+record, and the payload follows the header without a gap. The header waits
+for the sum words, because their overflow bits enter its saturation flag. The
+frame therefore starts ``OFM_SUM_WAIT`` (7) cycles later than the jet list
+alone would allow, and the lists and sums are held in their units until the
+last payload word. amu_ofm queues up to four tagged records, and two are in
+flight at a time.
 
 Schedule
 --------
@@ -549,15 +652,19 @@ at fixed cycles.
      - R + CAL_DLY + LBF_DLY + η
    * - seeds of row η leave amu_jet, then amu_pus
      - + JET_DLY, + PUS_DLY
+   * - last jet row leaves amu_pus (J)
+     - R + NUM_ROWS − 1 + CAL_DLY + SUM_JET_LAG
    * - jet list valid (L)
-     - R + NUM_ROWS − 1 + PIPE_LIST_DLY
+     - J + SRT_DLY
+   * - sum words valid
+     - J + SUM_DLY
    * - frame word 0
-     - L − 1
+     - L − 1 + OFM_SUM_WAIT
    * - frame CRC word
-     - L + OFM_PAYLOAD_WORDS + 1
+     - L + OFM_SUM_WAIT + OFM_PAYLOAD_WORDS + 1
 
-The e/γ list must be valid by L and the sum words by the cycle before the
-last payload word.
+The e/γ list must be valid by L, and the sum words by the cycle before frame
+word 0.
 
 Resync inside the pipeline
 --------------------------

@@ -123,6 +123,30 @@ localparam integer SUM_PHASE_LSB = 16;
 localparam integer SUM_PHASE_W = 8;
 localparam integer SUM_OVF_BIT = 24;
 localparam integer SUM_PHASE_BINS = 144;
+localparam [SUM_VAL_W-1:0] SUM_VAL_MAX = 16'hFFFF;
+
+// ENERGY SUMS
+localparam integer SUM_RANGE_W = 2 * ETA_W;  // last ring, first ring
+localparam integer SUM_THR_W = 16;  // HT_THR
+localparam integer SUM_WORDS = 4;  // ET, HT, missing ET, missing HT
+localparam integer TRIG_W = 25;  // COS and SIN table entries
+localparam integer TRIG_FRAC = 24;
+localparam integer SUM_COL_W = CAL_ET_W + ETA_W;  // column sum K, 8 fraction bits
+localparam integer SUM_ET_ACC_W = CAL_ET_W + ETA_W + PHI_W;  // S
+localparam integer SUM_HT_ACC_W = CAND_ET_W + ETA_W + 5;  // HT, up to 18 jets a row
+localparam integer SUM_COL_GROUP = 8;  // columns read per cycle after the last row
+localparam integer SUM_COL_STEPS = NUM_PHI / SUM_COL_GROUP;
+localparam integer SUM_MET_ACC_W = SUM_COL_W + TRIG_W + PHI_W;  // X and Y of missing ET
+localparam integer SUM_MHT_ACC_W = CAND_ET_W + TRIG_W + ETA_W + 5;  // X and Y of missing HT
+localparam integer VEC_FRAC = 8;  // x and y in units of 1/256
+localparam integer VEC_W = 37;  // x and y of the vectoring steps
+localparam integer CORDIC_STEPS = 12;
+localparam integer CORDIC_STEPS_PER_STAGE = 2;
+localparam integer ANGLE_FRAC = 12;  // z in units of 2.5 degrees / 4096
+localparam integer ANGLE_W = 19;
+localparam integer QUADRANT_BINS = SUM_PHASE_BINS / 4;
+localparam integer GAIN_FRAC = 20;
+localparam [GAIN_FRAC-1:0] CORDIC_GAIN_INV = 20'd636751;  // 2^20 / 1.6467602
 
 // BANK TAG AND EVENT RECORD
 localparam integer CFG_ID_W = 15;
@@ -175,14 +199,21 @@ localparam integer PUS_DLY = 5;
 localparam integer SRT_DLY = 8;
 localparam integer OFM_PAYLOAD_LAG = 1;  // list valid to payload word 0 on the pins
 localparam integer PIPE_LIST_DLY = CAL_DLY + LBF_DLY + JET_DLY + PUS_DLY + SRT_DLY;
+localparam integer SUM_JET_LAG = LBF_DLY + JET_DLY + PUS_DLY;  // amu_cal row to amu_pus row
+localparam integer SUM_DLY = 13;  // last amu_pus row to the sum words
+
+// The header waits for the sum words, whose overflow bits enter its
+// saturation flag, so the frame starts this much later than the jet list allows.
+localparam integer OFM_LIST_POP = SRT_DLY + OFM_PAYLOAD_LAG - OFM_HDR_WORDS - 1;
+localparam integer OFM_SUM_WAIT = (SUM_DLY > OFM_LIST_POP) ? SUM_DLY - OFM_LIST_POP : 0;
 
 // Frame word 0 leaves this many cycles after the tagged record
 localparam integer OFM_FRAME_START = LNK_REC_LEAD - CFG_TAG_DLY + NUM_ROWS - 1 + PIPE_LIST_DLY
-    + OFM_PAYLOAD_LAG - OFM_HDR_WORDS;
+    + OFM_PAYLOAD_LAG - OFM_HDR_WORDS + OFM_SUM_WAIT;
 
 // Cycles from the latest allowed trailer arrival to the last output word
 localparam integer LATENCY_FIXED = LNK_DLY - 1 + PIPE_LIST_DLY + OFM_PAYLOAD_LAG
-    + OFM_PAYLOAD_WORDS;
+    + OFM_PAYLOAD_WORDS + OFM_SUM_WAIT;
 localparam integer LATENCY_FIXED_MAX = 48;
 localparam integer LATENCY_MAX = 64;
 
