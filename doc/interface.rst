@@ -147,10 +147,11 @@ or ``_o``. The AXI4 port has the full read and write channels with ``id``,
 ``len``, ``size``, ``burst`` and ``last`` (``s_axi_<name>_i`` or ``_o``).
 ``prot``, ``size`` and ``burst`` values other than INCR are ignored.
 
-In the present design the debug plane is not built. Its outputs are held at
-idle values: ``jtag_tdo_o``, ``jtag_tdo_oe_o``, ``xtrig_req_o``,
-``xtrig_ack_o`` and ``irq_o`` are 0, and the AXI4 spy port never asserts a
-ready or a valid. Its inputs are ignored.
+The TAP ports and ``dbg_disable_i`` belong to the debug access path
+(Debug access below). The rest of the debug plane is not built. Its outputs
+are held at idle values: ``xtrig_req_o``, ``xtrig_ack_o`` and ``irq_o`` are
+0, and the AXI4 spy port never asserts a ready or a valid. Its inputs are
+ignored.
 
 Clocks and resets
 -----------------
@@ -167,15 +168,8 @@ no event is started.
 * The first event starts in the slot that begins at the first orbit marker
   after the sweep has ended. Orbit markers during the sweep are ignored, and
   the first marker after the sweep is excused from the orbit check.
-* A TCK reset alone resets the TAP and the JTAG bridge. A core transaction
-  already issued by the bridge finishes and its response is discarded. The
-  next request after the TCK reset is never taken for the old one.
-* A core reset alone makes the bridge answer any pending or new request
-  with an error. A request that was raised before the core reset is never
-  performed after it, even when TCK is stopped across the reset: the core
-  answers a request it finds already raised when it leaves reset with an
-  error, and it takes a new request only after it has seen the request
-  line low.
+* Either reset alone leaves the other domain running. What each does to a
+  JTAG access in progress is given under Debug access, Resets.
 
 Timing inputs
 -------------
@@ -963,6 +957,241 @@ A resync strobe sampled in cycle t has these effects:
 * The event count is unloaded and reloads from the links, and the first
   event after the restart carries the restart flag.
 
+Debug access
+------------
+
+A debugger on the five TAP pins reaches the same register window as the
+host port. The path follows the DTP of "DTP debug and cross-trigger
+overview" (section 1, JTAG Interface Unit, and section 3, Debug Access
+Paths): an IEEE 1149.1 TAP in the TCK domain, a JTAG-to-AXI4-Lite bridge
+whose request crosses into the core on a four-phase handshake, and an
+arbiter in front of amu_cfg that shares the host port between the host and
+the bridge. A bridge access is decoded, checked and answered by amu_cfg
+exactly as a host access to the same address.
+
+TAP
+~~~
+
+The controller is the 16-state machine of IEEE 1149.1, moved by TMS on
+every rising edge of TCK. A state said below to capture, shift or update
+acts at the rising edge of TCK at which the controller is in that state,
+that is the edge that leaves it. There is no boundary-scan register.
+
+* Shift registers move towards bit 0. At each shift edge TDI enters the top
+  bit and bit 0 leaves, so the first bit on TDO is bit 0 of the captured
+  value, and the first bit shifted in ends in bit 0 after exactly the
+  register's length of shifts.
+* ``jtag_tdo_o`` and ``jtag_tdo_oe_o`` change on the falling edge of TCK. At
+  a falling edge in Shift-IR or Shift-DR the enable goes to 1 and TDO to
+  bit 0 of the selected register. At a falling edge in any other state both
+  go to 0.
+* The instruction register is 5 bits long and captures 0b00001. Update-IR
+  makes the shifted value the current instruction. When the controller
+  enters Test-Logic-Reset the instruction becomes IDCODE, which is also the
+  instruction after a TCK reset.
+
+.. list-table:: Instructions
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Data register
+     - Length
+   * - 0x01
+     - IDCODE
+     - identification
+     - 32
+   * - 0x10
+     - DBG_ACCESS
+     - bridge access
+     - 52
+   * - 0x11
+     - DBG_STATUS
+     - bridge status
+     - 2
+   * - 0x1F
+     - BYPASS
+     - bypass
+     - 1
+   * - any other
+     - BYPASS
+     - bypass
+     - 1
+
+BYPASS captures 0. IDCODE captures 0x1A3C1001 (version 1 in bits 31:28,
+part number 0xA3C1 in bits 27:12, manufacturer field 0 in bits 11:1, since
+no JEDEC code is assigned, and bit 0 set). Update-DR has no effect on
+either.
+
+Bridge registers
+~~~~~~~~~~~~~~~~
+
+The bridge keeps three values in the TCK domain: the status, the address of
+the latest access and the data of the latest access. A TCK reset sets them
+to DONE, 0 and 0. The status reads BUSY while an access is in progress and
+otherwise holds the outcome of the latest access.
+
+.. list-table:: Bridge status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - DONE
+     - the latest access completed with OKAY, or there was none since the TCK reset
+   * - 1
+     - FAILED
+     - the latest access completed with SLVERR or DECERR, or was refused because of a core reset
+   * - 2
+     - BUSY
+     - an access is in progress
+   * - 3
+     - DISABLED
+     - the latest access was refused because debug is disabled, and nothing was issued
+
+.. list-table:: DBG_ACCESS (52 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Shifted in (used at Update-DR)
+     - Captured
+   * - 1:0
+     - operation: 0 none, 1 read, 2 write, 3 none
+     - 0
+   * - 17:2
+     - byte address on the host port map
+     - address of the latest access
+   * - 49:18
+     - write data
+     - read data of the latest access when it was a read that ended DONE, else 0
+   * - 51:50
+     - ignored
+     - status
+
+DBG_STATUS captures the status in bits 1:0, and its Update-DR has no
+effect. A debugger can poll with it, or with a DBG_ACCESS pass whose
+operation is none.
+
+An Update-DR of DBG_ACCESS with operation read or write is handled as
+follows.
+
+#. When the status captured in the same pass was BUSY, the update is
+   dropped and nothing changes. The debugger repeats the access.
+#. Otherwise the access is taken. The address is set from bits 17:2 and the
+   data to 0.
+#. When debug is disabled as seen in the TCK domain, the status becomes
+   DISABLED and nothing is issued.
+#. Otherwise, when the TCK domain sees the core in reset, the status becomes
+   FAILED and nothing is issued.
+#. Otherwise the status is BUSY and the request is raised to the core at the
+   same edge. Only after a reset can the previous handshake still be open.
+   The request is then raised at the first later rising edge of TCK at which
+   it has closed.
+
+Each DBG_ACCESS pass with an operation thus shows in its own captured
+status whether it was taken (any status but BUSY), and its captured fields
+are the outcome of the access before it. A debugger can issue accesses
+back to back this way without losing or repeating one. A pass that reaches
+Update-DR without a shift carries operation 0 and does nothing.
+
+On the core side a write is one AXI4-Lite write with AW and W together,
+WSTRB 0xF and PROT 0, and a read is one AXI4-Lite read, both to the byte
+address given. OKAY ends the access DONE, and SLVERR or DECERR ends it
+FAILED. The status changes only at rising edges of TCK, so a debugger that
+stops TCK finds the outcome when it starts TCK again. An access waits as
+long as a host access to the same address would wait (during the bank-clear
+sweep, behind the write queue, or for a commit check), and the status is
+BUSY meanwhile.
+
+Debug disable
+~~~~~~~~~~~~~
+
+``dbg_disable_i`` high disables the bridge. The TAP, IDCODE, BYPASS and the
+status are not affected. The pin passes through a two-stage synchronizer on
+TCK and another on ``clk_i``, and each counts as asserted while its domain
+is in reset. Each domain sees a change of the pin within three of its own
+rising edges.
+
+* An Update-DR that takes an access while the TCK domain sees the disable
+  ends DISABLED, and nothing is issued.
+* A request raised to the core and not yet taken by it when the core sees
+  the disable is answered DISABLED, and nothing is issued.
+* An access already issued on the core side completes and reports its own
+  outcome.
+
+When the disable rises during an access, the access therefore ends either
+with its own outcome or DISABLED with nothing performed.
+
+Arbiter
+~~~~~~~
+
+The arbiter passes the host port pins and the bridge to amu_cfg's host
+port. The write channels (AW, W and B) and the read channels (AR and R)
+are arbitrated apart, so one read and one write can be in progress
+together, from either master, as on the host port alone.
+
+* A channel is held by a master from the first handshake of its
+  transaction (AW or W for a write, AR for a read) to the response handshake
+  (B or R). The response goes to that master.
+* A free channel is offered to one master, and a master's ready is low
+  while the channel is not offered to it. The channel is offered to the
+  host, unless the bridge requests it and either the host does not or it
+  is the bridge's turn. A request for the write channel is AWVALID or
+  WVALID, and for the read channel ARVALID.
+* The turn passes to the bridge when a host transaction completes and to
+  the host when a bridge transaction completes. It starts with the host.
+* The offer is a register, so a change takes effect in the next cycle.
+
+With the bridge idle the channel stays offered to the host, so the host
+port behaves cycle for cycle as without the arbiter, and every figure given
+above for it holds. The bridge has at most one access in progress, so a
+host transaction waits for at most one bridge transaction.
+
+A read from either master waits for the write queue as described under Host
+port and registers. A read accepted after the response of a master's write
+therefore sees that write, and, since the bridge issues one access at a
+time, every bridge read sees every earlier bridge write.
+
+Resets
+~~~~~~
+
+A **TCK reset** (``jtag_trst_ni``) puts the controller in Test-Logic-Reset
+with IDCODE, drives TDO and its enable to 0, sets the bridge registers to
+DONE, 0 and 0, and lowers the request line. It is the only reset of the TCK
+domain, so ``jtag_trst_ni`` must be asserted once after power-up. TMS must
+be high at the two rising edges of TCK that release it.
+
+* A request that the core had already taken completes on the core side,
+  and its response is discarded. A request the core had not taken is never
+  performed.
+* The first access after the reset waits, BUSY, until the core side is done
+  with the old one, and then gets its own outcome.
+
+The reset by five rising edges with TMS high brings the controller to
+Test-Logic-Reset and IDCODE only. The bridge keeps its access in progress
+and its registers. Note that leaving Shift-DR with TMS high passes
+Update-DR, so a TMS reset from inside a DBG_ACCESS shift updates it with
+the bits shifted so far.
+
+A **core reset** (``rst_ni``) resets the core side of the bridge and the
+arbiter with the rest of the core. The TCK domain sees the core in reset
+through a two-stage synchronizer on TCK, from within three rising edges of
+TCK after the internal core reset is asserted until within three rising
+edges after its release (two core cycles after ``rst_ni`` rises).
+
+* While the TCK domain sees the core in reset, an access in progress ends
+  FAILED and its request line is lowered, and an Update-DR that takes an
+  access ends FAILED at once.
+* The core side, two cycles after it leaves reset, answers a request line
+  it finds high with FAILED without any AXI access. It takes a new request
+  only after it has seen the line low.
+
+An access in progress at a core reset therefore ends FAILED, or with its
+own outcome when the core had answered it before the reset and the TCK
+domain takes that answer. It is never performed after the reset, also when
+TCK is stopped across the whole reset.
+
 Requests that meet
 ------------------
 
@@ -985,13 +1214,25 @@ Requests that meet
      - refused BUSY, the armed commit is kept
    * - resync while a commit checks or is armed
      - the commit carries on and switches at its event once the count is loaded
-   * - host and JTAG bridge on the register window
-     - (debug plane not built) one transaction at a time, round robin; the order between the two masters is free
+   * - host and JTAG bridge request the same channel in the same cycle
+     - the master whose turn it is goes first (Arbiter), and the other waits for the first one's response
+   * - host and JTAG bridge write the same register
+     - both writes are performed whole, in the order amu_cfg accepts them, and the later one stays
+   * - host read while a bridge write waits in the queue, or the reverse
+     - the read waits for the queue and returns the value after that write; a read never sees half of another master's write
+   * - bridge access while the host holds its channel
+     - the access waits for the host's response and then takes the channel, so one host transaction delays it at most
+   * - dbg_disable_i rises while a bridge access is in progress
+     - the access either completes with its own outcome (it was already issued) or ends DISABLED with nothing performed
+   * - core reset while a bridge access is in progress
+     - the access ends FAILED and is never performed after the reset (Debug access, Resets)
+   * - TCK reset while a bridge access is in progress
+     - the access is performed once or not at all, and its outcome is lost; the next access gets its own outcome
 
 Known omissions
 ---------------
 
-The e/γ finder, the energy sums and the debug plane (TAP, JTAG bridge,
-cross-trigger matrix and ports, spy buffers) are specified above only as
-far as they appear in the frame and register map. They are not built, and
+The e/γ finder, the energy sums and the debug block (cross-trigger matrix
+and ports, spy buffers) are specified above only as far as they appear in
+the frame and register map. They are not built, and
 the README lists them as known issues.

@@ -20,6 +20,8 @@ from outside are in ``interface.rst``.
             amu_cfg ------+-------------------------------------------------------+
               ^   timing, banks, commit, CSR decode, config bus
               |
+         amu_dbg_access <- jtag_*, dbg_disable_i
+              ^
            s_axil_*
 
 Conventions
@@ -525,6 +527,203 @@ amu_ofm
 Frame word 0 of an event leaves ``OFM_FRAME_START`` cycles after its tagged
 record. The jet list arrives one cycle after frame word 0, and the payload
 follows the header without a gap. amu_ofm queues up to four tagged records.
+
+amu_dbg_access
+~~~~~~~~~~~~~~
+
+The debug access path sits in amu_top between the ``s_axil_*`` pins and
+amu_cfg's host port. Its units are amu_dbg_tap and amu_dbg_bridge_tck in
+the TCK domain, amu_dbg_bridge_core and amu_dbg_arb in the core domain, and
+amu_dbg_cdc, which holds every synchronizer between the two. The TCK reset
+is made by an ``amu_reset_sync`` clocked by TCK. ``rst_ni`` is the core
+reset from amu_top.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_axil_*``
+     - slave
+     -
+     - host port pins (``interface.rst``)
+   * - ``m_axil_*``
+     - master
+     -
+     - to amu_cfg's host port, same signals
+   * - ``jtag_tck_i``, ``jtag_trst_ni``, ``jtag_tms_i``, ``jtag_tdi_i``
+     - in
+     - 1 each
+     - TAP pins
+   * - ``jtag_tdo_o``, ``jtag_tdo_oe_o``
+     - out
+     - 1 each
+     - TAP data out and its enable
+   * - ``dbg_disable_i``
+     - in
+     - 1
+     - debug disable pin
+
+The request crosses as a level ``req`` from TCK to the core, and the answer
+as a level ``ack`` back. ``req`` rises only while the TCK side sees ``ack``
+low and falls once it sees ``ack`` high, and ``ack`` rises only while the
+core sees ``req`` high and falls once it sees ``req`` low. The payloads are
+registers held stable by the handshake and read across the boundary without
+a synchronizer: the request (``req_write``, ``req_addr``, ``req_wdata``)
+while ``req`` is high, and the answer (``resp_code``, ``resp_data``) while
+``ack`` is high. ``resp_code`` uses the bridge status codes.
+
+amu_dbg_tap (TCK domain, ``tck_i``, ``trst_ni``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``tms_i``, ``tdi_i``
+     - in
+     - 1 each
+     - TAP pins
+   * - ``tdo_o``, ``tdo_oe_o``
+     - out
+     - 1 each
+     - from falling-edge registers
+   * - ``capture_dr_o``, ``shift_dr_o``, ``update_dr_o``
+     - out
+     - 1 each
+     - the controller is in that state, so the next rising edge acts
+   * - ``access_sel_o``, ``status_sel_o``
+     - out
+     - 1 each
+     - the instruction is DBG_ACCESS or DBG_STATUS
+   * - ``access_tdo_i``, ``status_tdo_i``
+     - in
+     - 1 each
+     - bit 0 of the bridge's data registers
+
+amu_dbg_bridge_tck (TCK domain):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``tdi_i``, ``capture_dr_i``, ``shift_dr_i``, ``update_dr_i``, ``access_sel_i``, ``status_sel_i``
+     - in
+     - 1 each
+     - from amu_dbg_tap
+   * - ``access_tdo_o``, ``status_tdo_o``
+     - out
+     - 1 each
+     - to amu_dbg_tap
+   * - ``disable_i``, ``core_up_i``, ``ack_i``
+     - in
+     - 1 each
+     - synchronized on TCK
+   * - ``req_o``
+     - out
+     - 1
+     - request level
+   * - ``req_write_o``, ``req_addr_o``, ``req_wdata_o``
+     - out
+     - 1, 16, 32
+     - request payload
+   * - ``resp_code_i``, ``resp_data_i``
+     - in
+     - 2, 32
+     - answer payload from the core side
+
+amu_dbg_cdc (both domains):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk_i``, ``rst_ni``, ``tck_i``, ``tck_rst_ni``
+     - in
+     - 1 each
+     - both clocks and resets
+   * - ``dbg_disable_i``
+     - in
+     - 1
+     - pin
+   * - ``tck_req_i``, ``core_ack_i``
+     - in
+     - 1 each
+     - handshake levels from their own domains
+   * - ``core_req_o``, ``core_tck_up_o``, ``core_disable_o``
+     - out
+     - 1 each
+     - on ``clk_i``: request, TCK domain out of reset, disable
+   * - ``tck_ack_o``, ``tck_core_up_o``, ``tck_disable_o``
+     - out
+     - 1 each
+     - on TCK: answer, core out of reset, disable
+
+Each output is one ``amu_sync`` of two stages. The disable outputs reset to
+1, ``tck_ack_o`` resets to 1 so that the TCK side waits for a real low
+after its reset, and the others reset to 0.
+
+amu_dbg_bridge_core (core domain):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``req_i``, ``tck_up_i``, ``disable_i``
+     - in
+     - 1 each
+     - from amu_dbg_cdc
+   * - ``req_write_i``, ``req_addr_i``, ``req_wdata_i``
+     - in
+     - 1, 16, 32
+     - request payload from the TCK side
+   * - ``ack_o``
+     - out
+     - 1
+     - answer level
+   * - ``resp_code_o``, ``resp_data_o``
+     - out
+     - 2, 32
+     - answer payload
+   * - ``m_axil_*``
+     - master
+     -
+     - AXI4-Lite to amu_dbg_arb
+
+amu_dbg_arb (core domain):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``host_axil_*``
+     - slave
+     -
+     - host port pins
+   * - ``dbg_axil_*``
+     - slave
+     -
+     - from amu_dbg_bridge_core (no ``prot``)
+   * - ``m_axil_*``
+     - master
+     -
+     - to amu_cfg
 
 Schedule
 --------

@@ -91,4 +91,27 @@
 #define AMU_JCAL_SEG0(bp, slope) \
   (((unsigned)(bp) & 0x1FFFFu) | (((unsigned)(slope) & 0xFFFu) << 17))
 
+/* JTAG debug access: TAP instructions and the DBG_ACCESS data register */
+#define AMU_JTAG_IR_LEN             5u
+#define AMU_JTAG_IR_IDCODE          0x01u
+#define AMU_JTAG_IR_DBG_ACCESS      0x10u
+#define AMU_JTAG_IR_DBG_STATUS      0x11u
+#define AMU_JTAG_IR_BYPASS          0x1Fu
+#define AMU_JTAG_IDCODE             0x1A3C1001u
+#define AMU_JTAG_ACCESS_LEN         52u
+#define AMU_JTAG_STATUS_LEN         2u
+#define AMU_JTAG_OP_NONE            0u
+#define AMU_JTAG_OP_READ            1u
+#define AMU_JTAG_OP_WRITE           2u
+#define AMU_JTAG_ST_DONE            0u
+#define AMU_JTAG_ST_FAILED          1u
+#define AMU_JTAG_ST_BUSY            2u
+#define AMU_JTAG_ST_DISABLED        3u
+#define AMU_JTAG_ACCESS(op, addr, data) \
+  (((unsigned long long)(op) & 0x3u) | (((unsigned long long)(addr) & 0xFFFFu) << 2) | \
+   (((unsigned long long)(data) & 0xFFFFFFFFu) << 18))
+#define AMU_JTAG_ACCESS_ADDR(v)     ((unsigned)(((v) >> 2) & 0xFFFFu))
+#define AMU_JTAG_ACCESS_DATA(v)     ((unsigned)(((v) >> 18) & 0xFFFFFFFFu))
+#define AMU_JTAG_ACCESS_STATUS(v)   ((unsigned)(((v) >> 50) & 0x3u))
+
 #endif

@@ -186,4 +186,28 @@ localparam integer LATENCY_FIXED = LNK_DLY - 1 + PIPE_LIST_DLY + OFM_PAYLOAD_LAG
 localparam integer LATENCY_FIXED_MAX = 48;
 localparam integer LATENCY_MAX = 64;
 
+// DEBUG ACCESS (TAP AND JTAG BRIDGE)
+localparam integer DBG_IR_W = 5;
+localparam [DBG_IR_W-1:0] DBG_IR_CAPTURE = 5'b00001;
+localparam [DBG_IR_W-1:0] DBG_IR_IDCODE = 5'h01;
+localparam [DBG_IR_W-1:0] DBG_IR_ACCESS = 5'h10;
+localparam [DBG_IR_W-1:0] DBG_IR_STATUS = 5'h11;
+localparam [DBG_IR_W-1:0] DBG_IR_BYPASS = 5'h1F;
+localparam [31:0] DBG_IDCODE = 32'h1A3C_1001;
+localparam integer DBG_OP_LSB = 0;
+localparam integer DBG_OP_W = 2;
+localparam integer DBG_ADDR_LSB = 2;
+localparam integer DBG_ADDR_W = 16;
+localparam integer DBG_DATA_LSB = 18;
+localparam integer DBG_DATA_W = 32;
+localparam integer DBG_STATUS_LSB = 50;
+localparam integer DBG_STATUS_W = 2;
+localparam integer DBG_ACCESS_W = DBG_STATUS_LSB + DBG_STATUS_W;
+localparam [DBG_OP_W-1:0] DBG_OP_READ = 2'd1;
+localparam [DBG_OP_W-1:0] DBG_OP_WRITE = 2'd2;
+localparam [DBG_STATUS_W-1:0] DBG_ST_DONE = 2'd0;
+localparam [DBG_STATUS_W-1:0] DBG_ST_FAILED = 2'd1;
+localparam [DBG_STATUS_W-1:0] DBG_ST_BUSY = 2'd2;
+localparam [DBG_STATUS_W-1:0] DBG_ST_DISABLED = 2'd3;
+
 /* verilator lint_on UNUSEDPARAM */
