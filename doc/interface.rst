@@ -147,10 +147,10 @@ or ``_o``. The AXI4 port has the full read and write channels with ``id``,
 ``len``, ``size``, ``burst`` and ``last`` (``s_axi_<name>_i`` or ``_o``).
 ``prot``, ``size`` and ``burst`` values other than INCR are ignored.
 
-In the present design the debug plane is not built. Its outputs are held at
-idle values: ``jtag_tdo_o``, ``jtag_tdo_oe_o``, ``xtrig_req_o``,
-``xtrig_ack_o`` and ``irq_o`` are 0, and the AXI4 spy port never asserts a
-ready or a valid. Its inputs are ignored.
+The cross-trigger pads, ``irq_o`` and the AXI4 spy port are specified under
+Cross-trigger and spy. The TAP and the JTAG bridge are not built yet:
+``jtag_tdo_o`` and ``jtag_tdo_oe_o`` are 0, and the TAP inputs and
+``dbg_disable_i`` are ignored.
 
 Clocks and resets
 -----------------
@@ -595,7 +595,7 @@ The map has a plain space and two views of the banked space.
    * - 0x0400 to 0x0FFF
      - link block
    * - 0x1000 to 0x1FFF
-     - debug block (not built, SLVERR)
+     - debug block (under Cross-trigger and spy)
    * - 0x8000 to 0xBFFF
      - banked space, shadow view (read and write)
    * - 0xC000 to 0xFFFF
@@ -963,6 +963,300 @@ A resync strobe sampled in cycle t has these effects:
 * The event count is unloaded and reloads from the links, and the first
   event after the restart carries the restart flag.
 
+Cross-trigger and spy
+---------------------
+
+The debug block joins on-chip conditions and four external trigger ports in
+a cross-trigger matrix, after the pattern of "DTP debug and cross-trigger
+overview", section 2 (Cross Trigger Network). Two spy buffers keep the
+recent input rows and output frames, and stop on a trigger so that the host
+can read the triggering event on the AXI4 port.
+
+Lanes and matrix
+~~~~~~~~~~~~~~~~
+
+The matrix has eight input lanes and eight output lanes. Every lane carries
+one-cycle pulses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Input, raised in the cycle of
+     - Output, acts on
+   * - 0
+     - link error: an error record with at least one errored link
+     - input spy freeze
+   * - 1
+     - commit: a bank switch (the tagged record of the switching event)
+     - frame spy freeze
+   * - 2
+     - saturation: the CRC word of a sent frame with the saturation flag
+     - counter snapshot, as a write of 1 to SNAPSHOT
+   * - 3
+     - accept: ``tmg_accept_i`` sampled high
+     - interrupt, sets IRQ_STATUS bit 0
+   * - 4 + p
+     - a trigger received on port p
+     - a trigger sent on port p
+
+Output lane j pulses in cycle t + 1 when some input lane i pulses in cycle t
+and bit i of XTRIG_ROUTE(j) is set. Several inputs in one cycle give one
+output pulse. A route written in cycle w applies to input pulses from cycle
+w + 1 on. The snapshot copies the counters as they stand in cycle t + 2, and
+IRQ_STATUS bit 0 reads 1 from cycle t + 2.
+
+Here and below, "a write taken in cycle w" is the cycle in which the debug
+block takes the write from the configuration bus. For a host write accepted
+in cycle a, with the write queue empty and no commit check running, w is
+a + 4.
+
+Trigger ports
+~~~~~~~~~~~~~
+
+Port p has four pads: request out ``xtrig_req_o[p]``, acknowledge in
+``xtrig_ack_i[p]``, request in ``xtrig_req_i[p]`` and acknowledge out
+``xtrig_ack_o[p]``. Each pad input passes a two-stage synchronizer, so it
+is seen two or three cycles after it changes. The outputs are registered.
+Bit p of XTRIG_MODE chooses the signalling of the port, 0 for wire-OR and
+1 for point-to-point. Both pad directions of a port work at once.
+
+A trigger to send is an output lane 4 + p pulse. The port is free or busy.
+A trigger in cycle t on a free port raises ``xtrig_req_o[p]`` in cycle
+t + 1. A trigger that finds the port busy is held, and it raises the request in
+the cycle after the last busy cycle. One trigger is held per port. A trigger
+that comes while one is already held is dropped and counted in
+XTRIG_LOST(p).
+
+In **wire-OR** mode a trigger is a pulse of L = XTRIG_STRETCH + 1 cycles.
+``xtrig_req_o[p]`` is high for L cycles and then low for at least L cycles,
+and the port is busy from the first high cycle to the last of those low
+cycles. ``xtrig_ack_i[p]`` is ignored and ``xtrig_ack_o[p]`` stays 0.
+Received, a trigger is a rising edge of the synchronized
+``xtrig_req_i[p]``: input lane 4 + p pulses in the cycle after the
+synchronizer output rises. The remote must hold the request high and then
+low for at least two cycles each.
+
+In **point-to-point** mode each trigger is a four-phase handshake.
+
+#. The port raises ``xtrig_req_o[p]``. While the synchronized
+   ``xtrig_ack_i[p]`` is high the port counts as busy and raises nothing.
+#. The remote raises its acknowledge. The port lowers the request in the
+   cycle after the synchronized acknowledge is high.
+#. The remote lowers its acknowledge. The first cycle in which the
+   synchronized acknowledge reads low again is the last busy cycle.
+
+The port is busy from the cycle the request rises to that last cycle. There
+is no time limit, and a remote that never answers keeps the port busy.
+Received, a request is answered the same way. When the synchronized
+``xtrig_req_i[p]`` is high and ``xtrig_ack_o[p]`` is low, in the next cycle
+``xtrig_ack_o[p]`` rises and input lane 4 + p pulses. When the synchronized
+request is low, ``xtrig_ack_o[p]`` falls in the next cycle.
+
+A received request counts as a trigger only after the port has seen the
+synchronized request in low since the core reset or since its mode bit was
+last written. The request-in synchronizers leave reset high for this
+purpose. A request found high without that low is therefore no trigger. In
+point-to-point mode it is still acknowledged, so that the remote can finish
+its handshake.
+
+Interrupt
+~~~~~~~~~
+
+IRQ_STATUS bit 0 is set by output lane 3 and cleared by writing 1 to it.
+When a set and a clear fall in one cycle, the bit stays set. ``irq_o`` is
+high from the cycle after IRQ_STATUS bit 0 and IRQ_ENABLE bit 0 are both
+set, and low from the cycle after either is clear.
+
+Spy buffers
+~~~~~~~~~~~
+
+The **input spy** keeps the last 32 started events. For each it keeps the
+rows in the link order of the input, as the words were deskewed and before
+any masking or zeroing, with the control flag of every word, and the event
+record (the tagged record and the error record). The words of a link that
+is not locked are taken at the skew it last locked with, or at zero skew
+after reset. The event of the input spy opens in the cycle of its tagged
+record (T) and closes in the cycle of its error record (E).
+
+The **frame spy** keeps the output words of the last 32 sent frames, all
+four links. A frame opens in the cycle of its word 0 on ``ofm_data_o`` (F)
+and closes in the cycle of its CRC word (C = F + OFM_FRAME_WORDS − 1).
+Dropped frames are not seen.
+
+Each spy writes its events into 32 entries in turn, entry 0 first after
+reset. The spy is armed, freezing or frozen.
+
+* **Armed.** The spy records every event that opens while it is armed.
+* **Freezing.** A freeze request has named an event. The spy records events
+  until the named event has closed and is written, and then stops.
+* **Frozen.** The spy writes nothing and its entries can be read on the
+  AXI4 port. It is frozen from cycle E + 2 (C + 2) of the named event.
+
+A freeze request is an input spy freeze (output lane 0) or frame spy freeze
+(output lane 1) for a lane input raised in cycle t, or a SPY_CTRL freeze bit
+in a write taken in cycle t. It names the event of the spy that is open in
+cycle t (T ≤ t ≤ E, or F ≤ t ≤ C), if the spy records that event. Otherwise
+it names the next event the spy opens. A link error thus names its own
+event in the input spy, and a saturation its own frame in the frame spy. A
+freeze request to a spy that is freezing or frozen is ignored.
+
+A SPY_CTRL re-arm bit in a write taken in cycle w makes the spy armed from
+cycle w + 1. Its entries are kept, writing goes on at the entry after the
+frozen one, and an event that opened before cycle w + 1 is not recorded.
+
+The status registers give the state, the entry of the named event, whether
+a lane or SPY_CTRL named it, the number of entries that hold a complete
+event (0 to 32), and the event number. The input spy takes the number from
+the tagged record and the frame spy from bits 31:0 of frame word 0. When
+the named event is in entry k, entry (k − i) modulo 32 holds the event
+recorded i events earlier, for i below the entry count.
+
+Debug block
+~~~~~~~~~~~
+
+The debug block is a unit on the configuration bus. It is not banked and is
+not cleared by the sweep. Registers not listed answer SLVERR, as do writes
+to read-only registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x1000 + 4j
+     - XTRIG_ROUTE(j), j = 0 to 7
+     - RW
+     - 0
+     - 7:0 input lanes routed to output lane j
+   * - 0x1020
+     - XTRIG_MODE
+     - RW
+     - 0
+     - bit p mode of port p (0 wire-OR, 1 point-to-point)
+   * - 0x1024
+     - XTRIG_STRETCH
+     - RW
+     - 7
+     - 7:0 wire-OR pulse and gap length minus one
+   * - 0x1028
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - 0 set by output lane 3
+   * - 0x102C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - 0 drives ``irq_o`` from IRQ_STATUS bit 0
+   * - 0x1030
+     - SPY_CTRL
+     - WO
+     - 0
+     - write 1 to act (reads 0): 0 freeze input spy, 1 freeze frame spy, 4 re-arm input spy, 5 re-arm frame spy
+   * - 0x1034
+     - XTRIG_STATUS
+     - RO
+     - 0
+     - bit p port p busy sending, bit 4 + p trigger held on port p, bit 8 + p ``xtrig_ack_o[p]``
+   * - 0x1038
+     - ISPY_STATUS
+     - RO
+     - 0
+     - input spy: 1:0 state (0 armed, 1 freezing, 2 frozen), 2 named by lane 0 (else by SPY_CTRL), 12:8 entry of the named event, 21:16 entries held
+   * - 0x103C
+     - ISPY_EVENT
+     - RO
+     - 0
+     - 31:0 number of the named event, valid while frozen
+   * - 0x1040
+     - FSPY_STATUS
+     - RO
+     - 0
+     - frame spy, fields as ISPY_STATUS (bit 2: named by lane 1)
+   * - 0x1044
+     - FSPY_EVENT
+     - RO
+     - 0
+     - 31:0 number of the named frame's event, valid while frozen
+   * - 0x1048 + 4p
+     - XTRIG_LOST(p), p = 0 to 3
+     - RO
+     - 0
+     - 15:0 triggers dropped on port p (saturating)
+
+Writes take effect in the cycle after the debug block takes them. A write
+that changes bit p of XTRIG_MODE returns port p to free, with nothing held,
+both of its outputs low from the next cycle, and its request-in low not yet
+seen. The other ports are not disturbed. A SPY_CTRL write with both the
+freeze and the re-arm bit of one spy re-arms it and ignores the freeze.
+While a spy is armed or freezing, its entry field and event number are those
+of the latest event it opened (0 before the first).
+
+Spy port
+~~~~~~~~
+
+The spy port is an AXI4 slave with 64-bit data, a 20-bit byte address and
+4-bit IDs. It reads the spies. Every beat is eight bytes whatever
+``arsize`` says, bits 2:0 of the address are ignored, and every burst is
+taken as INCR. Beat i of a read burst reads byte address
+A + 8i modulo 2^20, where A is ``araddr`` with bits 2:0 cleared.
+
+.. list-table:: Spy address map
+   :header-rows: 1
+
+   * - Address
+     - Content
+   * - 0x00000 + 0x4000k + 0x100η + 8w, w = 0 to 17
+     - input spy entry k, row η: bits 31:0 link 2w, bits 63:32 link 2w + 1
+   * - 0x00000 + 0x4000k + 0x100η + 0x90
+     - input spy entry k, row η: bits 35:0 control flag of links 0 to 35, bits 63:36 zero
+   * - 0x00000 + 0x4000k + 0x3F00
+     - input spy entry k, record word 0: the layout of frame header word 0, with bit 61 zero
+   * - 0x00000 + 0x4000k + 0x3F08
+     - record word 1: bits 35:0 masked links, bits 63:36 zero
+   * - 0x00000 + 0x4000k + 0x3F10
+     - record word 2: bits 35:0 errored links, bits 63:36 zero
+   * - 0x80000 + 0x100k + 32w + 8l
+     - frame spy entry k: frame word w (0 to OFM_FRAME_WORDS − 1) of output link l
+
+Entries k run from 0 to 31 and rows η from 0 to NUM_ROWS − 1. Record word 0
+bit 62 is the OR of the errored links.
+
+A read beat answers OKAY with the data when its address is in the map, its
+spy is frozen, and its entry holds a complete event. Every other beat
+answers SLVERR with zero data, whether the spy is not frozen, the address
+lies outside the map (gaps included), or the entry has held no event since
+reset. The answer is taken separately for each beat, in the cycle the beat
+is read. A burst that runs outside the map goes on with SLVERR beats.
+
+* Every burst returns exactly ``arlen`` + 1 beats with the burst's ID, and
+  ``rlast`` on the last beat only. Bursts are answered in the order of
+  their addresses, and the port takes a second address while a burst is
+  being answered.
+* ``rready`` may be low at any beat. The port then holds the beat and its
+  fields until it is taken.
+* A write burst is answered SLVERR. The port takes the address, then
+  ``awlen`` + 1 data beats whatever ``wlast`` says, and then gives one
+  response with the burst's ID. Nothing is written. Reads and writes do not
+  wait for each other.
+
+While the core is in reset the port drives every ready and valid low, and
+it raises no ready before the third rising edge after ``rst_ni`` rises. A
+core reset ends any burst in progress at once. The rest of its beats and
+its response are never sent, and the master must abandon them.
+
+Reset
+~~~~~
+
+After a core reset the debug registers hold their reset values, both spies
+are armed with no entry held and the entry field 0, every port is free with
+nothing held and its outputs low, and ``irq_o`` is 0. Entry contents are not
+cleared, and they read SLVERR until written again.
+
 Requests that meet
 ------------------
 
@@ -985,13 +1279,33 @@ Requests that meet
      - refused BUSY, the armed commit is kept
    * - resync while a commit checks or is armed
      - the commit carries on and switches at its event once the count is loaded
+   * - SPY_CTRL re-arm during a read burst of that spy
+     - beats read before the re-arm take effect carry data, every later beat of the burst answers SLVERR
+   * - freeze of a spy during a read burst of it
+     - beats read before the spy is frozen answer SLVERR, later beats carry data
+   * - second freeze request while a spy is freezing or frozen, or two in one cycle
+     - the first named event stands; two requests in one cycle name the same event
+   * - freeze lane input raised, or SPY_CTRL freeze taken, in the cycle a SPY_CTRL re-arm of the same spy is taken
+     - the spy is re-armed and the freeze request is ignored
+   * - input spy freezing on the next event during a resync
+     - the named event is the next started event, after the restart
+   * - frame spy freezing on the next frame while frames are dropped
+     - the named frame is the next sent frame
+   * - lane 3 pulse in the cycle IRQ_STATUS bit 0 is written 1
+     - the bit stays set
+   * - trigger to a busy port with one already held
+     - dropped and counted in XTRIG_LOST
+   * - XTRIG_MODE bit written while its port is busy or holds a trigger
+     - the handshake and the held trigger are abandoned, and XTRIG_LOST is unchanged
+   * - core reset during a spy burst
+     - the burst ends, and the first access after the reset is answered as any other
    * - host and JTAG bridge on the register window
      - (debug plane not built) one transaction at a time, round robin; the order between the two masters is free
 
 Known omissions
 ---------------
 
-The e/γ finder, the energy sums and the debug plane (TAP, JTAG bridge,
-cross-trigger matrix and ports, spy buffers) are specified above only as
-far as they appear in the frame and register map. They are not built, and
-the README lists them as known issues.
+The e/γ finder, the energy sums and the debug access path (TAP and JTAG
+bridge) are specified above only as far as they appear in the frame and
+register map. They are not built, and the README lists them as known
+issues.

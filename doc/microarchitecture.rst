@@ -222,6 +222,9 @@ host port and starts no event until every ``clear_done`` is high.
    * - amu_pus
      - ring × 16 + segment × 2 + word
      - jet calibration segments (banked)
+   * - amu_dbg
+     - 0x000 to 0x015, (host address − 0x1000) / 4
+     - debug block registers (``interface.rst``, Cross-trigger and spy)
 
 Unit ports
 ----------
@@ -260,6 +263,10 @@ amu_lnk
      - out
      - ROW_RAW_W
      - raw tower words after masking
+   * - ``lnk_raw_data_o``, ``lnk_raw_ctrl_o``
+     - out
+     - ROW_RAW_W, 36
+     - the same rows as deskewed, before masking and zeroing, with each word's control flag (for the input spy)
    * - ``lnk_err_valid_o``, ``lnk_err_links_o``
      - out
      - 1, 36
@@ -302,7 +309,7 @@ amu_cfg
    * - ``cfgbus_*_o``, ``cfgbus_*_i``
      -
      -
-     - shared request, and ``lnk_``, ``cal_``, ``pus_`` valid, ready, rvalid and rdata
+     - shared request, and ``lnk_``, ``cal_``, ``pus_``, ``dbg_`` valid, ready, rvalid and rdata
    * - ``cal_clear_done_i``, ``pus_clear_done_i``
      - in
      - 1 each
@@ -525,6 +532,72 @@ amu_ofm
 Frame word 0 of an event leaves ``OFM_FRAME_START`` cycles after its tagged
 record. The jet list arrives one cycle after frame word 0, and the payload
 follows the header without a gap. amu_ofm queues up to four tagged records.
+
+amu_dbg
+~~~~~~~
+
+The cross-trigger matrix, the trigger ports, the interrupt, both spy
+buffers and the AXI4 spy port. The input spy keeps its rows in one
+single-port RAM of 32 × NUM_ROWS words of ROW_RAW_W + 36 bits and its
+records in a two-port RAM of 32 words. The frame spy keeps one single-port
+RAM of 256 words of 4 × 64 bits, eight words per entry. A spy RAM is read
+only while its spy is frozen, so reads never meet writes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``evt_*_i``
+     - in
+     -
+     - tagged record (all fields)
+   * - ``row_valid_i``, ``row_eta_i``
+     - in
+     - 1, ETA_W
+     - row sideband from amu_lnk
+   * - ``raw_data_i``, ``raw_ctrl_i``
+     - in
+     - ROW_RAW_W, 36
+     - ``lnk_raw_data_o``, ``lnk_raw_ctrl_o``
+   * - ``lnk_err_valid_i``, ``lnk_err_links_i``
+     - in
+     - 1, 36
+     - error record, lane 0 input and the end of an input spy event
+   * - ``commit_pulse_i``
+     - in
+     - 1
+     - ``cfg_commit_pulse``, lane 1 input
+   * - ``retire_valid_i``, ``retire_sent_i``, ``retire_sat_i``
+     - in
+     - 1 each
+     - from amu_ofm, lane 2 input
+   * - ``tmg_accept_i``
+     - in
+     - 1
+     - accept strobe from the pin, lane 3 input
+   * - ``ofm_data_i``, ``ofm_valid_i``, ``ofm_sof_i``
+     - in
+     - 4 × 64, 1, 1
+     - output words of link 0 to 3, valid and start of frame of link 0
+   * - ``cnt_snapshot_o``
+     - out
+     - 1
+     - lane 2 output, to ``cnt_snapshot_i`` of amu_cfg
+   * - ``s_axi_*``
+     - slave
+     -
+     - AXI4 spy port (``interface.rst``)
+   * - ``xtrig_req_o``, ``xtrig_ack_i``, ``xtrig_req_i``, ``xtrig_ack_o``
+     - out, in, in, out
+     - 4 each
+     - trigger port pads
+   * - ``irq_o``
+     - out
+     - 1
+     - interrupt
 
 Schedule
 --------

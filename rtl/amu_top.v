@@ -80,7 +80,6 @@ module amu_top (
   localparam integer AXI_ADDR_W = 20;
   localparam integer AXI_DATA_W = 64;
   localparam integer AXI_ID_W = 4;
-  localparam integer XTRIG_PORTS = 4;
   localparam integer LIST_W = TOP_N * CAND_W;
 
   input wire clk_i;

@@ -67,6 +67,51 @@
 #define AMU_LNK_STATUS_GOOD(v)      (((v) >> 2) & 0x1Fu)
 #define AMU_LNK_STATUS_SKEW(v)      (((v) >> 8) & 0x1Fu)
 
+/* Debug block: cross-trigger matrix, ports, interrupt and spies */
+#define AMU_DBG_XTRIG_ROUTE(j)      (0x1000u + 4u * (j))
+#define AMU_DBG_XTRIG_MODE          0x1020u
+#define AMU_DBG_XTRIG_STRETCH       0x1024u
+#define AMU_DBG_IRQ_STATUS          0x1028u
+#define AMU_DBG_IRQ_ENABLE          0x102Cu
+#define AMU_DBG_SPY_CTRL            0x1030u
+#define AMU_DBG_XTRIG_STATUS        0x1034u
+#define AMU_DBG_ISPY_STATUS         0x1038u
+#define AMU_DBG_ISPY_EVENT          0x103Cu
+#define AMU_DBG_FSPY_STATUS         0x1040u
+#define AMU_DBG_FSPY_EVENT          0x1044u
+#define AMU_DBG_XTRIG_LOST(p)       (0x1048u + 4u * (p))
+
+#define AMU_XTRIG_IN_LINK_ERROR     0u
+#define AMU_XTRIG_IN_COMMIT         1u
+#define AMU_XTRIG_IN_SATURATION     2u
+#define AMU_XTRIG_IN_ACCEPT         3u
+#define AMU_XTRIG_OUT_FREEZE_INPUT  0u
+#define AMU_XTRIG_OUT_FREEZE_FRAME  1u
+#define AMU_XTRIG_OUT_SNAPSHOT      2u
+#define AMU_XTRIG_OUT_IRQ           3u
+#define AMU_XTRIG_PORT_LANE(p)      (4u + (p))
+
+#define AMU_SPY_CTRL_FREEZE_INPUT   (1u << 0)
+#define AMU_SPY_CTRL_FREEZE_FRAME   (1u << 1)
+#define AMU_SPY_CTRL_REARM_INPUT    (1u << 4)
+#define AMU_SPY_CTRL_REARM_FRAME    (1u << 5)
+#define AMU_SPY_STATE(v)            ((v) & 0x3u)
+#define AMU_SPY_ARMED               0u
+#define AMU_SPY_FREEZING            1u
+#define AMU_SPY_FROZEN              2u
+#define AMU_SPY_BY_LANE             (1u << 2)
+#define AMU_SPY_ENTRY(v)            (((v) >> 8) & 0x1Fu)
+#define AMU_SPY_HELD(v)             (((v) >> 16) & 0x3Fu)
+#define AMU_XTRIG_BUSY(p)           (1u << (p))
+#define AMU_XTRIG_HELD(p)           (1u << (4u + (p)))
+#define AMU_XTRIG_ACK_OUT(p)        (1u << (8u + (p)))
+
+/* Spy port (AXI4, byte addresses) */
+#define AMU_SPY_IN_ROW(k, eta, w)   (0x00000u + 0x4000u * (k) + 0x100u * (eta) + 8u * (w))
+#define AMU_SPY_IN_CTRL(k, eta)     (0x00000u + 0x4000u * (k) + 0x100u * (eta) + 0x90u)
+#define AMU_SPY_IN_RECORD(k, w)     (0x00000u + 0x4000u * (k) + 0x3F00u + 8u * (w))
+#define AMU_SPY_FRAME(k, w, l)      (0x80000u + 0x100u * (k) + 32u * (w) + 8u * (l))
+
 /* Banked space: views and offsets */
 #define AMU_BANK_SHADOW             0x8000u
 #define AMU_BANK_ACTIVE             0xC000u

@@ -28,7 +28,7 @@ localparam integer PHASE_W = 7;  // slot phase 0 to SLOT_CYCLES-1
 localparam integer LINK_W = 32;
 localparam integer TOWERS_PER_LINK = 2;
 localparam integer LNK_FRAME_WORDS = NUM_ROWS + 3;
-localparam [7:0] LNK_SOF_CODE = 8'hFB;
+localparam [7:0] LNK_SOF_CODE = 'hFB;
 localparam integer LNK_SOF_CODE_LSB = 24;
 localparam [31:0] LNK_IDLE_WORD = 32'h0707_0707;
 localparam integer LNK_SKEW_MAX = 16;
@@ -185,5 +185,70 @@ localparam integer LATENCY_FIXED = LNK_DLY - 1 + PIPE_LIST_DLY + OFM_PAYLOAD_LAG
     + OFM_PAYLOAD_WORDS;
 localparam integer LATENCY_FIXED_MAX = 48;
 localparam integer LATENCY_MAX = 64;
+
+// CROSS-TRIGGER MATRIX AND PORTS
+localparam integer XTRIG_LANES = 8;
+localparam integer XTRIG_PORTS = 4;
+localparam integer XTRIG_PORT_LANE0 = 4;  // lane of port 0, in and out
+localparam integer XTRIG_IN_LINK_ERROR = 0;
+localparam integer XTRIG_IN_COMMIT = 1;
+localparam integer XTRIG_IN_SATURATION = 2;
+localparam integer XTRIG_IN_ACCEPT = 3;
+localparam integer XTRIG_OUT_FREEZE_INPUT = 0;
+localparam integer XTRIG_OUT_FREEZE_FRAME = 1;
+localparam integer XTRIG_OUT_SNAPSHOT = 2;
+localparam integer XTRIG_OUT_IRQ = 3;
+localparam integer XTRIG_STRETCH_W = 8;
+localparam integer XTRIG_STRETCH_RESET = 7;
+localparam integer XTRIG_LOST_W = 16;
+localparam integer XTRIG_SYNC_STAGES = 2;
+
+// DEBUG BLOCK WORDS (local word address on the configuration bus)
+localparam integer DBG_ROUTE0 = 'h00;
+localparam integer DBG_MODE = 'h08;
+localparam integer DBG_STRETCH = 'h09;
+localparam integer DBG_IRQ_STATUS = 'h0A;
+localparam integer DBG_IRQ_ENABLE = 'h0B;
+localparam integer DBG_SPY_CTRL = 'h0C;
+localparam integer DBG_XTRIG_STATUS = 'h0D;
+localparam integer DBG_ISPY_STATUS = 'h0E;
+localparam integer DBG_ISPY_EVENT = 'h0F;
+localparam integer DBG_FSPY_STATUS = 'h10;
+localparam integer DBG_FSPY_EVENT = 'h11;
+localparam integer DBG_LOST0 = 'h12;
+localparam integer DBG_WRITABLE_LAST = DBG_SPY_CTRL;
+localparam integer DBG_LAST = DBG_LOST0 + XTRIG_PORTS - 1;
+
+// SPY_CTRL AND SPY STATUS FIELDS
+localparam integer SPY_CTRL_FREEZE_INPUT = 0;
+localparam integer SPY_CTRL_FREEZE_FRAME = 1;
+localparam integer SPY_CTRL_REARM_INPUT = 4;
+localparam integer SPY_CTRL_REARM_FRAME = 5;
+localparam [1:0] SPY_ARMED = 2'd0;
+localparam [1:0] SPY_FREEZING = 2'd1;
+localparam [1:0] SPY_FROZEN = 2'd2;
+localparam integer SPY_STATUS_LANE_BIT = 2;
+localparam integer SPY_STATUS_ENTRY_LSB = 8;
+localparam integer SPY_STATUS_HELD_LSB = 16;
+
+// SPY BUFFERS
+localparam integer SPY_ENTRIES = 32;
+localparam integer SPY_ENTRY_W = 5;
+localparam integer SPY_IN_W = ROW_RAW_W + NUM_LINKS;  // deskewed words, then control flags
+localparam integer SPY_IN_DEPTH = SPY_ENTRIES * NUM_ROWS;
+localparam integer SPY_IN_ROW_WORDS = NUM_LINKS / 2 + 1;  // link pairs, then the flags
+localparam integer SPY_REC_W = EVT_NUM_W + BCID_W + CFG_ID_W + 4 + 2 * NUM_LINKS;
+localparam integer SPY_REC_WORDS = 3;
+localparam integer SPY_FRAME_W = OFM_LINKS * OFM_W;
+localparam integer SPY_FRAME_STRIDE = 8;  // RAM words per frame spy entry
+localparam integer SPY_FRAME_DEPTH = SPY_ENTRIES * SPY_FRAME_STRIDE;
+
+// SPY PORT ADDRESS MAP (byte addresses)
+localparam integer SPY_ADDR_W = 20;
+localparam integer SPY_FRAME_BASE = 'h80000;
+localparam integer SPY_IN_ENTRY_BYTES = 'h4000;
+localparam integer SPY_IN_ROW_BYTES = 'h0100;
+localparam integer SPY_IN_RECORD_OFFSET = 'h3F00;
+localparam integer SPY_FRAME_ENTRY_BYTES = 'h0100;
 
 /* verilator lint_on UNUSEDPARAM */
