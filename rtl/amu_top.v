@@ -186,15 +186,20 @@ module amu_top (
   wire pus_cfgbus_ready;
   wire pus_cfgbus_rvalid;
   wire [CFGBUS_DATA_W-1:0] pus_cfgbus_rdata;
+  wire eg_cfgbus_valid;
+  wire eg_cfgbus_ready;
+  wire eg_cfgbus_rvalid;
+  wire [CFGBUS_DATA_W-1:0] eg_cfgbus_rdata;
   wire cal_clear_done;
   wire pus_clear_done;
+  wire eg_clear_done;
   wire [2*JET_SEED_THR_W-1:0] cfg_jet_seed_thr;
   wire [1:0] cfg_pus_mode;
   // Parameters of the e/γ finder and the sums, which are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*10-1:0] cfg_eg_seed_thr;
-  wire [2*14-1:0] cfg_eg_cluster_thr;
-  wire [2*3-1:0] cfg_eg_had_max;
+  wire [2*EG_SEED_THR_W-1:0] cfg_eg_seed_thr;
+  wire [2*EG_CLUSTER_THR_W-1:0] cfg_eg_cluster_thr;
+  wire [2*EG_HAD_MAX_W-1:0] cfg_eg_had_max;
   wire [2*12-1:0] cfg_sum_eta;
   wire [2*12-1:0] cfg_ht_eta;
   wire [2*16-1:0] cfg_ht_thr;
@@ -345,8 +350,13 @@ module amu_top (
       .pus_cfgbus_ready_i  (pus_cfgbus_ready),
       .pus_cfgbus_rvalid_i (pus_cfgbus_rvalid),
       .pus_cfgbus_rdata_i  (pus_cfgbus_rdata),
+      .eg_cfgbus_valid_o   (eg_cfgbus_valid),
+      .eg_cfgbus_ready_i   (eg_cfgbus_ready),
+      .eg_cfgbus_rvalid_i  (eg_cfgbus_rvalid),
+      .eg_cfgbus_rdata_i   (eg_cfgbus_rdata),
       .cal_clear_done_i    (cal_clear_done),
       .pus_clear_done_i    (pus_clear_done),
+      .eg_clear_done_i     (eg_clear_done),
       .cfg_jet_seed_thr_o  (cfg_jet_seed_thr),
       .cfg_pus_mode_o      (cfg_pus_mode),
       .cfg_eg_seed_thr_o   (cfg_eg_seed_thr),
@@ -544,6 +554,23 @@ module amu_top (
       .ofm_retire_sent_o (ofm_retire_sent),
       .ofm_retire_sat_o  (ofm_retire_sat)
   );
+
+  // E/GAMMA BUS PORT UNTIL AMU_EG IS IN
+  // The unit reads as an empty table, so that a commit check completes.
+  reg [CFGBUS_RD_LAT-1:0] eg_read_q;
+
+  always @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      eg_read_q <= {CFGBUS_RD_LAT{1'b0}};
+    end else begin
+      eg_read_q <= {eg_read_q[CFGBUS_RD_LAT-2:0], eg_cfgbus_valid & ~cfgbus_write};
+    end
+  end
+
+  assign eg_cfgbus_ready = 1'b1;
+  assign eg_cfgbus_rvalid = eg_read_q[CFGBUS_RD_LAT-1];
+  assign eg_cfgbus_rdata = {CFGBUS_DATA_W{1'b0}};
+  assign eg_clear_done = 1'b1;
 
   // DEBUG PLANE IDLE VALUES
   assign s_axi_awready_o = 1'b0;

@@ -35,6 +35,9 @@ module amu_cfg_chk (
     input logic        pus_cfgbus_valid_o,
     input logic        pus_cfgbus_ready_i,
     input logic        pus_cfgbus_rvalid_i,
+    input logic        eg_cfgbus_valid_o,
+    input logic        eg_cfgbus_ready_i,
+    input logic        eg_cfgbus_rvalid_i,
     // events
     input logic        lnk_evt_valid_i,
     input logic [31:0] lnk_evt_num_i,
@@ -48,7 +51,7 @@ module amu_cfg_chk (
     // internal
     input logic        sweep_done,
     input logic        push_valid,
-    input logic [ 1:0] push_unit,
+    input logic [ 2:0] push_unit,
     input logic        push_bank,
     input logic [11:0] push_addr,
     input logic [31:0] push_wdata,
@@ -69,7 +72,8 @@ module amu_cfg_chk (
   `include "amu_defs.vh"
 
   localparam int QUEUE_DEPTH = 4;
-  localparam int ENTRY_W = 2 + 1 + CFGBUS_ADDR_W + CFGBUS_DATA_W;  // unit, bank, address, data
+  localparam int UNITS = 4;
+  localparam int ENTRY_W = CFGBUS_UNIT_W + 1 + CFGBUS_ADDR_W + CFGBUS_DATA_W;  // unit, bank, address, data
   localparam int EVT_FIFO_DEPTH = 16;
   localparam logic [1:0] ST_IDLE = 2'd0;
   localparam logic [1:0] ST_CHECKING = 2'd1;
@@ -228,10 +232,12 @@ module amu_cfg_chk (
   else $error("amu_cfg: read response without an accepted read");
 
   // CONFIGURATION BUS
-  logic [2:0] bus_valid, bus_ready, bus_rvalid, bus_taken;
-  assign bus_valid  = {pus_cfgbus_valid_o, cal_cfgbus_valid_o, lnk_cfgbus_valid_o};
-  assign bus_ready  = {pus_cfgbus_ready_i, cal_cfgbus_ready_i, lnk_cfgbus_ready_i};
-  assign bus_rvalid = {pus_cfgbus_rvalid_i, cal_cfgbus_rvalid_i, lnk_cfgbus_rvalid_i};
+  logic [UNITS-1:0] bus_valid, bus_ready, bus_rvalid, bus_taken;
+  assign bus_valid  = {eg_cfgbus_valid_o, pus_cfgbus_valid_o, cal_cfgbus_valid_o, lnk_cfgbus_valid_o};
+  assign bus_ready  = {eg_cfgbus_ready_i, pus_cfgbus_ready_i, cal_cfgbus_ready_i, lnk_cfgbus_ready_i};
+  assign bus_rvalid = {
+    eg_cfgbus_rvalid_i, pus_cfgbus_rvalid_i, cal_cfgbus_rvalid_i, lnk_cfgbus_rvalid_i
+  };
   assign bus_taken  = bus_valid & bus_ready;
 
   a_bus_one_unit :
@@ -244,7 +250,7 @@ module amu_cfg_chk (
   ))
   else $error("amu_cfg: unknown request field");
 
-  for (genvar unit = 0; unit < 3; unit++) begin : g_unit
+  for (genvar unit = 0; unit < UNITS; unit++) begin : g_unit
     a_rvalid_latency :
     assert property (@(posedge clk_i) disable iff (in_reset)
         bus_taken[unit] && !cfgbus_write_o |-> ##CFGBUS_RD_LAT bus_rvalid[unit])
@@ -272,7 +278,7 @@ module amu_cfg_chk (
 
   a_write_shadow_only :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      |bus_taken[2:1] && cfgbus_write_o |-> cfgbus_bank_o != active_bank
+      |bus_taken[UNITS-1:1] && cfgbus_write_o |-> cfgbus_bank_o != active_bank
       && inflight_bank[cfgbus_bank_o] == '0)
   else $error("amu_cfg: table write to the active bank or to a bank still in flight");
 
@@ -282,10 +288,13 @@ module amu_cfg_chk (
   logic bus_write_taken;
   logic [ENTRY_W-1:0] bus_write_seen;
   logic order_bad;
-  logic [1:0] taken_unit;
+  logic [CFGBUS_UNIT_W-1:0] taken_unit;
 
   always_comb begin
-    taken_unit = bus_taken[2] ? 2'd2 : (bus_taken[1] ? 2'd1 : 2'd0);
+    taken_unit = '0;
+    for (int unit = 1; unit < UNITS; unit++) begin
+      if (bus_taken[unit]) taken_unit = CFGBUS_UNIT_W'(unit);
+    end
     bus_write_taken = |bus_taken && cfgbus_write_o;
     bus_write_seen = {taken_unit, cfgbus_bank_o, cfgbus_addr_o, cfgbus_wdata_o};
     order_bad = bus_write_taken && (queue_count_q == 0 || queue_model_q[0] != bus_write_seen);
@@ -420,7 +429,7 @@ module amu_cfg_chk (
   localparam int ACCEPT_LAG = 2;  // acceptance to the commit taking effect
   localparam int COUNT_W = 8;
   localparam logic [15:0] ADDR_COMMIT = 16'h0010;
-  localparam logic [1:0] UNIT_LNK = 2'd0;
+  localparam logic [CFGBUS_UNIT_W-1:0] UNIT_LNK = '0;
   localparam logic [1:0] CODE_START = 2'd0;
   localparam logic [1:0] CODE_PENDING = 2'd1;
   localparam logic [1:0] CODE_BUSY = 2'd2;
@@ -453,7 +462,7 @@ module amu_cfg_chk (
   always_comb begin
     banked_queued = 1'b0;
     for (int entry = 0; entry <= QUEUE_DEPTH; entry++) begin
-      if (entry < int'(queue_count_q) && queue_model_q[entry][ENTRY_W-1-:2] != UNIT_LNK) begin
+      if (entry < int'(queue_count_q) && queue_model_q[entry][ENTRY_W-1-:CFGBUS_UNIT_W] != UNIT_LNK) begin
         banked_queued = 1'b1;
       end
     end

@@ -103,6 +103,9 @@ localparam integer JCAL_OFS_W = 16;
 localparam integer EG_SLOTS = 36;  // one per pair of columns
 localparam integer EG_ET_BINS = 16;
 localparam integer EG_RINGS_PER_BIN = 4;
+localparam integer EG_SEED_THR_W = 10;
+localparam integer EG_CLUSTER_THR_W = 14;
+localparam integer EG_HAD_MAX_W = 3;
 localparam integer EG_REACH = 1;  // seed rule and cluster
 localparam integer EG_ISO_REACH = 3;  // isolation sum
 localparam integer EG_CLUSTER_W = 22;  // 9 towers, 14 integer and 8 fraction bits
@@ -160,11 +163,12 @@ localparam integer HDR1_ERRORED_LSB = 36;
 // COMMIT CHECK
 localparam integer CFG_SCALAR_WORDS = 9;
 localparam integer CFG_CRC_WORDS = CFG_SCALAR_WORDS + NUM_ROWS * (CAL_SEGMENTS + CAL_MASK_WORDS
-    + 2 * JCAL_SEGMENTS);
+    + 2 * JCAL_SEGMENTS) + EG_ISO_WORDS;
 localparam integer CFG_CHECK_CYCLES = CFG_CRC_WORDS + 8;
 
 // CONFIGURATION BUS
 localparam integer CFGBUS_ADDR_W = 12;  // word address inside a unit
+localparam integer CFGBUS_UNIT_W = 3;
 localparam integer CFGBUS_DATA_W = 32;
 localparam integer CFGBUS_RD_LAT = 2;  // read data exactly two cycles after acceptance
 

@@ -61,8 +61,13 @@ module amu_cfg (
     pus_cfgbus_ready_i,
     pus_cfgbus_rvalid_i,
     pus_cfgbus_rdata_i,
+    eg_cfgbus_valid_o,
+    eg_cfgbus_ready_i,
+    eg_cfgbus_rvalid_i,
+    eg_cfgbus_rdata_i,
     cal_clear_done_i,
     pus_clear_done_i,
+    eg_clear_done_i,
     cfg_jet_seed_thr_o,
     cfg_pus_mode_o,
     cfg_eg_seed_thr_o,
@@ -84,12 +89,9 @@ module amu_cfg (
   localparam integer HOST_DATA_W = 32;
   localparam integer KIND_W = 2;
   localparam integer INDEX_W = 6;
-  localparam integer UNIT_W = 2;
+  localparam integer UNIT_W = CFGBUS_UNIT_W;
   localparam integer SCALAR_INDEX_W = 4;
   localparam integer INFLIGHT_W = 4;
-  localparam integer EG_SEED_THR_W = 10;
-  localparam integer EG_CLUSTER_THR_W = 14;
-  localparam integer EG_HAD_MAX_W = 3;
   localparam integer ETA_RANGE_W = 2 * ETA_W;
   localparam integer HT_THR_W = 16;
 
@@ -174,8 +176,13 @@ module amu_cfg (
   input wire pus_cfgbus_ready_i;
   input wire pus_cfgbus_rvalid_i;
   input wire [CFGBUS_DATA_W-1:0] pus_cfgbus_rdata_i;
+  output wire eg_cfgbus_valid_o;
+  input wire eg_cfgbus_ready_i;
+  input wire eg_cfgbus_rvalid_i;
+  input wire [CFGBUS_DATA_W-1:0] eg_cfgbus_rdata_i;
   input wire cal_clear_done_i;
   input wire pus_clear_done_i;
+  input wire eg_clear_done_i;
   output wire [2*JET_SEED_THR_W-1:0] cfg_jet_seed_thr_o;
   output wire [1:0] cfg_pus_mode_o;
   output wire [2*EG_SEED_THR_W-1:0] cfg_eg_seed_thr_o;
@@ -360,7 +367,11 @@ module amu_cfg (
       .pus_cfgbus_valid_o (pus_cfgbus_valid_o),
       .pus_cfgbus_ready_i (pus_cfgbus_ready_i),
       .pus_cfgbus_rvalid_i(pus_cfgbus_rvalid_i),
-      .pus_cfgbus_rdata_i (pus_cfgbus_rdata_i)
+      .pus_cfgbus_rdata_i (pus_cfgbus_rdata_i),
+      .eg_cfgbus_valid_o  (eg_cfgbus_valid_o),
+      .eg_cfgbus_ready_i  (eg_cfgbus_ready_i),
+      .eg_cfgbus_rvalid_i (eg_cfgbus_rvalid_i),
+      .eg_cfgbus_rdata_i  (eg_cfgbus_rdata_i)
   );
 
   // COMMIT AND TAG POINT
@@ -428,6 +439,7 @@ module amu_cfg (
       .tmg_resync_i      (tmg_resync_i),
       .cal_clear_done_i  (cal_clear_done_i),
       .pus_clear_done_i  (pus_clear_done_i),
+      .eg_clear_done_i   (eg_clear_done_i),
       .tmg_phase_o       (tmg_phase_o),
       .tmg_bcid_o        (tmg_bcid_o),
       .tmg_run_o         (tmg_run_o),

@@ -59,7 +59,7 @@ module amu_cfg_axil (
   localparam integer STRB_W = HOST_DATA_W / 8;
   localparam integer KIND_W = 2;
   localparam integer INDEX_W = 6;
-  localparam integer UNIT_W = 2;
+  localparam integer UNIT_W = CFGBUS_UNIT_W;
 
   localparam [KIND_W-1:0] KIND_CSR = 2'd0;
   localparam [KIND_W-1:0] KIND_SCALAR = 2'd1;

@@ -43,24 +43,24 @@ module amu_cfg_bus (
     pus_cfgbus_valid_o,
     pus_cfgbus_ready_i,
     pus_cfgbus_rvalid_i,
-    pus_cfgbus_rdata_i
+    pus_cfgbus_rdata_i,
+    eg_cfgbus_valid_o,
+    eg_cfgbus_ready_i,
+    eg_cfgbus_rvalid_i,
+    eg_cfgbus_rdata_i
 );
 
   `include "amu_defs.vh"
 
   parameter integer STEAL_MAX = 2;  // host requests that may delay one check
 
-  localparam integer UNIT_W = 2;
-  localparam integer UNITS = 3;
+  localparam integer UNIT_W = CFGBUS_UNIT_W;
+  localparam integer UNITS = 4;  // unit code is the index
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_PTR_W = 2;
   localparam integer QUEUE_CNT_W = 3;
   localparam integer STEAL_W = 4;
   localparam integer SRC_W = 2;
-
-  localparam [UNIT_W-1:0] UNIT_LNK = 2'd0;
-  localparam [UNIT_W-1:0] UNIT_CAL = 2'd1;
-  localparam [UNIT_W-1:0] UNIT_PUS = 2'd2;
 
   localparam [SRC_W-1:0] SRC_QUEUE = 2'd0;
   localparam [SRC_W-1:0] SRC_HOST = 2'd1;
@@ -113,21 +113,36 @@ module amu_cfg_bus (
   input wire pus_cfgbus_ready_i;
   input wire pus_cfgbus_rvalid_i;
   input wire [CFGBUS_DATA_W-1:0] pus_cfgbus_rdata_i;
+  output wire eg_cfgbus_valid_o;
+  input wire eg_cfgbus_ready_i;
+  input wire eg_cfgbus_rvalid_i;
+  input wire [CFGBUS_DATA_W-1:0] eg_cfgbus_rdata_i;
+
+  // UNIT PORTS BY CODE
+  wire [UNITS-1:0] unit_ready = {
+    eg_cfgbus_ready_i, pus_cfgbus_ready_i, cal_cfgbus_ready_i, lnk_cfgbus_ready_i
+  };
+  wire [UNITS-1:0] unit_rvalid = {
+    eg_cfgbus_rvalid_i, pus_cfgbus_rvalid_i, cal_cfgbus_rvalid_i, lnk_cfgbus_rvalid_i
+  };
+  wire [UNITS*CFGBUS_DATA_W-1:0] unit_rdata = {
+    eg_cfgbus_rdata_i, pus_cfgbus_rdata_i, cal_cfgbus_rdata_i, lnk_cfgbus_rdata_i
+  };
 
   // WRITE QUEUE
-  reg  [       UNIT_W-1:0] queue_unit_q                                       [0:QUEUE_DEPTH-1];
-  reg                      queue_bank_q                                       [0:QUEUE_DEPTH-1];
-  reg                      queue_banked_q                                     [0:QUEUE_DEPTH-1];
-  reg  [CFGBUS_ADDR_W-1:0] queue_addr_q                                       [0:QUEUE_DEPTH-1];
-  reg  [CFGBUS_DATA_W-1:0] queue_wdata_q                                      [0:QUEUE_DEPTH-1];
-  reg  [  QUEUE_PTR_W-1:0] queue_wr_ptr_q;
-  reg  [  QUEUE_PTR_W-1:0] queue_rd_ptr_q;
-  reg  [  QUEUE_CNT_W-1:0] queue_count_q;
-  reg  [  QUEUE_CNT_W-1:0] queue_banked_count_q;
+  reg [UNIT_W-1:0] queue_unit_q[0:QUEUE_DEPTH-1];
+  reg queue_bank_q[0:QUEUE_DEPTH-1];
+  reg queue_banked_q[0:QUEUE_DEPTH-1];
+  reg [CFGBUS_ADDR_W-1:0] queue_addr_q[0:QUEUE_DEPTH-1];
+  reg [CFGBUS_DATA_W-1:0] queue_wdata_q[0:QUEUE_DEPTH-1];
+  reg [QUEUE_PTR_W-1:0] queue_wr_ptr_q;
+  reg [QUEUE_PTR_W-1:0] queue_rd_ptr_q;
+  reg [QUEUE_CNT_W-1:0] queue_count_q;
+  reg [QUEUE_CNT_W-1:0] queue_banked_count_q;
 
-  wire                     queue_empty = queue_count_q == {QUEUE_CNT_W{1'b0}};
-  wire                     queue_pop;
-  wire                     head_banked = queue_banked_q[queue_rd_ptr_q];
+  wire queue_empty = queue_count_q == {QUEUE_CNT_W{1'b0}};
+  wire queue_pop;
+  wire head_banked = queue_banked_q[queue_rd_ptr_q];
 
   assign queue_full_o = queue_count_q == QUEUE_FULL;
 
@@ -175,7 +190,6 @@ module amu_cfg_bus (
   reg [CFGBUS_DATA_W-1:0] req_wdata_q;
   reg [STEAL_W-1:0] steal_left_q;
 
-  wire [UNITS-1:0] unit_ready = {pus_cfgbus_ready_i, cal_cfgbus_ready_i, lnk_cfgbus_ready_i};
   wire req_valid = |req_sel_q;
   wire req_taken = |(req_sel_q & unit_ready);
   wire req_free = ~req_valid | req_taken;
@@ -199,8 +213,11 @@ module amu_cfg_bus (
 
   function [UNITS-1:0] unit_onehot;
     input [UNIT_W-1:0] unit;
+    integer code;
     begin
-      unit_onehot = {unit == UNIT_PUS, unit == UNIT_CAL, unit == UNIT_LNK};
+      for (code = 0; code < UNITS; code = code + 1) begin
+        unit_onehot[code] = unit == code[UNIT_W-1:0];
+      end
     end
   endfunction
 
@@ -274,6 +291,7 @@ module amu_cfg_bus (
   assign lnk_cfgbus_valid_o = req_sel_q[0];
   assign cal_cfgbus_valid_o = req_sel_q[1];
   assign pus_cfgbus_valid_o = req_sel_q[2];
+  assign eg_cfgbus_valid_o = req_sel_q[3];
   assign req_check_o = req_valid & (req_src_q == SRC_CHECK);
 
   assign write_idle_o = queue_empty & ~(req_valid & req_write_q);
@@ -286,8 +304,16 @@ module amu_cfg_bus (
   reg [CFGBUS_RD_LAT-1:0] ret_valid_q;
   reg [CFGBUS_RD_LAT-1:0] ret_check_q;
   wire read_taken = req_taken & ~req_write_q;
-  wire any_rvalid = lnk_cfgbus_rvalid_i | cal_cfgbus_rvalid_i | pus_cfgbus_rvalid_i;
-  wire [CFGBUS_DATA_W-1:0] any_rdata = lnk_cfgbus_rdata_i | cal_cfgbus_rdata_i | pus_cfgbus_rdata_i;
+  wire any_rvalid = |unit_rvalid;
+  reg [CFGBUS_DATA_W-1:0] any_rdata;
+  integer unit;
+
+  always @(*) begin
+    any_rdata = {CFGBUS_DATA_W{1'b0}};
+    for (unit = 0; unit < UNITS; unit = unit + 1) begin
+      any_rdata = any_rdata | unit_rdata[unit*CFGBUS_DATA_W+:CFGBUS_DATA_W];
+    end
+  end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

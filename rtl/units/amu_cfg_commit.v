@@ -56,7 +56,7 @@ module amu_cfg_commit (
   `include "amu_defs.vh"
 
   localparam integer CRC_W = 32;
-  localparam integer UNIT_W = 2;
+  localparam integer UNIT_W = CFGBUS_UNIT_W;
   localparam integer STATE_W = 2;
   localparam integer OUTCOME_W = 3;
   localparam integer INFLIGHT_W = 4;
@@ -66,8 +66,9 @@ module amu_cfg_commit (
   localparam integer LEFT_W = $clog2(CFG_CHECK_CYCLES);
   localparam integer FOLD_W = $clog2(CFG_CRC_WORDS + 1);
 
-  localparam [UNIT_W-1:0] UNIT_CAL = 2'd1;
-  localparam [UNIT_W-1:0] UNIT_PUS = 2'd2;
+  localparam [UNIT_W-1:0] UNIT_CAL = 3'd1;
+  localparam [UNIT_W-1:0] UNIT_PUS = 3'd2;
+  localparam [UNIT_W-1:0] UNIT_EG = 3'd3;
 
   localparam [STATE_W-1:0] ST_IDLE = 2'd0;
   localparam [STATE_W-1:0] ST_CHECKING = 2'd1;
@@ -87,6 +88,7 @@ module amu_cfg_commit (
   localparam [PHASE_SEL_W-1:0] PH_CALSEG = 3'd2;
   localparam [PHASE_SEL_W-1:0] PH_MASK = 3'd3;
   localparam [PHASE_SEL_W-1:0] PH_JCAL = 3'd4;
+  localparam [PHASE_SEL_W-1:0] PH_EG_ISO = 3'd5;
 
   // Last local word address of each part of the check, in CRC order
   localparam integer MASK_BASE = 'h200;
@@ -95,6 +97,7 @@ module amu_cfg_commit (
   localparam integer MASK_END = MASK_BASE + 4 * (NUM_ROWS - 1) + CAL_MASK_WORDS - 1;
   localparam integer MASK_WORD_END = CAL_MASK_WORDS - 1;
   localparam integer JCAL_END = NUM_ROWS * 2 * JCAL_SEGMENTS - 1;
+  localparam integer EG_ISO_END = EG_ISO_WORDS - 1;
   localparam integer LEFT_LOAD = CFG_CHECK_CYCLES - ACT_LAG - 1;
   localparam [CFGBUS_ADDR_W-1:0] SCALAR_LAST = SCALAR_END[CFGBUS_ADDR_W-1:0];
   localparam [CFGBUS_ADDR_W-1:0] CALSEG_LAST = CALSEG_END[CFGBUS_ADDR_W-1:0];
@@ -102,6 +105,7 @@ module amu_cfg_commit (
   localparam [CFGBUS_ADDR_W-1:0] MASK_LAST = MASK_END[CFGBUS_ADDR_W-1:0];
   localparam [1:0] MASK_WORD_LAST = MASK_WORD_END[1:0];
   localparam [CFGBUS_ADDR_W-1:0] JCAL_LAST = JCAL_END[CFGBUS_ADDR_W-1:0];
+  localparam [CFGBUS_ADDR_W-1:0] EG_ISO_LAST = EG_ISO_END[CFGBUS_ADDR_W-1:0];
 
   localparam [LEFT_W-1:0] LEFT_START = LEFT_LOAD[LEFT_W-1:0];
   localparam [FOLD_W-1:0] FOLD_ALL = CFG_CRC_WORDS[FOLD_W-1:0];
@@ -243,12 +247,22 @@ module amu_cfg_commit (
   reg [CFGBUS_DATA_W-1:0] scalar_data_q;
 
   wire decide = checking & (check_left_q == {LEFT_W{1'b0}});
-  wire bus_phase = (phase_q == PH_CALSEG) | (phase_q == PH_MASK) | (phase_q == PH_JCAL);
+  wire bus_phase = (phase_q == PH_CALSEG) | (phase_q == PH_MASK) | (phase_q == PH_JCAL)
+      | (phase_q == PH_EG_ISO);
+  reg [UNIT_W-1:0] phase_unit;
+
+  always @(*) begin
+    case (phase_q)
+      PH_JCAL:   phase_unit = UNIT_PUS;
+      PH_EG_ISO: phase_unit = UNIT_EG;
+      default:   phase_unit = UNIT_CAL;
+    endcase
+  end
   wire advance = (phase_q == PH_SCALAR) | (bus_phase & chk_load_i);
 
   assign chk_start_o        = start_check;
   assign chk_valid_o        = bus_phase;
-  assign chk_unit_o         = (phase_q == PH_JCAL) ? UNIT_PUS : UNIT_CAL;
+  assign chk_unit_o         = phase_unit;
   assign chk_bank_o         = ~active_q;
   assign chk_addr_o         = word_addr_q;
   assign chk_scalar_index_o = word_addr_q[SCALAR_INDEX_W-1:0];
@@ -294,8 +308,16 @@ module amu_cfg_commit (
             mask_word_q <= mask_word_q + 1'b1;
           end
         end
-        default: begin
+        PH_JCAL: begin
           if (word_addr_q == JCAL_LAST) begin
+            phase_q     <= PH_EG_ISO;
+            word_addr_q <= {CFGBUS_ADDR_W{1'b0}};
+          end else begin
+            word_addr_q <= word_addr_q + 1'b1;
+          end
+        end
+        default: begin
+          if (word_addr_q == EG_ISO_LAST) begin
             phase_q <= PH_IDLE;
           end else begin
             word_addr_q <= word_addr_q + 1'b1;

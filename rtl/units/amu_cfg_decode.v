@@ -19,15 +19,16 @@ module amu_cfg_decode (
   localparam integer HOST_ADDR_W = 16;
   localparam integer KIND_W = 2;
   localparam integer INDEX_W = 6;
-  localparam integer UNIT_W = 2;
+  localparam integer UNIT_W = CFGBUS_UNIT_W;
 
   localparam [KIND_W-1:0] KIND_CSR = 2'd0;
   localparam [KIND_W-1:0] KIND_SCALAR = 2'd1;
   localparam [KIND_W-1:0] KIND_UNIT = 2'd2;
 
-  localparam [UNIT_W-1:0] UNIT_LNK = 2'd0;
-  localparam [UNIT_W-1:0] UNIT_CAL = 2'd1;
-  localparam [UNIT_W-1:0] UNIT_PUS = 2'd2;
+  localparam [UNIT_W-1:0] UNIT_LNK = 3'd0;
+  localparam [UNIT_W-1:0] UNIT_CAL = 3'd1;
+  localparam [UNIT_W-1:0] UNIT_PUS = 3'd2;
+  localparam [UNIT_W-1:0] UNIT_EG = 3'd3;
 
   // CSR word indices inside the configuration block
   localparam [7:0] CSR_LAST_PLAIN = 8'h08;
@@ -49,6 +50,7 @@ module amu_cfg_decode (
   localparam [1:0] MASK_WORD_LAST = MASK_WORD_END[1:0];
   localparam [7:0] LNK_PLAIN_LAST = 8'h06;
   localparam [CFGBUS_ADDR_W-1:0] CAL_MASK_BASE = 12'h200;
+  localparam [8:0] EG_ISO_END = EG_ISO_WORDS[8:0];
 
   input wire [HOST_ADDR_W-1:0] addr_i;
   output reg mapped_o;
@@ -117,6 +119,12 @@ module amu_cfg_decode (
           unit_o      = UNIT_PUS;
           unit_addr_o = {2'd0, addr_i[11:2]};
           mapped_o    = jcal_ring <= RING_LAST;
+        end
+        3'b110: begin
+          kind_o      = KIND_UNIT;
+          unit_o      = UNIT_EG;
+          unit_addr_o = {3'd0, addr_i[10:2]};
+          mapped_o    = addr_i[10:2] < EG_ISO_END;
         end
         default: begin
           mapped_o = 1'b0;

@@ -80,9 +80,6 @@ module amu_cfg_regs (
   localparam [SCALAR_INDEX_W-1:0] SC_SUM_ETA = 4'd6;
   localparam [SCALAR_INDEX_W-1:0] SC_HT_ETA = 4'd7;
   localparam [SCALAR_INDEX_W-1:0] SC_HT_THR = 4'd8;
-  localparam integer EG_SEED_THR_W = 10;
-  localparam integer EG_CLUSTER_THR_W = 14;
-  localparam integer EG_HAD_MAX_W = 3;
   localparam integer ETA_RANGE_W = 2 * ETA_W;  // last ring, first ring
   localparam integer HT_THR_W = 16;
   localparam integer ETA_LAST_LSB = 8;

@@ -8,6 +8,7 @@ module amu_cfg_timing (
     tmg_resync_i,
     cal_clear_done_i,
     pus_clear_done_i,
+    eg_clear_done_i,
     tmg_phase_o,
     tmg_bcid_o,
     tmg_run_o,
@@ -39,6 +40,7 @@ module amu_cfg_timing (
   input wire tmg_resync_i;
   input wire cal_clear_done_i;
   input wire pus_clear_done_i;
+  input wire eg_clear_done_i;
   output wire [PHASE_W-1:0] tmg_phase_o;
   output wire [BCID_W-1:0] tmg_bcid_o;
   output wire tmg_run_o;
@@ -54,7 +56,7 @@ module amu_cfg_timing (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_done_q <= 1'b0;
-    end else if (cal_clear_done_i && pus_clear_done_i) begin
+    end else if (cal_clear_done_i && pus_clear_done_i && eg_clear_done_i) begin
       sweep_done_q <= 1'b1;
     end
   end

@@ -55,6 +55,8 @@ module tb_cfg;
   localparam int U_LNK = 0;
   localparam int U_CAL = 1;
   localparam int U_PUS = 2;
+  localparam int U_EG = 3;
+  localparam int UNITS = 4;
   localparam int UNIT_WORDS = 1024;
   localparam int MAX_ERRORS = 25;
 
@@ -143,12 +145,13 @@ module tb_cfg;
   wire bus_bank;
   wire [CFGBUS_ADDR_W-1:0] bus_addr;
   wire [CFGBUS_DATA_W-1:0] bus_wdata;
-  wire [2:0] unit_valid;
-  logic [2:0] unit_ready;
-  logic [2:0] unit_rvalid = '0;
-  logic [CFGBUS_DATA_W-1:0] unit_rdata[3];
+  wire [UNITS-1:0] unit_valid;
+  logic [UNITS-1:0] unit_ready;
+  logic [UNITS-1:0] unit_rvalid = '0;
+  logic [CFGBUS_DATA_W-1:0] unit_rdata[UNITS];
   logic cal_clear_done = 0;
   logic pus_clear_done = 0;
+  logic eg_clear_done = 0;
 
   wire [2*JET_SEED_THR_W-1:0] jet_seed_thr;
   wire [1:0] pus_mode;
@@ -227,8 +230,13 @@ module tb_cfg;
       .pus_cfgbus_ready_i (unit_ready[U_PUS]),
       .pus_cfgbus_rvalid_i(unit_rvalid[U_PUS]),
       .pus_cfgbus_rdata_i (unit_rdata[U_PUS]),
+      .eg_cfgbus_valid_o  (unit_valid[U_EG]),
+      .eg_cfgbus_ready_i  (unit_ready[U_EG]),
+      .eg_cfgbus_rvalid_i (unit_rvalid[U_EG]),
+      .eg_cfgbus_rdata_i  (unit_rdata[U_EG]),
       .cal_clear_done_i   (cal_clear_done),
       .pus_clear_done_i   (pus_clear_done),
+      .eg_clear_done_i    (eg_clear_done),
       .cfg_jet_seed_thr_o (jet_seed_thr),
       .cfg_pus_mode_o     (pus_mode),
       .cfg_eg_seed_thr_o  (eg_seed_thr),
@@ -253,15 +261,15 @@ module tb_cfg;
   longint reset_cycle = 0;
 
   // fake units
-  bit [31:0] unit_mem[3][2][UNIT_WORDS];
+  bit [31:0] unit_mem[UNITS][2][UNIT_WORDS];
   bit [31:0] lnk_init[UNIT_WORDS];
-  bit [2:0] read_pipe[CFGBUS_RD_LAT-1];
+  bit [UNITS-1:0] read_pipe[CFGBUS_RD_LAT-1];
   bit [31:0] read_data_pipe[CFGBUS_RD_LAT-1];
-  bit stall_writes[3];
+  bit stall_writes[UNITS];
   bit stall_active_reads = 1'b1;
-  bit stall_random[3];
+  bit stall_random[UNITS];
   bit pipe_bank = 1'b0;  // bank the fake pipeline reads
-  longint unit_write_taken[3];
+  longint unit_write_taken[UNITS];
   int clear_delay = 40;
   longint last_scalar_write = -100;
   localparam int PARAM_SETTLE = 2;
@@ -309,7 +317,7 @@ module tb_cfg;
   int auto_phase = LNK_WINDOW_RESET + LNK_DLY;
 
   // REFERENCE STATE
-  bit [31:0] ref_mem[3][2][UNIT_WORDS];
+  bit [31:0] ref_mem[UNITS][2][UNIT_WORDS];
   bit [31:0] scalar[2][CFG_SCALAR_WORDS];
   bit active;
   int state;
@@ -636,7 +644,7 @@ module tb_cfg;
 
   // FAKE UNIT READY
   always_comb begin
-    for (int unit = 0; unit < 3; unit++) begin
+    for (int unit = 0; unit < UNITS; unit++) begin
       unit_ready[unit] = 1'b1;
       if (unit_valid[unit] && bus_write && stall_writes[unit]) unit_ready[unit] = 1'b0;
       if (unit != U_LNK && unit_valid[unit] && !bus_write && bus_bank == pipe_bank
@@ -653,6 +661,7 @@ module tb_cfg;
       foreach (read_pipe[stage]) read_pipe[stage] = '0;
       cal_clear_done <= 1'b0;
       pus_clear_done <= 1'b0;
+      eg_clear_done <= 1'b0;
       foreach (unit_mem[unit, bank, address]) begin
         unit_mem[unit][bank][address] = unit == U_LNK && bank == 0 ? lnk_init[address] : 0;
       end
@@ -723,7 +732,7 @@ module tb_cfg;
       end
 
       // FAKE UNITS
-      for (int unit = 0; unit < 3; unit++) begin
+      for (int unit = 0; unit < UNITS; unit++) begin
         if (unit_valid[unit] && unit_ready[unit]) begin
           if (bus_write) begin
             automatic decode_t d;
@@ -737,15 +746,15 @@ module tb_cfg;
           end
         end
       end
-      for (int unit = 0; unit < 3; unit++) stall_random[unit] = $urandom_range(99, 0) < 30;
+      for (int unit = 0; unit < UNITS; unit++) stall_random[unit] = $urandom_range(99, 0) < 30;
       begin
-        automatic bit [2:0] taken = unit_valid & unit_ready & {3{!bus_write}};
+        automatic bit [UNITS-1:0] taken = unit_valid & unit_ready & {UNITS{!bus_write}};
         automatic bit [31:0] value = 0;
-        for (int unit = 0; unit < 3; unit++)
+        for (int unit = 0; unit < UNITS; unit++)
           if (taken[unit]) value = unit_mem[unit][unit == U_LNK ? 0 : bus_bank][bus_addr];
         // data leaves CFGBUS_RD_LAT cycles after the cycle of acceptance
         unit_rvalid <= read_pipe[CFGBUS_RD_LAT-2];
-        for (int unit = 0; unit < 3; unit++)
+        for (int unit = 0; unit < UNITS; unit++)
           unit_rdata[unit] <= read_pipe[CFGBUS_RD_LAT-2][unit] ? read_data_pipe[CFGBUS_RD_LAT-2] : '0;
         for (int stage = CFGBUS_RD_LAT - 2; stage > 0; stage--) begin
           read_pipe[stage] = read_pipe[stage-1];
@@ -899,6 +908,7 @@ module tb_cfg;
       rready <= $urandom_range(99, 0) < r_ready_percent;
       if (next - reset_cycle == clear_delay) cal_clear_done <= 1'b1;
       if (next - reset_cycle == clear_delay + 7) pus_clear_done <= 1'b1;
+      if (next - reset_cycle == clear_delay + 3) eg_clear_done <= 1'b1;
       if (next > watchdog) begin
         $error("cycle watchdog expired at %0d", next);
         $display("TEST FAILED");
@@ -1004,7 +1014,7 @@ module tb_cfg;
 
   task automatic compare_units();
     read_check(cfg_tb_offset("ID"));  // barrier
-    for (int unit = 0; unit < 3; unit++)
+    for (int unit = 0; unit < UNITS; unit++)
       for (int bank = 0; bank < 2; bank++)
         for (int address = 0; address < UNIT_WORDS; address++) begin
           if (unit == U_LNK && bank == 1) continue;
