@@ -14,6 +14,10 @@ rtl/units/amu_cfg_commit.v
 rtl/units/amu_cfg_decode.v
 rtl/units/amu_cfg_regs.v
 rtl/units/amu_cfg_timing.v
+rtl/units/amu_eg.v
+rtl/units/amu_eg_seed.v
+rtl/units/amu_eg_sums.v
+rtl/units/amu_eg_table.v
 rtl/units/amu_jet.v
 rtl/units/amu_jet_pack.v
 rtl/units/amu_jet_seed.v

@@ -194,11 +194,11 @@ module amu_top (
   wire eg_clear_done;
   wire [2*JET_SEED_THR_W-1:0] cfg_jet_seed_thr;
   wire [1:0] cfg_pus_mode;
-  // Parameters of the e/γ finder and the sums, which are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [2*EG_SEED_THR_W-1:0] cfg_eg_seed_thr;
   wire [2*EG_CLUSTER_THR_W-1:0] cfg_eg_cluster_thr;
   wire [2*EG_HAD_MAX_W-1:0] cfg_eg_had_max;
+  // Parameters of the sums, which are not built yet
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [2*12-1:0] cfg_sum_eta;
   wire [2*12-1:0] cfg_ht_eta;
   wire [2*16-1:0] cfg_ht_thr;
@@ -273,6 +273,18 @@ module amu_top (
   wire [JET_SLOTS*CAND_W-1:0] pus_row_cand;
   wire jet_list_valid;
   wire [LIST_W-1:0] jet_list;
+
+  // E/GAMMA
+  wire eg_row_valid;
+  wire eg_row_first;
+  wire eg_row_last;
+  // The candidate words carry their own η, so the sorter ignores the row's.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ETA_W-1:0] eg_row_eta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [EG_SLOTS*CAND_W-1:0] eg_row_cand;
+  wire eg_list_valid;
+  wire [LIST_W-1:0] eg_list;
 
   // FRAMER
   wire ofm_retire_valid;
@@ -507,6 +519,50 @@ module amu_top (
       .pus_row_cand_o   (pus_row_cand)
   );
 
+  // E/GAMMA FINDER
+  amu_eg u_eg (
+      .clk_i               (clk_i),
+      .rst_ni              (core_rst_n),
+      .win_valid_i         (win_valid),
+      .win_first_i         (win_first),
+      .win_last_i          (win_last),
+      .win_eta_i           (win_eta),
+      .win_bank_i          (win_bank),
+      .win_full_i          (win_full),
+      .cfg_eg_seed_thr_i   (cfg_eg_seed_thr),
+      .cfg_eg_cluster_thr_i(cfg_eg_cluster_thr),
+      .cfg_eg_had_max_i    (cfg_eg_had_max),
+      .cfgbus_valid_i      (eg_cfgbus_valid),
+      .cfgbus_ready_o      (eg_cfgbus_ready),
+      .cfgbus_write_i      (cfgbus_write),
+      .cfgbus_bank_i       (cfgbus_bank),
+      .cfgbus_addr_i       (cfgbus_addr),
+      .cfgbus_wdata_i      (cfgbus_wdata),
+      .cfgbus_rvalid_o     (eg_cfgbus_rvalid),
+      .cfgbus_rdata_o      (eg_cfgbus_rdata),
+      .clear_done_o        (eg_clear_done),
+      .eg_row_valid_o      (eg_row_valid),
+      .eg_row_first_o      (eg_row_first),
+      .eg_row_last_o       (eg_row_last),
+      .eg_row_eta_o        (eg_row_eta),
+      .eg_row_cand_o       (eg_row_cand)
+  );
+
+  // E/GAMMA SORTER
+  amu_srt #(
+      .SLOTS (EG_SLOTS),
+      .LIST_N(TOP_N)
+  ) u_eg_srt (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .row_valid_i (eg_row_valid),
+      .row_first_i (eg_row_first),
+      .row_last_i  (eg_row_last),
+      .row_cand_i  (eg_row_cand),
+      .list_valid_o(eg_list_valid),
+      .list_o      (eg_list)
+  );
+
   // JET SORTER
   amu_srt #(
       .SLOTS (JET_SLOTS),
@@ -540,8 +596,8 @@ module amu_top (
       .cal_row_satany_i  (cal_row_satany),
       .jet_list_valid_i  (jet_list_valid),
       .jet_list_i        (jet_list),
-      .eg_list_valid_i   (1'b0),
-      .eg_list_i         ({LIST_W{1'b0}}),
+      .eg_list_valid_i   (eg_list_valid),
+      .eg_list_i         (eg_list),
       .sum_valid_i       (1'b0),
       .sum_words_i       ({OFM_SUM_SLOTS * CAND_W{1'b0}}),
       .tmg_resync_i      (tmg_resync),
@@ -553,23 +609,6 @@ module amu_top (
       .ofm_retire_sent_o (ofm_retire_sent),
       .ofm_retire_sat_o  (ofm_retire_sat)
   );
-
-  // E/GAMMA BUS PORT UNTIL AMU_EG IS IN
-  // The unit reads as an empty table, so that a commit check completes.
-  reg [CFGBUS_RD_LAT-1:0] eg_read_q;
-
-  always @(posedge clk_i or negedge core_rst_n) begin
-    if (!core_rst_n) begin
-      eg_read_q <= {CFGBUS_RD_LAT{1'b0}};
-    end else begin
-      eg_read_q <= {eg_read_q[CFGBUS_RD_LAT-2:0], eg_cfgbus_valid & ~cfgbus_write};
-    end
-  end
-
-  assign eg_cfgbus_ready = 1'b1;
-  assign eg_cfgbus_rvalid = eg_read_q[CFGBUS_RD_LAT-1];
-  assign eg_cfgbus_rdata = {CFGBUS_DATA_W{1'b0}};
-  assign eg_clear_done = 1'b1;
 
   // DEBUG PLANE IDLE VALUES
   assign s_axi_awready_o = 1'b0;
