@@ -33,6 +33,14 @@ package amu_model_pkg;
   localparam integer OUTCOME_TOO_LATE = 6;
   localparam integer OUTCOME_CRC_MISMATCH = 7;
 
+  // Cleared to predict zero e/γ or sum slots against an RTL without those units
+  bit eg_built = 1;
+  bit sums_built = 1;
+
+  localparam integer EG_ISO_BASE = 'h3000;
+  localparam integer EG_CLUSTER_HALF = 1;
+  localparam integer EG_ISO_HALF = 3;
+
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
 
@@ -45,6 +53,7 @@ package amu_model_pkg;
     int eta;
     int phi;
     bit sat;
+    bit iso;
   } jet_t;
 
   // a - b modulo 2^32 below 2^31
@@ -83,6 +92,11 @@ package amu_model_pkg;
       implemented = (((offset - 'h2000) >> 2) % 2 == 0) ? 32'h1FFF_FFFF : 32'h0000_FFFF;
       return 1'b1;
     end
+    if (eg_built && offset >= EG_ISO_BASE && offset < EG_ISO_BASE + 4 * EG_ETA_BINS * EG_ET_BINS)
+    begin
+      implemented = 32'h0000_FFFF;
+      return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -94,6 +108,8 @@ package amu_model_pkg;
     for (int r = 0; r < NUM_ROWS; r++)
       for (int w = 0; w < CAL_MASK_WORDS; w++) order.push_back('h1000 + 4 * (4 * r + w));
     for (int i = 0; i < NUM_ROWS * 2 * JCAL_SEGMENTS; i++) order.push_back('h2000 + 4 * i);
+    if (eg_built)
+      for (int i = 0; i < EG_ETA_BINS * EG_ET_BINS; i++) order.push_back(EG_ISO_BASE + 4 * i);
   endfunction
 
   // BANK CONTENT
@@ -142,6 +158,15 @@ package amu_model_pkg;
     bit [16:0] jcal_bp[NUM_ROWS][JCAL_SEGMENTS];
     bit [11:0] jcal_slope[NUM_ROWS][JCAL_SEGMENTS];
     bit [15:0] jcal_offset[NUM_ROWS][JCAL_SEGMENTS];
+    bit [9:0] eg_seed_thr;
+    bit [13:0] eg_cluster_thr;
+    bit [2:0] eg_had_max;
+    bit [15:0] eg_iso[EG_ETA_BINS][EG_ET_BINS];
+    bit [5:0] sum_first;
+    bit [5:0] sum_last;
+    bit [5:0] ht_first;
+    bit [5:0] ht_last;
+    bit [15:0] ht_thr;
 
     function new(amu_bank bank = null);
       bit [31:0] value;
@@ -149,6 +174,18 @@ package amu_model_pkg;
       config_id = bank.get('h0) & 'h7FFF;
       pus_mode = bank.get('h4) & 1;
       jet_seed_thr = bank.get('h8) & 'h3FF;
+      eg_seed_thr = bank.get('hC) & 'h3FF;
+      eg_cluster_thr = bank.get('h10) & 'h3FFF;
+      eg_had_max = bank.get('h14) & 'h7;
+      value = bank.get('h18);
+      sum_first = value[5:0];
+      sum_last = value[13:8];
+      value = bank.get('h1C);
+      ht_first = value[5:0];
+      ht_last = value[13:8];
+      ht_thr = bank.get('h20) & 'hFFFF;
+      for (int b = 0; b < EG_ETA_BINS; b++)
+        for (int k = 0; k < EG_ET_BINS; k++) eg_iso[b][k] = bank.get(EG_ISO_BASE + 4 * (16 * b + k));
       for (int r = 0; r < NUM_ROWS; r++) begin
         for (int s = 0; s < CAL_SEGMENTS; s++) begin
           value = bank.get('h800 + 4 * (8 * r + s));
@@ -209,6 +246,7 @@ package amu_model_pkg;
   class amu_jet_finder;
     int unsigned et[NUM_ROWS][NUM_PHI];
     bit sat[NUM_ROWS][NUM_PHI];
+    bit [2:0] had[NUM_ROWS][NUM_PHI];
 
     function int unsigned at(int eta, int phi);
       if (eta < 0 || eta >= NUM_ROWS) return 0;
@@ -226,8 +264,8 @@ package amu_model_pkg;
       return total;
     endfunction
 
-    // Centre-row tie-break of one row
-    function void row_condition(int eta, output bit centre[NUM_PHI]);
+    // Centre-row tie-break of one row, neighbours up to reach columns away
+    function void row_condition(int eta, int reach, output bit centre[NUM_PHI]);
       bit t[NUM_PHI];
       bit f[NUM_PHI];
       bit any_clean;
@@ -239,7 +277,7 @@ package amu_model_pkg;
         e = at(eta, p);
         t[p] = 1;
         f[p] = 0;
-        for (int k = 1; k <= WIN_HALF; k++) begin
+        for (int k = 1; k <= reach; k++) begin
           if (e < at(eta, p + k) || e < at(eta, p - k)) t[p] = 0;
           if (e == at(eta, p + k)) f[p] = 1;
         end
@@ -250,17 +288,23 @@ package amu_model_pkg;
         centre[p] = t[p] && (!f[p] || (!any_clean && p == highest_t));
     endfunction
 
-    function bit is_seed(int eta, int phi, bit centre_ok, int unsigned thr);
+    function bit is_seed(int eta, int phi, bit centre_ok, int unsigned thr, int reach);
       int unsigned e;
       e = at(eta, phi);
       if (e < thr * 256) return 0;
       if (!centre_ok) return 0;
-      for (int d = 1; d <= WIN_HALF; d++)
-        for (int k = -WIN_HALF; k <= WIN_HALF; k++) begin
+      for (int d = 1; d <= reach; d++)
+        for (int k = -reach; k <= reach; k++) begin
           if (e <= at(eta + d, phi + k)) return 0;
           if (e < at(eta - d, phi + k)) return 0;
         end
       return 1;
+    endfunction
+
+    function bit box_sat(int eta0, int eta1, int phi0, int phi1);
+      for (int e = eta0; e <= eta1; e++)
+        for (int p = phi0; p <= phi1; p++) if (sat_at(e, p)) return 1;
+      return 0;
     endfunction
 
     // Jets of the event in raster order, ET 0 included
@@ -274,9 +318,9 @@ package amu_model_pkg;
       jet_t jet;
       jets.delete();
       for (int eta = 0; eta < NUM_ROWS; eta++) begin
-        row_condition(eta, centre);
+        row_condition(eta, WIN_HALF, centre);
         for (int phi = 0; phi < NUM_PHI; phi++) begin
-          if (!is_seed(eta, phi, centre[phi], cfg.jet_seed_thr)) continue;
+          if (!is_seed(eta, phi, centre[phi], cfg.jet_seed_thr, WIN_HALF)) continue;
           sum = box(eta - WIN_HALF, eta + WIN_HALF, phi - WIN_HALF, phi + WIN_HALF);
           if (cfg.pus_mode) begin
             strip[0] = box(eta - WIN_REACH, eta - WIN_HALF - 1, phi - WIN_HALF, phi + WIN_HALF);
@@ -289,15 +333,42 @@ package amu_model_pkg;
             pileup = low3 - pileup;
             sum = (sum > pileup) ? sum - pileup : 0;
           end
-          window_sat = 0;
-          for (int e = eta - WIN_HALF; e <= eta + WIN_HALF; e++)
-            for (int p = phi - WIN_HALF; p <= phi + WIN_HALF; p++)
-              if (sat_at(e, p)) window_sat = 1;
+          window_sat = box_sat(eta - WIN_HALF, eta + WIN_HALF, phi - WIN_HALF, phi + WIN_HALF);
           jet.eta = eta;
           jet.phi = phi;
           jet.et = window_sat ? 'hFFFF : calibrate_jet(sum, eta, cfg);
           jet.sat = (jet.et == 'hFFFF);
+          jet.iso = 0;
           jets.push_back(jet);
+        end
+      end
+    endfunction
+
+    // e/γ clusters of the event in raster order, ET 0 included
+    function void find_eg(amu_bank_cfg cfg, ref jet_t clusters[$]);
+      bit centre[NUM_PHI];
+      longint cluster;
+      longint isolation;
+      int et_bin;
+      jet_t item;
+      clusters.delete();
+      for (int eta = 0; eta < NUM_ROWS; eta++) begin
+        row_condition(eta, EG_CLUSTER_HALF, centre);
+        for (int phi = 0; phi < NUM_PHI; phi++) begin
+          if (!is_seed(eta, phi, centre[phi], cfg.eg_seed_thr, EG_CLUSTER_HALF)) continue;
+          cluster = box(eta - EG_CLUSTER_HALF, eta + EG_CLUSTER_HALF, phi - EG_CLUSTER_HALF, phi + EG_CLUSTER_HALF);
+          item.sat = box_sat(eta - EG_CLUSTER_HALF, eta + EG_CLUSTER_HALF, phi - EG_CLUSTER_HALF, phi + EG_CLUSTER_HALF);
+          if (had[eta][phi] > cfg.eg_had_max) continue;
+          if (cluster < longint'(cfg.eg_cluster_thr) * 256 && !item.sat) continue;
+          isolation = box(eta - EG_ISO_HALF, eta + EG_ISO_HALF, phi - EG_ISO_HALF,
+                          phi + EG_ISO_HALF) - cluster;
+          et_bin = int'(cluster >> 12);
+          if (et_bin > EG_ET_BINS - 1) et_bin = EG_ET_BINS - 1;
+          item.eta = eta;
+          item.phi = phi;
+          item.et = item.sat ? 'hFFFF : int'((cluster + 128) >> 8);
+          item.iso = isolation <= longint'(cfg.eg_iso[eta/EG_RINGS_PER_BIN][et_bin]) * 256;
+          clusters.push_back(item);
         end
       end
     endfunction
@@ -328,6 +399,7 @@ package amu_model_pkg;
         words[i][21:16] = item.eta[5:0];
         words[i][28:22] = item.phi[6:0];
         words[i][29] = item.sat;
+        words[i][30] = item.iso;
       end
     end
   endfunction
@@ -359,6 +431,11 @@ package amu_model_pkg;
     bit [31:0] raw_rows[NUM_ROWS][NUM_LINKS];
     bit [63:0] frame[OFM_LINKS][OFM_FRAME_WORDS];
     bit [31:0] jet_words[TOP_N];
+    bit [31:0] eg_words[TOP_N];
+    bit [31:0] sum_words[OFM_SUM_SLOTS];
+    bit sum_overflow;
+    jet_t jets[$];                 // every jet found, for the sums and the accuracy dump
+    int unsigned tower_et[NUM_ROWS][NUM_PHI];
   endclass
 
   function automatic void build_frame(amu_event ev);
@@ -367,6 +444,8 @@ package amu_model_pkg;
     bit [31:0] crc;
     foreach (slot[i]) slot[i] = 32'h0;
     for (int i = 0; i < TOP_N; i++) slot[OFM_JET_SLOT0+i] = ev.jet_words[i];
+    for (int i = 0; i < TOP_N; i++) slot[OFM_EG_SLOT0+i] = ev.eg_words[i];
+    for (int i = 0; i < OFM_SUM_SLOTS; i++) slot[OFM_SUM_SLOT0+i] = ev.sum_words[i];
 
     header0 = '0;
     header0[31:0] = ev.number;
@@ -392,10 +471,144 @@ package amu_model_pkg;
     end
   endfunction
 
-  // Towers, jets and frame of an event whose rows are in place
+  // ENERGY SUMS
+
+  localparam integer VECTOR_STEPS = 12;
+  localparam longint ATAN_STEP[VECTOR_STEPS] = '{
+      73728, 43524, 22997, 11674, 5859, 2933, 1467, 733, 367, 183, 92, 46
+  };
+  localparam longint GAIN_INVERSE = 636751;
+  localparam longint PHASE_CLAMP = 147455;
+
+  // round(v × 2^24), halves away from zero
+  function automatic longint trig_entry(real value);
+    real scaled = value * 16777216.0;
+    return (scaled >= 0.0) ? longint'($floor(scaled + 0.5)) : -longint'($floor(-scaled + 0.5));
+  endfunction
+
+  function automatic longint trig_cos(int phi);
+    return trig_entry($cos((phi + 0.5) * 5.0 * 3.14159265358979323846 / 180.0));
+  endfunction
+
+  function automatic longint trig_sin(int phi);
+    return trig_entry($sin((phi + 0.5) * 5.0 * 3.14159265358979323846 / 180.0));
+  endfunction
+
+  function automatic bit in_range(int eta, bit [5:0] first, bit [5:0] last);
+    return eta >= first && eta <= last;
+  endfunction
+
+  // Magnitude and phase bin of a vector in units of 1/256
+  function automatic void vector_reduce(longint x, longint y, output longint magnitude,
+                                        output int phase);
+    int quadrant;
+    longint xi;
+    longint yi;
+    longint zi;
+    longint x_next;
+    if (x == 0 && y == 0) begin
+      magnitude = 0;
+      phase = 0;
+      return;
+    end
+    if (x > 0 && y >= 0) begin
+      quadrant = 0;
+      xi = x;
+      yi = y;
+    end else if (x <= 0 && y > 0) begin
+      quadrant = 1;
+      xi = y;
+      yi = -x;
+    end else if (x < 0 && y <= 0) begin
+      quadrant = 2;
+      xi = -x;
+      yi = -y;
+    end else begin
+      quadrant = 3;
+      xi = -y;
+      yi = x;
+    end
+    zi = 0;
+    for (int i = 0; i < VECTOR_STEPS; i++) begin
+      if (yi >= 0) begin
+        x_next = xi + (yi >>> i);
+        yi = yi - (xi >>> i);
+        zi = zi + ATAN_STEP[i];
+      end else begin
+        x_next = xi - (yi >>> i);
+        yi = yi + (xi >>> i);
+        zi = zi - ATAN_STEP[i];
+      end
+      xi = x_next;
+    end
+    magnitude = (xi * GAIN_INVERSE + (longint'(1) << 27)) >>> 28;
+    if (zi < 0) zi = 0;
+    if (zi > PHASE_CLAMP) zi = PHASE_CLAMP;
+    phase = 36 * quadrant + int'(zi >>> 12);
+  endfunction
+
+  function automatic bit [31:0] sum_word(longint value, int phase, output bit overflow);
+    bit [31:0] word;
+    overflow = value > 'hFFFF;
+    word = '0;
+    word[15:0] = overflow ? 16'hFFFF : 16'(value);
+    word[23:16] = 8'(phase);
+    word[24] = overflow;
+    return word;
+  endfunction
+
+  // ET, HT, missing ET and missing HT words of an event
+  function automatic void energy_sums(amu_event ev);
+    longint total;
+    longint column[NUM_PHI];
+    longint ht;
+    longint x_sum;
+    longint y_sum;
+    longint magnitude;
+    int phase;
+    bit overflow[OFM_SUM_SLOTS];
+    amu_bank_cfg cfg = ev.cfg;
+
+    total = 0;
+    foreach (column[p]) column[p] = 0;
+    for (int r = 0; r < NUM_ROWS; r++)
+      if (in_range(r, cfg.sum_first, cfg.sum_last))
+        for (int p = 0; p < NUM_PHI; p++) begin
+          total += ev.tower_et[r][p];
+          column[p] += ev.tower_et[r][p];
+        end
+    ev.sum_words[0] = sum_word((total + 128) >>> 8, 0, overflow[0]);
+
+    x_sum = 0;
+    y_sum = 0;
+    for (int p = 0; p < NUM_PHI; p++) begin
+      x_sum -= column[p] * trig_cos(p);
+      y_sum -= column[p] * trig_sin(p);
+    end
+    vector_reduce(x_sum >>> 24, y_sum >>> 24, magnitude, phase);
+    ev.sum_words[2] = sum_word(magnitude, phase, overflow[2]);
+
+    ht = 0;
+    x_sum = 0;
+    y_sum = 0;
+    foreach (ev.jets[i])
+      if (ev.jets[i].et >= cfg.ht_thr && in_range(ev.jets[i].eta, cfg.ht_first, cfg.ht_last))
+      begin
+        ht += ev.jets[i].et;
+        x_sum -= longint'(ev.jets[i].et) * trig_cos(ev.jets[i].phi);
+        y_sum -= longint'(ev.jets[i].et) * trig_sin(ev.jets[i].phi);
+      end
+    ev.sum_words[1] = sum_word(ht, 0, overflow[1]);
+    vector_reduce(x_sum >>> 16, y_sum >>> 16, magnitude, phase);
+    ev.sum_words[3] = sum_word(magnitude, phase, overflow[3]);
+
+    ev.sum_overflow = overflow[0] || overflow[1] || overflow[2] || overflow[3];
+  endfunction
+
+  // Towers, jets, clusters, sums and frame of an event whose rows are in place
   function automatic void process_event(amu_event ev);
     amu_jet_finder finder = new();
-    jet_t jets[$];
+    jet_t clusters[$];
     bit [15:0] tower;
     int phi;
     bit [17:0] et;
@@ -409,10 +622,21 @@ package amu_model_pkg;
           et = calibrate_et(tower[8:0], r, ev.cfg);
           finder.et[r][phi] = et;
           finder.sat[r][phi] = (et == CAL_ET_MAX);
+          finder.had[r][phi] = tower[TWR_HAD_LSB+:TWR_HAD_W];
+          ev.tower_et[r][phi] = et;
           if (et == CAL_ET_MAX) ev.saturated = 1;
         end
-    finder.find(ev.cfg, jets);
-    jet_list(jets, ev.jet_words);
+    finder.find(ev.cfg, ev.jets);
+    jet_list(ev.jets, ev.jet_words);
+    finder.find_eg(ev.cfg, clusters);
+    jet_list(clusters, ev.eg_words);
+    if (!eg_built) foreach (ev.eg_words[i]) ev.eg_words[i] = 32'h0;
+    energy_sums(ev);
+    if (!sums_built) begin
+      foreach (ev.sum_words[i]) ev.sum_words[i] = 32'h0;
+      ev.sum_overflow = 0;
+    end
+    if (ev.sum_overflow) ev.saturated = 1;
     build_frame(ev);
     ev.built = 1;
   endfunction
