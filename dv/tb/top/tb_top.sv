@@ -429,6 +429,8 @@ module tb_top;
   bit [63:0] header0_of[bit [31:0]];
   bit [63:0] header1_of[bit [31:0]];
   bit [63:0] first_header0[$];
+  typedef bit [63:0] frame_t[OFM_LINKS][OFM_FRAME_WORDS];
+  frame_t frame_of[bit [31:0]];
   int dump_file = 0;            // accuracy dump, open while non-zero
   int dumped_events = 0;
 
@@ -488,6 +490,7 @@ module tb_top;
     end
     header0_of[expected.number] = frame_words[0][0];
     header1_of[expected.number] = frame_words[0][1];
+    frame_of[expected.number] = frame_words;
     if (first_header0.size() < 8) first_header0.push_back(frame_words[0][0]);
     frames_checked++;
   endfunction
@@ -780,6 +783,7 @@ module tb_top;
     bank.set(reg_address("B_SUM_ETA"), $urandom);
     bank.set(reg_address("B_HT_ETA"), $urandom);
     bank.set(reg_address("B_HT_THR"), $urandom);
+    random_eg_sum(bank);
   endfunction
 
   // zlib over the image in check order, apart from the model's own sum
@@ -934,6 +938,7 @@ module tb_top;
   // TESTS
 
 `include "tb_top_tests.svh"
+`include "tb_top_eg_sum.svh"
 
   initial begin
     int seed;
@@ -941,13 +946,16 @@ module tb_top;
     all_links(1, 0);
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     model.verbose = $test$plusargs("verbose");
+    if ($test$plusargs("no_eg")) eg_built = 0;
+    if ($test$plusargs("no_sums")) sums_built = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     bc_phase = 3;
     // a falling edge, so that the asynchronous reset acts before the first clock edge
     #1 rst_n = 0;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
-    run_test(test_name);
+    if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
+    else run_test(test_name);
   end
 
 endmodule
