@@ -147,10 +147,9 @@ or ``_o``. The AXI4 port has the full read and write channels with ``id``,
 ``len``, ``size``, ``burst`` and ``last`` (``s_axi_<name>_i`` or ``_o``).
 ``prot``, ``size`` and ``burst`` values other than INCR are ignored.
 
-In the present design the debug plane is not built. Its outputs are held at
-idle values: ``jtag_tdo_o``, ``jtag_tdo_oe_o``, ``xtrig_req_o``,
-``xtrig_ack_o`` and ``irq_o`` are 0, and the AXI4 spy port never asserts a
-ready or a valid. Its inputs are ignored.
+The TAP ports and ``dbg_disable_i`` belong to the debug access path
+(Debug access below). The cross-trigger pads, ``irq_o`` and the AXI4 spy
+port are specified under Cross-trigger and spy.
 
 Clocks and resets
 -----------------
@@ -167,15 +166,8 @@ no event is started.
 * The first event starts in the slot that begins at the first orbit marker
   after the sweep has ended. Orbit markers during the sweep are ignored, and
   the first marker after the sweep is excused from the orbit check.
-* A TCK reset alone resets the TAP and the JTAG bridge. A core transaction
-  already issued by the bridge finishes and its response is discarded. The
-  next request after the TCK reset is never taken for the old one.
-* A core reset alone makes the bridge answer any pending or new request
-  with an error. A request that was raised before the core reset is never
-  performed after it, even when TCK is stopped across the reset: the core
-  answers a request it finds already raised when it leaves reset with an
-  error, and it takes a new request only after it has seen the request
-  line low.
+* Either reset alone leaves the other domain running. What each does to a
+  JTAG access in progress is given under Debug access, Resets.
 
 Timing inputs
 -------------
@@ -400,28 +392,195 @@ saturated flag of the jet is set in both cases of 0xFFFF.
 e/γ clusters
 ~~~~~~~~~~~~
 
-A seed is a position with e ≥ EG_SEED_THR × 256 that satisfies the seed
-rule with a reach of one instead of four (rows η ± 1, columns φ ± 1). The
-cluster ET C is the 3 × 3 sum and must reach EG_CLUSTER_THR × 256. The
-cluster is dropped when the seed's hadronic code exceeds EG_HAD_MAX. The
-isolation energy is the 7 × 7 sum minus C. The cluster is isolated when the
-isolation energy does not exceed EG_ISO[b][k] × 256, with η bin b = η / 4
-and ET bin k = min(15, floor(C / 16)), C in integer ET. The candidate ET is
-floor(C + 0.5), and the saturated flag is set when the 3 × 3 holds a
-saturated tower. The e/γ finder is not built yet, and the e/γ list is
-empty.
+The e/γ finder looks at the calibrated towers of rows η − 3 to η + 3 around
+each centre, with the same φ wrap and zero rows outside the grid as the jet
+window.
+
+A position (η, φ) with calibrated ET e is an e/γ seed when every condition
+holds:
+
+* e ≥ EG_SEED_THR × 256.
+* e is strictly greater than the towers of row η + 1 in columns φ − 1 to
+  φ + 1.
+* e is greater than or equal to the towers of row η − 1 in columns φ − 1 to
+  φ + 1.
+* In row η, the centre-row condition of the jet seed rule holds with a reach
+  of one. T(φ) holds when e(φ) ≥ e(φ − 1) and e(φ) ≥ e(φ + 1), and F(φ)
+  holds when e(φ) = e(φ + 1), indices modulo 72. The condition holds when
+  T(φ) holds and either F(φ) is false, or no position of the row has T true
+  and F false and φ is the highest position with T true.
+
+A seed is therefore strict against the following tower and the row above,
+and non-strict against the preceding tower and the row below. A run of equal
+towers in a row gives its seed at the run's last tower in φ order, across
+the 71/0 wrap, so three equal towers at φ 71, 0 and 1 give one seed, at
+φ 1. A row of 72 equal towers gives its seed at φ 71. Two seeds in one row
+are at least two columns apart.
+
+Each seed has three sums of calibrated ET, all with the eight fraction bits
+kept:
+
+* The cluster sum C over rows η − 1 to η + 1 and columns φ − 1 to φ + 1.
+* The isolation energy I, which is the sum over rows η − 3 to η + 3 and
+  columns φ − 3 to φ + 3 minus C.
+* The cluster is saturated when one of the nine towers of C is saturated.
+
+The seed gives a cluster when its hadronic code is at most EG_HAD_MAX and
+either C ≥ EG_CLUSTER_THR × 256 or the cluster is saturated. A seed that
+gives no cluster is still a seed, and whether a seed gives a cluster has no
+effect on the seeds around it.
+
+.. list-table:: e/γ candidate fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ET
+     - 0xFFFF when the cluster is saturated, otherwise floor((C + 128) / 256),
+       that is C rounded to integer ET with halves up
+   * - η, φ
+     - the seed
+   * - saturated
+     - the cluster is saturated
+   * - isolated
+     - I ≤ EG_ISO[b][k] × 256, with η bin b = floor(η / 4) and ET bin
+       k = min(15, floor(C / 4096)), that is C / 16 in integer ET
+
+The ET bin uses C as summed, so a saturated cluster is always in bin 15. A
+cluster whose rounded ET is 0 never enters the list.
 
 Energy sums
 ~~~~~~~~~~~
 
-Scalar ET is the sum of calibrated ET over rows SUM_ETA first to last.
-Missing ET is the magnitude and direction of minus the vector sum of the
-same towers, each at angle (φ + 0.5) × 5°. HT and missing HT are formed
-the same way from the calibrated jets of ET ≥ HT_THR whose η lies in HT_ETA,
-at the angle of their seed. Magnitudes are rounded to integer ET and limited
-to 0xFFFF with the overflow flag. The phase bin is the angle of the missing
-vector in 2.5° steps (0 to 143), and a zero vector has bin 0. The sums are
-not built yet and their words are zero.
+Four sums are formed for every event. ET and missing ET take the calibrated
+towers of the rings SUM_ETA first to last. HT and missing HT take every
+calibrated jet of the event (not only the listed ones) whose ET is at least
+HT_THR and whose η lies from HT_ETA first to last. Both limits of a range are
+included, and a range whose first ring is above its last takes nothing. The
+three parameters come from the event's bank. Every quantity below is an exact
+integer up to the step that rounds it. No accumulator wraps or saturates for
+any input the links can deliver.
+
+With e the calibrated ET of a tower in units of 1/256 and E the ET of a jet:
+
+* S = Σ e over the towers in range, and ET = floor((S + 128) / 256).
+* HT = Σ E over the jets in range.
+* K(φ) = Σ e over the towers in range of column φ.
+
+Trigonometric tables
+^^^^^^^^^^^^^^^^^^^^
+
+For φ = 0 to 71 the tables hold
+
+* COS(φ) = round(cos((φ + 0.5) × 5°) × 2^24)
+* SIN(φ) = round(sin((φ + 0.5) × 5°) × 2^24)
+
+rounded half away from zero, as 25-bit two's complement values. No entry
+lies within 0.02 of a half. The tables are generated by
+``scripts/gen_sum_tables.py`` into ``rtl/units/amu_sum_trig.v``.
+
+Missing vectors
+^^^^^^^^^^^^^^^
+
+Each missing vector is minus the vector sum. Its components x and y are in
+units of 1/256, with ⌊ ⌋ rounding towards minus infinity.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sum
+     - X, Y
+     - x, y
+   * - missing ET
+     - X = −Σ K(φ) COS(φ), Y = −Σ K(φ) SIN(φ) over φ = 0 to 71, in units of 2^−32
+     - ⌊X / 2^24⌋, ⌊Y / 2^24⌋
+   * - missing HT
+     - X = −Σ E COS(φ), Y = −Σ E SIN(φ) over the jets in range, φ of the seed, in units of 2^−24
+     - ⌊X / 2^16⌋, ⌊Y / 2^16⌋
+
+Magnitude and phase
+^^^^^^^^^^^^^^^^^^^
+
+Both vectors are reduced by the same rule. A zero vector (x = y = 0) gives
+magnitude 0 and phase bin 0. Any other vector is first turned by a multiple
+of 90° into the quadrant x₀ > 0, y₀ ≥ 0:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quadrant q
+     - Condition
+     - x₀
+     - y₀
+   * - 0
+     - x > 0, y ≥ 0
+     - x
+     - y
+   * - 1
+     - x ≤ 0, y > 0
+     - y
+     - −x
+   * - 2
+     - x < 0, y ≤ 0
+     - −x
+     - −y
+   * - 3
+     - x ≥ 0, y < 0
+     - −y
+     - x
+
+Then, with z₀ = 0, twelve vectoring steps i = 0 to 11 are taken. Each shift
+``>>`` is arithmetic, that is ⌊v / 2^i⌋.
+
+* If yᵢ ≥ 0: xᵢ₊₁ = xᵢ + (yᵢ >> i), yᵢ₊₁ = yᵢ − (xᵢ >> i), zᵢ₊₁ = zᵢ + Aᵢ.
+* Otherwise: xᵢ₊₁ = xᵢ − (yᵢ >> i), yᵢ₊₁ = yᵢ + (xᵢ >> i), zᵢ₊₁ = zᵢ − Aᵢ.
+
+Aᵢ is atan(2^−i) in units of 2.5° / 4096, rounded to the nearest integer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - i
+     - 0
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+   * - Aᵢ
+     - 73728
+     - 43524
+     - 22997
+     - 11674
+     - 5859
+     - 2933
+     - 1467
+     - 733
+     - 367
+     - 183
+     - 92
+     - 46
+
+The magnitude is M = ⌊(x₁₂ × 636751 + 2^27) / 2^28⌋, where 636751 is
+2^20 divided by the gain of the twelve steps (1.6467602), rounded. The phase
+bin is 36q + ⌊z′ / 4096⌋ with z′ = min(max(z₁₂, 0), 147455), so the bin never
+leaves the quadrant.
+
+Sum words and overflow
+^^^^^^^^^^^^^^^^^^^^^^
+
+The value of each sum word is the sum (ET, HT) or the magnitude M, limited
+to 0xFFFF. The overflow bit is set when the unlimited value exceeds 0xFFFF.
+An overflow is part of the event's saturation state: the header saturation
+flag, SATURATIONS and the cross-trigger saturation lane count an event in
+which some calibrated tower is saturated or some sum word has its overflow
+bit set.
 
 Lists
 -----
@@ -503,7 +662,7 @@ significant byte first.
    * - 60
      - predicted: the event count was not loaded
    * - 61
-     - saturation: some calibrated tower of the event is saturated
+     - saturation: some calibrated tower of the event is saturated, or some sum word has its overflow bit set
    * - 62
      - link error: some input link is errored in this event
    * - 63
@@ -543,12 +702,12 @@ mask state.
      - Small
      - Limit
    * - from the latest allowed trailer arrival (LATENCY_FIXED)
-     - 39
-     - 37
+     - 46
+     - 44
      - 48
    * - from the actual last word, with every link at the earliest arrival
-     - 55
-     - 53
+     - 62
+     - 60
      - 64
 
 The latest allowed trailer arrival is the cycle of slot s in which the
@@ -595,7 +754,7 @@ The map has a plain space and two views of the banked space.
    * - 0x0400 to 0x0FFF
      - link block
    * - 0x1000 to 0x1FFF
-     - debug block (not built, SLVERR)
+     - debug block (under Cross-trigger and spy)
    * - 0x8000 to 0xBFFF
      - banked space, shadow view (read and write)
    * - 0xC000 to 0xFFFF
@@ -838,14 +997,14 @@ view). Ring r runs from 0 to NUM_ROWS − 1.
      - 15:0 offset of jet segment s
    * - 0x3000 + 4(16b + k)
      - EG_ISO
-     - 15:0 isolation limit, η bin b, ET bin k (not built, SLVERR)
+     - 15:0 isolation limit of η bin b (0 to NUM_ROWS / 4 − 1) and ET bin k (0 to 15), integer ET
 
 The bank CRC is the zlib CRC-32 of the implemented banked words of the
 shadow in the order of the table (scalars from 0x0000 to 0x0020, then every
-CAL_SEG, TOWER_MASK, JCAL_SEG0 and JCAL_SEG1 word in ascending address),
-each word as read (reserved bits zero) and taken least significant byte
-first. That is CFG_CRC_WORDS words, 1,521 in the large build and 657 in the
-small one.
+CAL_SEG, TOWER_MASK, JCAL_SEG0, JCAL_SEG1 and EG_ISO word in ascending
+address), each word as read (reserved bits zero) and taken least
+significant byte first. That is CFG_CRC_WORDS words, 1,745 in the large
+build and 753 in the small one.
 
 Commit
 ------
@@ -867,7 +1026,7 @@ that applies:
 
 Otherwise the commit is checking. The shadow is locked and read in the CRC
 order, one word per cycle. The check ends in cycle
-a + CFG_CHECK_CYCLES (1,529 in the large build, 665 in the small one).
+a + CFG_CHECK_CYCLES (1,753 in the large build, 761 in the small one).
 
 * A CRC mismatch with BANK_CRC refuses the commit with CRC_MISMATCH, which
   takes precedence over TOO_LATE.
@@ -963,6 +1122,535 @@ A resync strobe sampled in cycle t has these effects:
 * The event count is unloaded and reloads from the links, and the first
   event after the restart carries the restart flag.
 
+Debug access
+------------
+
+A debugger on the five TAP pins reaches the same register window as the
+host port. The path follows the DTP of "DTP debug and cross-trigger
+overview" (section 1, JTAG Interface Unit, and section 3, Debug Access
+Paths): an IEEE 1149.1 TAP in the TCK domain, a JTAG-to-AXI4-Lite bridge
+whose request crosses into the core on a four-phase handshake, and an
+arbiter in front of amu_cfg that shares the host port between the host and
+the bridge. A bridge access is decoded, checked and answered by amu_cfg
+exactly as a host access to the same address.
+
+TAP
+~~~
+
+The controller is the 16-state machine of IEEE 1149.1, moved by TMS on
+every rising edge of TCK. A state said below to capture, shift or update
+acts at the rising edge of TCK at which the controller is in that state,
+that is the edge that leaves it. There is no boundary-scan register.
+
+* Shift registers move towards bit 0. At each shift edge TDI enters the top
+  bit and bit 0 leaves, so the first bit on TDO is bit 0 of the captured
+  value, and the first bit shifted in ends in bit 0 after exactly the
+  register's length of shifts.
+* ``jtag_tdo_o`` and ``jtag_tdo_oe_o`` change on the falling edge of TCK. At
+  a falling edge in Shift-IR or Shift-DR the enable goes to 1 and TDO to
+  bit 0 of the selected register. At a falling edge in any other state both
+  go to 0.
+* The instruction register is 5 bits long and captures 0b00001. Update-IR
+  makes the shifted value the current instruction. When the controller
+  enters Test-Logic-Reset the instruction becomes IDCODE, which is also the
+  instruction after a TCK reset.
+
+.. list-table:: Instructions
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Data register
+     - Length
+   * - 0x01
+     - IDCODE
+     - identification
+     - 32
+   * - 0x10
+     - DBG_ACCESS
+     - bridge access
+     - 52
+   * - 0x11
+     - DBG_STATUS
+     - bridge status
+     - 2
+   * - 0x1F
+     - BYPASS
+     - bypass
+     - 1
+   * - any other
+     - BYPASS
+     - bypass
+     - 1
+
+BYPASS captures 0. IDCODE captures 0x1A3C1001 (version 1 in bits 31:28,
+part number 0xA3C1 in bits 27:12, manufacturer field 0 in bits 11:1, since
+no JEDEC code is assigned, and bit 0 set). Update-DR has no effect on
+either.
+
+Bridge registers
+~~~~~~~~~~~~~~~~
+
+The bridge keeps three values in the TCK domain: the status, the address of
+the latest access and the data of the latest access. A TCK reset sets them
+to DONE, 0 and 0. The status reads BUSY while an access is in progress and
+otherwise holds the outcome of the latest access.
+
+.. list-table:: Bridge status codes
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Meaning
+   * - 0
+     - DONE
+     - the latest access completed with OKAY, or there was none since the TCK reset
+   * - 1
+     - FAILED
+     - the latest access completed with SLVERR or DECERR, or was refused because of a core reset
+   * - 2
+     - BUSY
+     - an access is in progress
+   * - 3
+     - DISABLED
+     - the latest access was refused because debug is disabled, and nothing was issued
+
+.. list-table:: DBG_ACCESS (52 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Shifted in (used at Update-DR)
+     - Captured
+   * - 1:0
+     - operation: 0 none, 1 read, 2 write, 3 none
+     - 0
+   * - 17:2
+     - byte address on the host port map
+     - address of the latest access
+   * - 49:18
+     - write data
+     - read data of the latest access when it was a read that ended DONE, else 0
+   * - 51:50
+     - ignored
+     - status
+
+DBG_STATUS captures the status in bits 1:0, and its Update-DR has no
+effect. A debugger can poll with it, or with a DBG_ACCESS pass whose
+operation is none.
+
+An Update-DR of DBG_ACCESS with operation read or write is handled as
+follows.
+
+#. When the status captured in the same pass was BUSY, the update is
+   dropped and nothing changes. The debugger repeats the access.
+#. Otherwise the access is taken. The address is set from bits 17:2 and the
+   data to 0.
+#. When debug is disabled as seen in the TCK domain, the status becomes
+   DISABLED and nothing is issued.
+#. Otherwise, when the TCK domain sees the core in reset, the status becomes
+   FAILED and nothing is issued.
+#. Otherwise the status is BUSY and the request is raised to the core at the
+   same edge. Only after a reset can the previous handshake still be open.
+   The request is then raised at the first later rising edge of TCK at which
+   it has closed.
+
+Each DBG_ACCESS pass with an operation thus shows in its own captured
+status whether it was taken (any status but BUSY), and its captured fields
+are the outcome of the access before it. A debugger can issue accesses
+back to back this way without losing or repeating one. A pass that reaches
+Update-DR without a shift carries operation 0 and does nothing.
+
+On the core side a write is one AXI4-Lite write with AW and W together,
+WSTRB 0xF and PROT 0, and a read is one AXI4-Lite read, both to the byte
+address given. OKAY ends the access DONE, and SLVERR or DECERR ends it
+FAILED. The status changes only at rising edges of TCK, so a debugger that
+stops TCK finds the outcome when it starts TCK again. An access waits as
+long as a host access to the same address would wait (during the bank-clear
+sweep, behind the write queue, or for a commit check), and the status is
+BUSY meanwhile.
+
+Debug disable
+~~~~~~~~~~~~~
+
+``dbg_disable_i`` high disables the bridge. The TAP, IDCODE, BYPASS and the
+status are not affected. The pin passes through a two-stage synchronizer on
+TCK and another on ``clk_i``, and each counts as asserted while its domain
+is in reset. Each domain sees a change of the pin within three of its own
+rising edges.
+
+* An Update-DR that takes an access while the TCK domain sees the disable
+  ends DISABLED, and nothing is issued.
+* A request raised to the core and not yet taken by it when the core sees
+  the disable is answered DISABLED, and nothing is issued.
+* An access already issued on the core side completes and reports its own
+  outcome.
+
+When the disable rises during an access, the access therefore ends either
+with its own outcome or DISABLED with nothing performed.
+
+Arbiter
+~~~~~~~
+
+The arbiter passes the host port pins and the bridge to amu_cfg's host
+port. The write channels (AW, W and B) and the read channels (AR and R)
+are arbitrated apart, so one read and one write can be in progress
+together, from either master, as on the host port alone.
+
+* A channel is held by a master from the first handshake of its
+  transaction (AW or W for a write, AR for a read) to the response handshake
+  (B or R). The response goes to that master.
+* A free channel is offered to one master, and a master's ready is low
+  while the channel is not offered to it. The channel is offered to the
+  host, unless the bridge requests it and either the host does not or it
+  is the bridge's turn. A request for the write channel is AWVALID or
+  WVALID, and for the read channel ARVALID.
+* The turn passes to the bridge when a host transaction completes and to
+  the host when a bridge transaction completes. It starts with the host.
+* The offer is a register, so a change takes effect in the next cycle.
+
+With the bridge idle the channel stays offered to the host, so the host
+port behaves cycle for cycle as without the arbiter, and every figure given
+above for it holds. The bridge has at most one access in progress, so a
+host transaction waits for at most one bridge transaction.
+
+A read from either master waits for the write queue as described under Host
+port and registers. A read accepted after the response of a master's write
+therefore sees that write, and, since the bridge issues one access at a
+time, every bridge read sees every earlier bridge write.
+
+Resets
+~~~~~~
+
+A **TCK reset** (``jtag_trst_ni``) puts the controller in Test-Logic-Reset
+with IDCODE, drives TDO and its enable to 0, sets the bridge registers to
+DONE, 0 and 0, and lowers the request line. It is the only reset of the TCK
+domain, so ``jtag_trst_ni`` must be asserted once after power-up. TMS must
+be high at the two rising edges of TCK that release it.
+
+* A request that the core had already taken completes on the core side,
+  and its response is discarded. A request the core had not taken is never
+  performed.
+* The first access after the reset waits, BUSY, until the core side is done
+  with the old one, and then gets its own outcome.
+
+The reset by five rising edges with TMS high brings the controller to
+Test-Logic-Reset and IDCODE only. The bridge keeps its access in progress
+and its registers. Note that leaving Shift-DR with TMS high passes
+Update-DR, so a TMS reset from inside a DBG_ACCESS shift updates it with
+the bits shifted so far.
+
+A **core reset** (``rst_ni``) resets the core side of the bridge and the
+arbiter with the rest of the core. The TCK domain sees the core in reset
+through a two-stage synchronizer on TCK, from within three rising edges of
+TCK after the internal core reset is asserted until within three rising
+edges after its release (two core cycles after ``rst_ni`` rises).
+
+* While the TCK domain sees the core in reset, an access in progress ends
+  FAILED and its request line is lowered, and an Update-DR that takes an
+  access ends FAILED at once.
+* The core side, two cycles after it leaves reset, answers a request line
+  it finds high with FAILED without any AXI access. It takes a new request
+  only after it has seen the line low.
+
+An access in progress at a core reset therefore ends FAILED, or with its
+own outcome when the core had answered it before the reset and the TCK
+domain takes that answer. It is never performed after the reset, also when
+TCK is stopped across the whole reset.
+
+Cross-trigger and spy
+---------------------
+
+The debug block joins on-chip conditions and four external trigger ports in
+a cross-trigger matrix, after the pattern of "DTP debug and cross-trigger
+overview", section 2 (Cross Trigger Network). Two spy buffers keep the
+recent input rows and output frames, and stop on a trigger so that the host
+can read the triggering event on the AXI4 port.
+
+Lanes and matrix
+~~~~~~~~~~~~~~~~
+
+The matrix has eight input lanes and eight output lanes. Every lane carries
+one-cycle pulses.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane
+     - Input, raised in the cycle of
+     - Output, acts on
+   * - 0
+     - link error: an error record with at least one errored link
+     - input spy freeze
+   * - 1
+     - commit: a bank switch (the tagged record of the switching event)
+     - frame spy freeze
+   * - 2
+     - saturation: the CRC word of a sent frame with the saturation flag
+     - counter snapshot, as a write of 1 to SNAPSHOT
+   * - 3
+     - accept: ``tmg_accept_i`` sampled high
+     - interrupt, sets IRQ_STATUS bit 0
+   * - 4 + p
+     - a trigger received on port p
+     - a trigger sent on port p
+
+Output lane j pulses in cycle t + 1 when some input lane i pulses in cycle t
+and bit i of XTRIG_ROUTE(j) is set. Several inputs in one cycle give one
+output pulse. A route written in cycle w applies to input pulses from cycle
+w + 1 on. The snapshot copies the counters as they stand in cycle t + 2, and
+IRQ_STATUS bit 0 reads 1 from cycle t + 2.
+
+Here and below, "a write taken in cycle w" is the cycle in which the debug
+block takes the write from the configuration bus. For a host write accepted
+in cycle a, with the write queue empty and no commit check running, w is
+a + 4.
+
+Trigger ports
+~~~~~~~~~~~~~
+
+Port p has four pads: request out ``xtrig_req_o[p]``, acknowledge in
+``xtrig_ack_i[p]``, request in ``xtrig_req_i[p]`` and acknowledge out
+``xtrig_ack_o[p]``. Each pad input passes a two-stage synchronizer, so it
+is seen two or three cycles after it changes. The outputs are registered.
+Bit p of XTRIG_MODE chooses the signalling of the port, 0 for wire-OR and
+1 for point-to-point. Both pad directions of a port work at once.
+
+A trigger to send is an output lane 4 + p pulse. The port is free or busy.
+A trigger in cycle t on a free port raises ``xtrig_req_o[p]`` in cycle
+t + 1. A trigger that finds the port busy is held, and it raises the request in
+the cycle after the last busy cycle. One trigger is held per port. A trigger
+that comes while one is already held is dropped and counted in
+XTRIG_LOST(p).
+
+In **wire-OR** mode a trigger is a pulse of L = XTRIG_STRETCH + 1 cycles.
+``xtrig_req_o[p]`` is high for L cycles and then low for at least L cycles,
+and the port is busy from the first high cycle to the last of those low
+cycles. ``xtrig_ack_i[p]`` is ignored and ``xtrig_ack_o[p]`` stays 0.
+Received, a trigger is a rising edge of the synchronized
+``xtrig_req_i[p]``: input lane 4 + p pulses in the cycle after the
+synchronizer output rises. The remote must hold the request high and then
+low for at least two cycles each.
+
+In **point-to-point** mode each trigger is a four-phase handshake.
+
+#. The port raises ``xtrig_req_o[p]``. While the synchronized
+   ``xtrig_ack_i[p]`` is high the port counts as busy and raises nothing.
+#. The remote raises its acknowledge. The port lowers the request in the
+   cycle after the synchronized acknowledge is high.
+#. The remote lowers its acknowledge. The first cycle in which the
+   synchronized acknowledge reads low again is the last busy cycle.
+
+The port is busy from the cycle the request rises to that last cycle. There
+is no time limit, and a remote that never answers keeps the port busy.
+Received, a request is answered the same way. When the synchronized
+``xtrig_req_i[p]`` is high and ``xtrig_ack_o[p]`` is low, in the next cycle
+``xtrig_ack_o[p]`` rises and input lane 4 + p pulses. When the synchronized
+request is low, ``xtrig_ack_o[p]`` falls in the next cycle.
+
+A received request counts as a trigger only after the port has seen the
+synchronized request in low since the core reset or since its mode bit was
+last written. The request-in synchronizers leave reset high for this
+purpose. A request found high without that low is therefore no trigger. In
+point-to-point mode it is still acknowledged, so that the remote can finish
+its handshake.
+
+Interrupt
+~~~~~~~~~
+
+IRQ_STATUS bit 0 is set by output lane 3 and cleared by writing 1 to it.
+When a set and a clear fall in one cycle, the bit stays set. ``irq_o`` is
+high from the cycle after IRQ_STATUS bit 0 and IRQ_ENABLE bit 0 are both
+set, and low from the cycle after either is clear.
+
+Spy buffers
+~~~~~~~~~~~
+
+The **input spy** keeps the last 32 started events. For each it keeps the
+rows in the link order of the input, as the words were deskewed and before
+any masking or zeroing, with the control flag of every word, and the event
+record (the tagged record and the error record). The words of a link that
+is not locked are taken at the skew it last locked with, or at zero skew
+after reset. The event of the input spy opens in the cycle of its tagged
+record (T) and closes in the cycle of its error record (E).
+
+The **frame spy** keeps the output words of the last 32 sent frames, all
+four links. A frame opens in the cycle of its word 0 on ``ofm_data_o`` (F)
+and closes in the cycle of its CRC word (C = F + OFM_FRAME_WORDS − 1).
+Dropped frames are not seen.
+
+Each spy writes its events into 32 entries in turn, entry 0 first after
+reset. The spy is armed, freezing or frozen.
+
+* **Armed.** The spy records every event that opens while it is armed.
+* **Freezing.** A freeze request has named an event. The spy records events
+  until the named event has closed and is written, and then stops.
+* **Frozen.** The spy writes nothing and its entries can be read on the
+  AXI4 port. It is frozen from cycle E + 2 (C + 2) of the named event.
+
+A freeze request is an input spy freeze (output lane 0) or frame spy freeze
+(output lane 1) for a lane input raised in cycle t, or a SPY_CTRL freeze bit
+in a write taken in cycle t. It names the event of the spy that is open in
+cycle t (T ≤ t ≤ E, or F ≤ t ≤ C), if the spy records that event. Otherwise
+it names the next event the spy opens. A link error thus names its own
+event in the input spy, and a saturation its own frame in the frame spy. A
+freeze request to a spy that is freezing or frozen is ignored.
+
+A SPY_CTRL re-arm bit in a write taken in cycle w makes the spy armed from
+cycle w + 1. Its entries are kept, writing goes on at the entry after the
+frozen one, and an event that opened before cycle w + 1 is not recorded.
+
+The status registers give the state, the entry of the named event, whether
+a lane or SPY_CTRL named it, the number of entries that hold a complete
+event (0 to 32), and the event number. The input spy takes the number from
+the tagged record and the frame spy from bits 31:0 of frame word 0. When
+the named event is in entry k, entry (k − i) modulo 32 holds the event
+recorded i events earlier, for i below the entry count.
+
+Debug block
+~~~~~~~~~~~
+
+The debug block is a unit on the configuration bus. It is not banked and is
+not cleared by the sweep. Registers not listed answer SLVERR, as do writes
+to read-only registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x1000 + 4j
+     - XTRIG_ROUTE(j), j = 0 to 7
+     - RW
+     - 0
+     - 7:0 input lanes routed to output lane j
+   * - 0x1020
+     - XTRIG_MODE
+     - RW
+     - 0
+     - bit p mode of port p (0 wire-OR, 1 point-to-point)
+   * - 0x1024
+     - XTRIG_STRETCH
+     - RW
+     - 7
+     - 7:0 wire-OR pulse and gap length minus one
+   * - 0x1028
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - 0 set by output lane 3
+   * - 0x102C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - 0 drives ``irq_o`` from IRQ_STATUS bit 0
+   * - 0x1030
+     - SPY_CTRL
+     - WO
+     - 0
+     - write 1 to act (reads 0): 0 freeze input spy, 1 freeze frame spy, 4 re-arm input spy, 5 re-arm frame spy
+   * - 0x1034
+     - XTRIG_STATUS
+     - RO
+     - 0
+     - bit p port p busy sending, bit 4 + p trigger held on port p, bit 8 + p ``xtrig_ack_o[p]``
+   * - 0x1038
+     - ISPY_STATUS
+     - RO
+     - 0
+     - input spy: 1:0 state (0 armed, 1 freezing, 2 frozen), 2 named by lane 0 (else by SPY_CTRL), 12:8 entry of the named event, 21:16 entries held
+   * - 0x103C
+     - ISPY_EVENT
+     - RO
+     - 0
+     - 31:0 number of the named event, valid while frozen
+   * - 0x1040
+     - FSPY_STATUS
+     - RO
+     - 0
+     - frame spy, fields as ISPY_STATUS (bit 2: named by lane 1)
+   * - 0x1044
+     - FSPY_EVENT
+     - RO
+     - 0
+     - 31:0 number of the named frame's event, valid while frozen
+   * - 0x1048 + 4p
+     - XTRIG_LOST(p), p = 0 to 3
+     - RO
+     - 0
+     - 15:0 triggers dropped on port p (saturating)
+
+Writes take effect in the cycle after the debug block takes them. A write
+that changes bit p of XTRIG_MODE returns port p to free, with nothing held,
+both of its outputs low from the next cycle, and its request-in low not yet
+seen. The other ports are not disturbed. A SPY_CTRL write with both the
+freeze and the re-arm bit of one spy re-arms it and ignores the freeze.
+While a spy is armed or freezing, its entry field and event number are those
+of the latest event it opened (0 before the first).
+
+Spy port
+~~~~~~~~
+
+The spy port is an AXI4 slave with 64-bit data, a 20-bit byte address and
+4-bit IDs. It reads the spies. Every beat is eight bytes whatever
+``arsize`` says, bits 2:0 of the address are ignored, and every burst is
+taken as INCR. Beat i of a read burst reads byte address
+A + 8i modulo 2^20, where A is ``araddr`` with bits 2:0 cleared.
+
+.. list-table:: Spy address map
+   :header-rows: 1
+
+   * - Address
+     - Content
+   * - 0x00000 + 0x4000k + 0x100η + 8w, w = 0 to 17
+     - input spy entry k, row η: bits 31:0 link 2w, bits 63:32 link 2w + 1
+   * - 0x00000 + 0x4000k + 0x100η + 0x90
+     - input spy entry k, row η: bits 35:0 control flag of links 0 to 35, bits 63:36 zero
+   * - 0x00000 + 0x4000k + 0x3F00
+     - input spy entry k, record word 0: the layout of frame header word 0, with bit 61 zero
+   * - 0x00000 + 0x4000k + 0x3F08
+     - record word 1: bits 35:0 masked links, bits 63:36 zero
+   * - 0x00000 + 0x4000k + 0x3F10
+     - record word 2: bits 35:0 errored links, bits 63:36 zero
+   * - 0x80000 + 0x100k + 32w + 8l
+     - frame spy entry k: frame word w (0 to OFM_FRAME_WORDS − 1) of output link l
+
+Entries k run from 0 to 31 and rows η from 0 to NUM_ROWS − 1. Record word 0
+bit 62 is the OR of the errored links.
+
+A read beat answers OKAY with the data when its address is in the map, its
+spy is frozen, and its entry holds a complete event. Every other beat
+answers SLVERR with zero data, whether the spy is not frozen, the address
+lies outside the map (gaps included), or the entry has held no event since
+reset. The answer is taken separately for each beat, in the cycle the beat
+is read. A burst that runs outside the map goes on with SLVERR beats.
+
+* Every burst returns exactly ``arlen`` + 1 beats with the burst's ID, and
+  ``rlast`` on the last beat only. Bursts are answered in the order of
+  their addresses, and the port takes a second address while a burst is
+  being answered.
+* ``rready`` may be low at any beat. The port then holds the beat and its
+  fields until it is taken.
+* A write burst is answered SLVERR. The port takes the address, then
+  ``awlen`` + 1 data beats whatever ``wlast`` says, and then gives one
+  response with the burst's ID. Nothing is written. Reads and writes do not
+  wait for each other.
+
+While the core is in reset the port drives every ready and valid low, and
+it raises no ready before the third rising edge after ``rst_ni`` rises. A
+core reset ends any burst in progress at once. The rest of its beats and
+its response are never sent, and the master must abandon them.
+
+Reset
+~~~~~
+
+After a core reset the debug registers hold their reset values, both spies
+are armed with no entry held and the entry field 0, every port is free with
+nothing held and its outputs low, and ``irq_o`` is 0. Entry contents are not
+cleared, and they read SLVERR until written again.
+
 Requests that meet
 ------------------
 
@@ -985,13 +1673,38 @@ Requests that meet
      - refused BUSY, the armed commit is kept
    * - resync while a commit checks or is armed
      - the commit carries on and switches at its event once the count is loaded
-   * - host and JTAG bridge on the register window
-     - (debug plane not built) one transaction at a time, round robin; the order between the two masters is free
+   * - host and JTAG bridge request the same channel in the same cycle
+     - the master whose turn it is goes first (Arbiter), and the other waits for the first one's response
+   * - host and JTAG bridge write the same register
+     - both writes are performed whole, in the order amu_cfg accepts them, and the later one stays
+   * - host read while a bridge write waits in the queue, or the reverse
+     - the read waits for the queue and returns the value after that write; a read never sees half of another master's write
+   * - bridge access while the host holds its channel
+     - the access waits for the host's response and then takes the channel, so one host transaction delays it at most
+   * - dbg_disable_i rises while a bridge access is in progress
+     - the access either completes with its own outcome (it was already issued) or ends DISABLED with nothing performed
+   * - core reset while a bridge access is in progress
+     - the access ends FAILED and is never performed after the reset (Debug access, Resets)
+   * - TCK reset while a bridge access is in progress
+     - the access is performed once or not at all, and its outcome is lost; the next access gets its own outcome
+   * - SPY_CTRL re-arm during a read burst of that spy
+     - beats read before the re-arm take effect carry data, every later beat of the burst answers SLVERR
+   * - freeze of a spy during a read burst of it
+     - beats read before the spy is frozen answer SLVERR, later beats carry data
+   * - second freeze request while a spy is freezing or frozen, or two in one cycle
+     - the first named event stands; two requests in one cycle name the same event
+   * - freeze lane input raised, or SPY_CTRL freeze taken, in the cycle a SPY_CTRL re-arm of the same spy is taken
+     - the spy is re-armed and the freeze request is ignored
+   * - input spy freezing on the next event during a resync
+     - the named event is the next started event, after the restart
+   * - frame spy freezing on the next frame while frames are dropped
+     - the named frame is the next sent frame
+   * - lane 3 pulse in the cycle IRQ_STATUS bit 0 is written 1
+     - the bit stays set
+   * - trigger to a busy port with one already held
+     - dropped and counted in XTRIG_LOST
+   * - XTRIG_MODE bit written while its port is busy or holds a trigger
+     - the handshake and the held trigger are abandoned, and XTRIG_LOST is unchanged
+   * - core reset during a spy burst
+     - the burst ends, and the first access after the reset is answered as any other
 
-Known omissions
----------------
-
-The e/γ finder, the energy sums and the debug plane (TAP, JTAG bridge,
-cross-trigger matrix and ports, spy buffers) are specified above only as
-far as they appear in the frame and register map. They are not built, and
-the README lists them as known issues.

@@ -28,7 +28,7 @@ localparam integer PHASE_W = 7;  // slot phase 0 to SLOT_CYCLES-1
 localparam integer LINK_W = 32;
 localparam integer TOWERS_PER_LINK = 2;
 localparam integer LNK_FRAME_WORDS = NUM_ROWS + 3;
-localparam [7:0] LNK_SOF_CODE = 8'hFB;
+localparam [7:0] LNK_SOF_CODE = 'hFB;
 localparam integer LNK_SOF_CODE_LSB = 24;
 localparam [31:0] LNK_IDLE_WORD = 32'h0707_0707;
 localparam integer LNK_SKEW_MAX = 16;
@@ -100,9 +100,19 @@ localparam integer JCAL_OFS_LSB = 0;  // in the second word
 localparam integer JCAL_OFS_W = 16;
 
 // E/GAMMA
-localparam integer EG_SLOTS = 36;
+localparam integer EG_SLOTS = 36;  // one per pair of columns
 localparam integer EG_ET_BINS = 16;
 localparam integer EG_RINGS_PER_BIN = 4;
+localparam integer EG_SEED_THR_W = 10;
+localparam integer EG_CLUSTER_THR_W = 14;
+localparam integer EG_HAD_MAX_W = 3;
+localparam integer EG_REACH = 1;  // seed rule and cluster
+localparam integer EG_ISO_REACH = 3;  // isolation sum
+localparam integer EG_CLUSTER_W = 22;  // 9 towers, 14 integer and 8 fraction bits
+localparam integer EG_ISO_SUM_W = 24;  // 40 towers
+localparam integer EG_ET_BIN_LSB = CAL_FRAC_W + 4;  // ET bin is C / 16 in integer ET
+localparam integer EG_ISO_W = 16;
+localparam integer EG_ISO_WORDS = EG_ETA_BINS * EG_ET_BINS;
 
 // CANDIDATE WORD
 localparam integer CAND_W = 32;
@@ -123,6 +133,30 @@ localparam integer SUM_PHASE_LSB = 16;
 localparam integer SUM_PHASE_W = 8;
 localparam integer SUM_OVF_BIT = 24;
 localparam integer SUM_PHASE_BINS = 144;
+localparam [SUM_VAL_W-1:0] SUM_VAL_MAX = 16'hFFFF;
+
+// ENERGY SUMS
+localparam integer SUM_RANGE_W = 2 * ETA_W;  // last ring, first ring
+localparam integer SUM_THR_W = 16;  // HT_THR
+localparam integer SUM_WORDS = 4;  // ET, HT, missing ET, missing HT
+localparam integer TRIG_W = 25;  // COS and SIN table entries
+localparam integer TRIG_FRAC = 24;
+localparam integer SUM_COL_W = CAL_ET_W + ETA_W;  // column sum K, 8 fraction bits
+localparam integer SUM_ET_ACC_W = CAL_ET_W + ETA_W + PHI_W;  // S
+localparam integer SUM_HT_ACC_W = CAND_ET_W + ETA_W + 5;  // HT, up to 18 jets a row
+localparam integer SUM_COL_GROUP = 8;  // columns read per cycle after the last row
+localparam integer SUM_COL_STEPS = NUM_PHI / SUM_COL_GROUP;
+localparam integer SUM_MET_ACC_W = SUM_COL_W + TRIG_W + PHI_W;  // X and Y of missing ET
+localparam integer SUM_MHT_ACC_W = CAND_ET_W + TRIG_W + ETA_W + 5;  // X and Y of missing HT
+localparam integer VEC_FRAC = 8;  // x and y in units of 1/256
+localparam integer VEC_W = 37;  // x and y of the vectoring steps
+localparam integer CORDIC_STEPS = 12;
+localparam integer CORDIC_STEPS_PER_STAGE = 2;
+localparam integer ANGLE_FRAC = 12;  // z in units of 2.5 degrees / 4096
+localparam integer ANGLE_W = 19;
+localparam integer QUADRANT_BINS = SUM_PHASE_BINS / 4;
+localparam integer GAIN_FRAC = 20;
+localparam [GAIN_FRAC-1:0] CORDIC_GAIN_INV = 20'd636751;  // 2^20 / 1.6467602
 
 // BANK TAG AND EVENT RECORD
 localparam integer CFG_ID_W = 15;
@@ -153,11 +187,12 @@ localparam integer HDR1_ERRORED_LSB = 36;
 // COMMIT CHECK
 localparam integer CFG_SCALAR_WORDS = 9;
 localparam integer CFG_CRC_WORDS = CFG_SCALAR_WORDS + NUM_ROWS * (CAL_SEGMENTS + CAL_MASK_WORDS
-    + 2 * JCAL_SEGMENTS);
+    + 2 * JCAL_SEGMENTS) + EG_ISO_WORDS;
 localparam integer CFG_CHECK_CYCLES = CFG_CRC_WORDS + 8;
 
 // CONFIGURATION BUS
 localparam integer CFGBUS_ADDR_W = 12;  // word address inside a unit
+localparam integer CFGBUS_UNIT_W = 3;
 localparam integer CFGBUS_DATA_W = 32;
 localparam integer CFGBUS_RD_LAT = 2;  // read data exactly two cycles after acceptance
 
@@ -172,18 +207,115 @@ localparam integer CAL_DLY = 4;
 localparam integer LBF_DLY = 8;
 localparam integer JET_DLY = 5;
 localparam integer PUS_DLY = 5;
+localparam integer EG_DLY = 6;  // window centre to e/gamma row out
 localparam integer SRT_DLY = 8;
 localparam integer OFM_PAYLOAD_LAG = 1;  // list valid to payload word 0 on the pins
 localparam integer PIPE_LIST_DLY = CAL_DLY + LBF_DLY + JET_DLY + PUS_DLY + SRT_DLY;
+localparam integer SUM_JET_LAG = LBF_DLY + JET_DLY + PUS_DLY;  // amu_cal row to amu_pus row
+localparam integer SUM_DLY = 13;  // last amu_pus row to the sum words
+
+// The header waits for the sum words, whose overflow bits enter its
+// saturation flag, so the frame starts this much later than the jet list allows.
+localparam integer OFM_LIST_POP = SRT_DLY + OFM_PAYLOAD_LAG - OFM_HDR_WORDS - 1;
+localparam integer OFM_SUM_WAIT = (SUM_DLY > OFM_LIST_POP) ? SUM_DLY - OFM_LIST_POP : 0;
 
 // Frame word 0 leaves this many cycles after the tagged record
 localparam integer OFM_FRAME_START = LNK_REC_LEAD - CFG_TAG_DLY + NUM_ROWS - 1 + PIPE_LIST_DLY
-    + OFM_PAYLOAD_LAG - OFM_HDR_WORDS;
+    + OFM_PAYLOAD_LAG - OFM_HDR_WORDS + OFM_SUM_WAIT;
 
 // Cycles from the latest allowed trailer arrival to the last output word
 localparam integer LATENCY_FIXED = LNK_DLY - 1 + PIPE_LIST_DLY + OFM_PAYLOAD_LAG
-    + OFM_PAYLOAD_WORDS;
+    + OFM_PAYLOAD_WORDS + OFM_SUM_WAIT;
 localparam integer LATENCY_FIXED_MAX = 48;
 localparam integer LATENCY_MAX = 64;
+
+// DEBUG ACCESS (TAP AND JTAG BRIDGE)
+localparam integer DBG_IR_W = 5;
+localparam [DBG_IR_W-1:0] DBG_IR_CAPTURE = 5'b00001;
+localparam [DBG_IR_W-1:0] DBG_IR_IDCODE = 5'h01;
+localparam [DBG_IR_W-1:0] DBG_IR_ACCESS = 5'h10;
+localparam [DBG_IR_W-1:0] DBG_IR_STATUS = 5'h11;
+localparam [DBG_IR_W-1:0] DBG_IR_BYPASS = 5'h1F;
+localparam [31:0] DBG_IDCODE = 32'h1A3C_1001;
+localparam integer DBG_OP_LSB = 0;
+localparam integer DBG_OP_W = 2;
+localparam integer DBG_ADDR_LSB = 2;
+localparam integer DBG_ADDR_W = 16;
+localparam integer DBG_DATA_LSB = 18;
+localparam integer DBG_DATA_W = 32;
+localparam integer DBG_STATUS_LSB = 50;
+localparam integer DBG_STATUS_W = 2;
+localparam integer DBG_ACCESS_W = DBG_STATUS_LSB + DBG_STATUS_W;
+localparam [DBG_OP_W-1:0] DBG_OP_READ = 2'd1;
+localparam [DBG_OP_W-1:0] DBG_OP_WRITE = 2'd2;
+localparam [DBG_STATUS_W-1:0] DBG_ST_DONE = 2'd0;
+localparam [DBG_STATUS_W-1:0] DBG_ST_FAILED = 2'd1;
+localparam [DBG_STATUS_W-1:0] DBG_ST_BUSY = 2'd2;
+localparam [DBG_STATUS_W-1:0] DBG_ST_DISABLED = 2'd3;
+
+// CROSS-TRIGGER MATRIX AND PORTS
+localparam integer XTRIG_LANES = 8;
+localparam integer XTRIG_PORTS = 4;
+localparam integer XTRIG_PORT_LANE0 = 4;  // lane of port 0, in and out
+localparam integer XTRIG_IN_LINK_ERROR = 0;
+localparam integer XTRIG_IN_COMMIT = 1;
+localparam integer XTRIG_IN_SATURATION = 2;
+localparam integer XTRIG_IN_ACCEPT = 3;
+localparam integer XTRIG_OUT_FREEZE_INPUT = 0;
+localparam integer XTRIG_OUT_FREEZE_FRAME = 1;
+localparam integer XTRIG_OUT_SNAPSHOT = 2;
+localparam integer XTRIG_OUT_IRQ = 3;
+localparam integer XTRIG_STRETCH_W = 8;
+localparam integer XTRIG_STRETCH_RESET = 7;
+localparam integer XTRIG_LOST_W = 16;
+localparam integer XTRIG_SYNC_STAGES = 2;
+
+// DEBUG BLOCK WORDS (local word address on the configuration bus)
+localparam integer DBG_ROUTE0 = 'h00;
+localparam integer DBG_MODE = 'h08;
+localparam integer DBG_STRETCH = 'h09;
+localparam integer DBG_IRQ_STATUS = 'h0A;
+localparam integer DBG_IRQ_ENABLE = 'h0B;
+localparam integer DBG_SPY_CTRL = 'h0C;
+localparam integer DBG_XTRIG_STATUS = 'h0D;
+localparam integer DBG_ISPY_STATUS = 'h0E;
+localparam integer DBG_ISPY_EVENT = 'h0F;
+localparam integer DBG_FSPY_STATUS = 'h10;
+localparam integer DBG_FSPY_EVENT = 'h11;
+localparam integer DBG_LOST0 = 'h12;
+localparam integer DBG_WRITABLE_LAST = DBG_SPY_CTRL;
+localparam integer DBG_LAST = DBG_LOST0 + XTRIG_PORTS - 1;
+
+// SPY_CTRL AND SPY STATUS FIELDS
+localparam integer SPY_CTRL_FREEZE_INPUT = 0;
+localparam integer SPY_CTRL_FREEZE_FRAME = 1;
+localparam integer SPY_CTRL_REARM_INPUT = 4;
+localparam integer SPY_CTRL_REARM_FRAME = 5;
+localparam [1:0] SPY_ARMED = 2'd0;
+localparam [1:0] SPY_FREEZING = 2'd1;
+localparam [1:0] SPY_FROZEN = 2'd2;
+localparam integer SPY_STATUS_LANE_BIT = 2;
+localparam integer SPY_STATUS_ENTRY_LSB = 8;
+localparam integer SPY_STATUS_HELD_LSB = 16;
+
+// SPY BUFFERS
+localparam integer SPY_ENTRIES = 32;
+localparam integer SPY_ENTRY_W = 5;
+localparam integer SPY_IN_W = ROW_RAW_W + NUM_LINKS;  // deskewed words, then control flags
+localparam integer SPY_IN_DEPTH = SPY_ENTRIES * NUM_ROWS;
+localparam integer SPY_IN_ROW_WORDS = NUM_LINKS / 2 + 1;  // link pairs, then the flags
+localparam integer SPY_REC_W = EVT_NUM_W + BCID_W + CFG_ID_W + 4 + 2 * NUM_LINKS;
+localparam integer SPY_REC_WORDS = 3;
+localparam integer SPY_FRAME_W = OFM_LINKS * OFM_W;
+localparam integer SPY_FRAME_STRIDE = 8;  // RAM words per frame spy entry
+localparam integer SPY_FRAME_DEPTH = SPY_ENTRIES * SPY_FRAME_STRIDE;
+
+// SPY PORT ADDRESS MAP (byte addresses)
+localparam integer SPY_ADDR_W = 20;
+localparam integer SPY_FRAME_BASE = 'h80000;
+localparam integer SPY_IN_ENTRY_BYTES = 'h4000;
+localparam integer SPY_IN_ROW_BYTES = 'h0100;
+localparam integer SPY_IN_RECORD_OFFSET = 'h3F00;
+localparam integer SPY_FRAME_ENTRY_BYTES = 'h0100;
 
 /* verilator lint_on UNUSEDPARAM */
