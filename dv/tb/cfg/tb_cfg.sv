@@ -434,6 +434,11 @@ module tb_cfg;
       d.unit = U_PUS;
       d.unit_address = (offset - cfg_tb_jcal_seg0(0, 0)) >> 2;
       d.implemented = d.unit_address[0] ? 32'hFFFF : 32'h1FFF_FFFF;
+    end else if (offset >= cfg_tb_eg_iso(0, 0) && offset < cfg_tb_eg_iso(EG_ETA_BINS, 0)) begin
+      d.kind = K_TABLE;
+      d.unit = U_EG;
+      d.unit_address = (offset - cfg_tb_eg_iso(0, 0)) >> 2;
+      d.implemented = 32'hFFFF;
     end
     return d;
   endfunction
@@ -451,6 +456,8 @@ module tb_cfg;
         order.push_back(cfg_tb_jcal_seg0(ring, segment));
         order.push_back(cfg_tb_jcal_seg1(ring, segment));
       end
+    for (int bin = 0; bin < EG_ETA_BINS; bin++)
+      for (int k = 0; k < EG_ET_BINS; k++) order.push_back(cfg_tb_eg_iso(bin, k));
   endfunction
 
   function automatic bit [31:0] bank_word(bit bank, int unsigned offset);
@@ -739,6 +746,7 @@ module tb_cfg;
             automatic bit [31:0] mask = '1;
             if (unit == U_CAL) mask = bus_addr >= 'h200 ? (bus_addr[1:0] == 2 ? 32'hFF : '1) : 32'h7FFF_FFFF;
             if (unit == U_PUS) mask = bus_addr[0] ? 32'hFFFF : 32'h1FFF_FFFF;
+            if (unit == U_EG) mask = 32'hFFFF;
             unit_mem[unit][unit == U_LNK ? 0 : bus_bank][bus_addr] = bus_wdata & mask;
             unit_write_taken[unit] = now;
             if (unit != U_LNK) pending_banked--;
@@ -1130,6 +1138,12 @@ module tb_cfg;
             read_check(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tower_mask(ring, word));
           end
         end
+        for (int bin = 0; bin < EG_ETA_BINS; bin++)
+          for (int k = bin % 3; k < EG_ET_BINS; k += 5) begin
+            write_ok(cfg_tb_offset("BANK_SHADOW") + cfg_tb_eg_iso(bin, k), $urandom());
+            read_check(cfg_tb_offset("BANK_SHADOW") + cfg_tb_eg_iso(bin, k));
+            read_check(cfg_tb_offset("BANK_ACTIVE") + cfg_tb_eg_iso(bin, k));
+          end
         write_ok(cfg_tb_offset("LNK_WINDOW"), 32'd40);
         read_check(cfg_tb_offset("LNK_WINDOW"));
         write_ok(cfg_tb_offset("BANK_CRC"), 32'hCAFE_F00D);
@@ -1149,7 +1163,8 @@ module tb_cfg;
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_cal_seg(NUM_ROWS, 0));
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tower_mask(0, 3));
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_jcal_seg0(NUM_ROWS, 0));
-        bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_eg_iso(0, 0));
+        bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_eg_iso(EG_ETA_BINS, 0));
+        bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_eg_iso(0, 0) - 4);
         bad.push_back(cfg_tb_offset("BANK_ACTIVE") + cfg_tb_eg_iso(2, 5));
         foreach (bad[index]) begin
           host_write(bad[index], 32'hFFFF_FFFF, resp);
