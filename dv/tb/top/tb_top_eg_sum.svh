@@ -309,12 +309,161 @@
     finish_test(30);
   endtask
 
+  // SUM TESTS
+
+  function automatic amu_bank sum_bank(bit [14:0] config_id, int sum_first, int sum_last,
+                                       int ht_first, int ht_last, int ht_thr);
+    amu_bank image = identity_bank(config_id, 1, 0);
+    image.set(reg_address("B_SUM_ETA"), {16'h0, 2'b00, 6'(sum_last), 2'b00, 6'(sum_first)});
+    image.set(reg_address("B_HT_ETA"), {16'h0, 2'b00, 6'(ht_last), 2'b00, 6'(ht_first)});
+    image.set(reg_address("B_HT_THR"), ht_thr);
+    return image;
+  endfunction
+
+  function automatic bit [31:0] sum_value(int value, bit overflow = 0);
+    return {7'h0, overflow, 8'h0, 16'(value)};
+  endfunction
+
+  // Commits the image for an event far enough ahead and waits for its frame
+  task automatic switch_to(amu_bank image, output bit [31:0] number);
+    int outcome;
+    fill_shadow(image, 0);
+    number = number_at(slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 4));
+    commit(number);
+    wait_commit_done(outcome);
+    expect_value("outcome", outcome, OUTCOME_SWITCHED);
+    wait_slots(3);
+  endtask
+
+  // Every tower at 511: the sums stop at 0xFFFF with the overflow bit and never wrap
+  task automatic test_sum_saturated();
+    bit [31:0] number;
+    amu_bank image = sum_bank(15'h2000, 0, 63, 0, 63, 0);
+    clear_grid();
+    foreach (grid[r, p]) grid[r][p][8:0] = TWR_ET_SAT;
+    bring_up(image);
+    wait_slots(22);
+    number = latest();
+    expect_value("ET", sum_word_of(number, 0), sum_value('hFFFF, 1));
+    // one saturated jet at the last seed position
+    expect_value("HT", sum_word_of(number, 1), sum_value('hFFFF, 0));
+    // opposite columns cancel exactly
+    expect_value("missing ET", sum_word_of(number, 2), sum_value(0));
+    expect_value("saturation flag", last_header0[61], 1);
+    read_registers();
+    finish_test(20);
+  endtask
+
+  // Towers at 510 under a unit slope: overflow alone sets the saturation flag
+  task automatic test_sum_overflow();
+    bit [31:0] number;
+    amu_bank image = sum_bank(15'h2001, 0, 63, 0, 63, 0);
+    clear_grid();
+    foreach (grid[r, p]) grid[r][p][8:0] = 510;
+    bring_up(image);
+    wait_slots(22);
+    number = latest();
+    expect_value("ET", sum_word_of(number, 0), sum_value('hFFFF, 1));
+    expect_value("saturation flag from the overflow", last_header0[61], 1);
+    read_registers();
+
+    // half the ring at 510 in one row: no overflow, no saturated tower
+    clear_grid();
+    for (int p = 0; p < NUM_PHI / 2; p++) grid[NUM_ROWS / 2][p][8:0] = 510;
+    wait_slots(4);
+    number = latest();
+    expect_value("ET of half a ring", sum_word_of(number, 0), sum_value(510 * NUM_PHI / 2));
+    expect_value("no saturation flag", last_header0[61], 0);
+    read_registers();
+    finish_test(24);
+  endtask
+
+  // One tower of ET r + 1 in each ring r, so the ET word names the rings summed
+  function automatic int ring_total(int first, int last);
+    int total = 0;
+    for (int r = first; r <= last && r < NUM_ROWS; r++) total += r + 1;
+    return total;
+  endfunction
+
+  task automatic test_sum_ranges();
+    bit [31:0] number;
+    int last = NUM_ROWS - 1;
+    clear_grid();
+    for (int r = 0; r < NUM_ROWS; r++) put_tower(r, (11 * r) % NUM_PHI, r + 1);
+    bring_up(sum_bank(15'h2010, 0, last, 0, last, 0));
+    wait_slots(20);
+    number = latest();
+    expect_value("ET over every ring", sum_word_of(number, 0), sum_value(ring_total(0, last)));
+
+    switch_to(sum_bank(15'h2011, last, last, 0, 0, 0), number);
+    expect_value("ET of the last ring", sum_word_of(number, 0), sum_value(NUM_ROWS));
+    expect_value("ET of the event before", sum_word_of(number - 1, 0),
+                 sum_value(ring_total(0, last)));
+
+    switch_to(sum_bank(15'h2012, 5, 4, 5, 4, 0), number);
+    expect_value("ET of an empty range", sum_word_of(number, 0), sum_value(0));
+    expect_value("missing ET of an empty range", sum_word_of(number, 2), sum_value(0));
+    expect_value("HT of an empty range", sum_word_of(number, 1), sum_value(0));
+    expect_value("missing HT of an empty range", sum_word_of(number, 3), sum_value(0));
+
+    switch_to(sum_bank(15'h2013, 3, 63, 63, 63, 0), number);
+    expect_value("ET up to ring 63", sum_word_of(number, 0), sum_value(ring_total(3, last)));
+    expect_value("HT of ring 63 alone", sum_word_of(number, 1), sum_value(0));
+
+    switch_to(sum_bank(15'h2014, 0, 0, 0, 63, 'hFFFF), number);
+    expect_value("ET of ring 0", sum_word_of(number, 0), sum_value(1));
+    expect_value("HT over the top threshold", sum_word_of(number, 1), sum_value(0));
+    finish_test(60);
+  endtask
+
+  // Jets of ET 40 and 39 under thresholds 40 and 39
+  task automatic test_sum_ht_threshold();
+    bit [31:0] number;
+    clear_grid();
+    put_tower(6, 10, 40);
+    put_tower(14, 50, 39);
+    bring_up(sum_bank(15'h2020, 0, 63, 0, 63, 40));
+    wait_slots(20);
+    number = latest();
+    expect_value("jets", jet_count(), 2);
+    expect_value("HT at threshold 40", sum_word_of(number, 1), sum_value(40));
+    switch_to(sum_bank(15'h2021, 0, 63, 0, 63, 39), number);
+    expect_value("HT at threshold 39", sum_word_of(number, 1), sum_value(79));
+    expect_value("HT of the event before", sum_word_of(number - 1, 1), sum_value(40));
+    switch_to(sum_bank(15'h2022, 0, 63, 7, 14, 39), number);
+    expect_value("HT of the ring range 7 to 14", sum_word_of(number, 1), sum_value(39));
+    finish_test(40);
+  endtask
+
+  // Adjacent events under banks whose ranges differ
+  task automatic test_sum_bank_switch();
+    bit [31:0] number;
+    int last = NUM_ROWS - 1;
+    clear_grid();
+    for (int r = 0; r < NUM_ROWS; r++) put_tower(r, (11 * r) % NUM_PHI, r + 1);
+    put_tower(4, 30, 60);
+    put_tower(18, 65, 50);
+    bring_up(sum_bank(15'h2030, 0, 9, 0, 9, 0));
+    wait_slots(20);
+    switch_to(sum_bank(15'h2031, 10, last, 10, last, 0), number);
+    expect_value("ET before the switch", sum_word_of(number - 1, 0), sum_value(ring_total(0, 9) + 60));
+    expect_value("ET after the switch", sum_word_of(number, 0),
+                 sum_value(ring_total(10, last) + 50));
+    if (sum_word_of(number - 1, 3) == sum_word_of(number, 3))
+      fail("missing HT unchanged by the range switch");
+    switch_to(sum_bank(15'h2032, 0, 9, 0, 9, 0), number);
+    expect_value("ET after the switch back", sum_word_of(number, 0),
+                 sum_value(ring_total(0, 9) + 60));
+    finish_test(40);
+  endtask
+
   // DISPATCH
 
   function automatic bit eg_sum_test(string name);
     case (name)
       "eg_plateau_wrap", "eg_had_max", "eg_thresholds", "eg_et_bins", "eg_eta_edges",
-          "eg_saturated_masked", "eg_bank_switch":
+          "eg_saturated_masked", "eg_bank_switch", "sum_saturated", "sum_overflow", "sum_ranges",
+          "sum_ht_threshold", "sum_bank_switch":
       return 1;
       default: return 0;
     endcase
@@ -329,6 +478,11 @@
       "eg_eta_edges": test_eg_eta_edges();
       "eg_saturated_masked": test_eg_saturated_masked();
       "eg_bank_switch": test_eg_bank_switch();
+      "sum_saturated": test_sum_saturated();
+      "sum_overflow": test_sum_overflow();
+      "sum_ranges": test_sum_ranges();
+      "sum_ht_threshold": test_sum_ht_threshold();
+      "sum_bank_switch": test_sum_bank_switch();
       default: ;
     endcase
   endtask
