@@ -1112,7 +1112,7 @@ Requests that meet
 Known omissions
 ---------------
 
-The e/γ finder, the energy sums and the debug plane (TAP, JTAG bridge,
+The e/γ finder and the debug plane (TAP, JTAG bridge,
 cross-trigger matrix and ports, spy buffers) are specified above only as
 far as they appear in the frame and register map. They are not built, and
 the README lists them as known issues.

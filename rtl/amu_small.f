@@ -31,4 +31,9 @@ rtl/units/amu_srt.v
 rtl/units/amu_srt_cmp.v
 rtl/units/amu_srt_pick.v
 rtl/units/amu_srt_row.v
+rtl/units/amu_sum.v
+rtl/units/amu_sum_cordic.v
+rtl/units/amu_sum_jets.v
+rtl/units/amu_sum_towers.v
+rtl/units/amu_sum_trig.v
 rtl/amu_top.v

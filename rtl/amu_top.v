@@ -190,15 +190,15 @@ module amu_top (
   wire pus_clear_done;
   wire [2*JET_SEED_THR_W-1:0] cfg_jet_seed_thr;
   wire [1:0] cfg_pus_mode;
-  // Parameters of the e/γ finder and the sums, which are not built yet
+  // Parameters of the e/γ finder, which is not built yet
   /* verilator lint_off UNUSEDSIGNAL */
   wire [2*10-1:0] cfg_eg_seed_thr;
   wire [2*14-1:0] cfg_eg_cluster_thr;
   wire [2*3-1:0] cfg_eg_had_max;
-  wire [2*12-1:0] cfg_sum_eta;
-  wire [2*12-1:0] cfg_ht_eta;
-  wire [2*16-1:0] cfg_ht_thr;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [2*SUM_RANGE_W-1:0] cfg_sum_eta;
+  wire [2*SUM_RANGE_W-1:0] cfg_ht_eta;
+  wire [2*SUM_THR_W-1:0] cfg_ht_thr;
 
   // The commit pulse waits for the cross-trigger matrix, which is not built.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -262,13 +262,14 @@ module amu_top (
   wire pus_row_valid;
   wire pus_row_first;
   wire pus_row_last;
-  // The candidate words carry their own η, so the sorter ignores the row's.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ETA_W-1:0] pus_row_eta;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [JET_SLOTS*CAND_W-1:0] pus_row_cand;
   wire jet_list_valid;
   wire [LIST_W-1:0] jet_list;
+
+  // SUMS
+  wire sum_valid;
+  wire [OFM_SUM_SLOTS*CAND_W-1:0] sum_words;
 
   // FRAMER
   wire ofm_retire_valid;
@@ -513,6 +514,28 @@ module amu_top (
       .list_o      (jet_list)
   );
 
+  // ENERGY SUMS
+  amu_sum u_sum (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .cal_row_valid_i(cal_row_valid),
+      .cal_row_first_i(cal_row_first),
+      .cal_row_last_i (cal_row_last),
+      .cal_row_eta_i  (cal_row_eta),
+      .cal_row_bank_i (cal_row_bank),
+      .cal_row_data_i (cal_row_data),
+      .pus_row_valid_i(pus_row_valid),
+      .pus_row_first_i(pus_row_first),
+      .pus_row_last_i (pus_row_last),
+      .pus_row_eta_i  (pus_row_eta),
+      .pus_row_cand_i (pus_row_cand),
+      .cfg_sum_eta_i  (cfg_sum_eta),
+      .cfg_ht_eta_i   (cfg_ht_eta),
+      .cfg_ht_thr_i   (cfg_ht_thr),
+      .sum_valid_o    (sum_valid),
+      .sum_words_o    (sum_words)
+  );
+
   // OUTPUT FRAMER
   amu_ofm u_ofm (
       .clk_i             (clk_i),
@@ -533,8 +556,8 @@ module amu_top (
       .jet_list_i        (jet_list),
       .eg_list_valid_i   (1'b0),
       .eg_list_i         ({LIST_W{1'b0}}),
-      .sum_valid_i       (1'b0),
-      .sum_words_i       ({OFM_SUM_SLOTS * CAND_W{1'b0}}),
+      .sum_valid_i       (sum_valid),
+      .sum_words_i       (sum_words),
       .tmg_resync_i      (tmg_resync),
       .ofm_data_o        (ofm_data_o),
       .ofm_valid_o       (ofm_valid_o),

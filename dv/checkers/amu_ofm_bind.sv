@@ -5,6 +5,7 @@ bind amu_ofm amu_ofm_chk u_amu_ofm_chk (
     .rst_ni            (rst_ni),
     .evt_valid_i       (evt_valid_i),
     .jet_list_valid_i  (jet_list_valid_i),
+    .sum_valid_i       (sum_valid_i),
     .tmg_resync_i      (tmg_resync_i),
     .ofm_data_o        (ofm_data_o),
     .ofm_valid_o       (ofm_valid_o),

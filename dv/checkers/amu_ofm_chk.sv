@@ -4,6 +4,7 @@ module amu_ofm_chk (
     input logic rst_ni,
     input logic evt_valid_i,
     input logic jet_list_valid_i,
+    input logic sum_valid_i,
     input logic tmg_resync_i,
     input logic [255:0] ofm_data_o,
     input logic [3:0] ofm_valid_o,
@@ -47,10 +48,17 @@ module amu_ofm_chk (
       ofm_sof_o[0] |-> $past(evt_valid_i, OFM_FRAME_START))
   else $error("amu_ofm: frame not %0d cycles after its record", OFM_FRAME_START);
 
+  // The header waits OFM_SUM_WAIT cycles (at least one) for the sum words,
+  // so the list strobe comes that much before payload word 0.
   a_list_in_time :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      ofm_sof_o[0] |=> jet_list_valid_i)
-  else $error("amu_ofm: jet list not valid for payload word 0");
+      ofm_sof_o[0] |=> $past(jet_list_valid_i, OFM_SUM_WAIT))
+  else $error("amu_ofm: jet list not %0d cycles before payload word 0", OFM_SUM_WAIT);
+
+  a_sums_in_time :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      ofm_sof_o[0] |-> $past(sum_valid_i))
+  else $error("amu_ofm: sum words not loaded in the cycle before frame word 0");
 
   a_retire_with_crc :
   assert property (@(posedge clk_i) disable iff (in_reset)

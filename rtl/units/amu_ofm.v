@@ -108,6 +108,8 @@ module amu_ofm (
   wire [OFM_LINKS*32-1:0] crc_now;
   wire [PAYLOAD_W-1:0] payload_slots;
   wire [OFM_W-1:0] header0_word;
+  wire sum_overflow;
+  wire event_sat;
   reg [OFM_LINKS*OFM_W-1:0] next_word;
   integer link;
   integer word;
@@ -182,10 +184,22 @@ module amu_ofm (
   end
 
   // HEADER AND PAYLOAD
+  genvar sum_word;
+  wire [OFM_SUM_SLOTS-1:0] sum_word_overflow;
+
+  generate
+    for (sum_word = 0; sum_word < OFM_SUM_SLOTS; sum_word = sum_word + 1) begin : g_sum_overflow
+      assign sum_word_overflow[sum_word] = sum_words_i[sum_word*CAND_W+SUM_OVF_BIT];
+    end
+  endgenerate
+
+  assign sum_overflow = |sum_word_overflow;
+  assign event_sat = queue_sat_q[queue_head_q] | sum_overflow;
+
   assign header0_word = {
     queue_restart_q[queue_head_q],
     |queue_errored_q[queue_head_q],
-    queue_sat_q[queue_head_q],
+    event_sat,
     queue_predicted_q[queue_head_q],
     queue_bank_q[queue_head_q],
     queue_cfgid_q[queue_head_q],
@@ -268,7 +282,7 @@ module amu_ofm (
       if (frame_pop) begin
         frame_sent_q <= !pop_dropped;
         frame_bank_q <= queue_bank_q[queue_head_q];
-        frame_sat_q  <= queue_sat_q[queue_head_q];
+        frame_sat_q  <= event_sat;
       end
     end
   end
