@@ -1,0 +1,20 @@
+// Binds the amu_sum checker to every instance
+
+bind amu_sum amu_sum_chk u_amu_sum_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cal_row_valid_i(cal_row_valid_i),
+    .cal_row_first_i(cal_row_first_i),
+    .cal_row_last_i (cal_row_last_i),
+    .cal_row_eta_i  (cal_row_eta_i),
+    .pus_row_valid_i(pus_row_valid_i),
+    .pus_row_first_i(pus_row_first_i),
+    .pus_row_last_i (pus_row_last_i),
+    .pus_row_eta_i  (pus_row_eta_i),
+    .met_valid      (met_valid),
+    .mht_valid      (mht_valid),
+    .polar_valid    (polar_valid),
+    .polar_is_mht   (polar_is_mht),
+    .sum_valid_o    (sum_valid_o),
+    .sum_words_o    (sum_words_o)
+);
