@@ -535,7 +535,7 @@ The towers are summed per column. After the last row the 72 column sums are
 read ``SUM_COL_GROUP`` (8) at a time over ``SUM_COL_STEPS`` (9) cycles, which
 gives S and the missing-ET products. One vectoring pipeline serves both
 missing vectors, one vector a cycle: a quadrant stage, six stages of two
-steps, a gain stage and an output stage. Missing ET enters it nine cycles
+steps, a gain stage and an output stage. Missing ET enters it eight cycles
 before missing HT.
 
 .. list-table:: Accumulator widths (two's complement for signed quantities)

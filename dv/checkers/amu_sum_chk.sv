@@ -21,7 +21,7 @@ module amu_sum_chk (
   `include "amu_defs.vh"
 
   localparam int POLAR_DLY = 8;  // vector in to magnitude and phase out
-  localparam int MET_TO_SUM = 10;  // missing-ET result to the loaded words
+  localparam int MET_TO_SUM = 9;  // missing-ET result to the loaded words
 
   logic in_reset;
   assign in_reset = !rst_ni;

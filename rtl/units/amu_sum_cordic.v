@@ -90,16 +90,19 @@ module amu_sum_cordic (
 
   // VECTORING STAGES
   // Slice 0 is the quadrant register, slice s + 1 the output of stage s.
+  // The last stage's y and the sign of x (never set) are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [(STAGES+1)*VEC_W-1:0] stage_x_q;
   reg [(STAGES+1)*VEC_W-1:0] stage_y_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg [(STAGES+1)*ANGLE_W-1:0] stage_z_q;
   reg [STAGES+1:0] stage_valid_q;
   reg [STAGES+1:0] stage_tag_q;
   reg [STAGES+1:0] stage_zero_q;
   reg [2*(STAGES+1)-1:0] stage_quadrant_q;
-  wire [(CORDIC_STEPS+1)*VEC_W-1:0] step_x;  // slice i + 1 after step i
-  wire [(CORDIC_STEPS+1)*VEC_W-1:0] step_y;
-  wire [(CORDIC_STEPS+1)*ANGLE_W-1:0] step_z;
+  wire [CORDIC_STEPS*VEC_W-1:0] step_x;  // slice i after step i
+  wire [CORDIC_STEPS*VEC_W-1:0] step_y;
+  wire [CORDIC_STEPS*ANGLE_W-1:0] step_z;
   integer stage;
 
   genvar step;
@@ -115,9 +118,9 @@ module amu_sum_cordic (
         assign y_now = stage_y_q[STAGE*VEC_W+:VEC_W];
         assign z_now = stage_z_q[STAGE*ANGLE_W+:ANGLE_W];
       end else begin : g_chained
-        assign x_now = step_x[step*VEC_W+:VEC_W];
-        assign y_now = step_y[step*VEC_W+:VEC_W];
-        assign z_now = step_z[step*ANGLE_W+:ANGLE_W];
+        assign x_now = step_x[(step-1)*VEC_W+:VEC_W];
+        assign y_now = step_y[(step-1)*VEC_W+:VEC_W];
+        assign z_now = step_z[(step-1)*ANGLE_W+:ANGLE_W];
       end
 
       wire signed [VEC_W-1:0] x_shifted = x_now >>> step;
@@ -125,9 +128,17 @@ module amu_sum_cordic (
       wire signed [ANGLE_W-1:0] angle = ATAN_TABLE[step*ANGLE_W+:ANGLE_W];
       wire turn_up = y_now[VEC_W-1];
 
-      assign step_x[(step+1)*VEC_W+:VEC_W] = turn_up ? x_now - y_shifted : x_now + y_shifted;
-      assign step_y[(step+1)*VEC_W+:VEC_W] = turn_up ? y_now + x_shifted : y_now - x_shifted;
-      assign step_z[(step+1)*ANGLE_W+:ANGLE_W] = turn_up ? z_now - angle : z_now + angle;
+      // Both turns are formed and one is picked by the sign, which comes last.
+      wire signed [VEC_W-1:0] x_up = x_now - y_shifted;
+      wire signed [VEC_W-1:0] x_down = x_now + y_shifted;
+      wire signed [VEC_W-1:0] y_up = y_now + x_shifted;
+      wire signed [VEC_W-1:0] y_down = y_now - x_shifted;
+      wire signed [ANGLE_W-1:0] z_up = z_now - angle;
+      wire signed [ANGLE_W-1:0] z_down = z_now + angle;
+
+      assign step_x[step*VEC_W+:VEC_W] = turn_up ? x_up : x_down;
+      assign step_y[step*VEC_W+:VEC_W] = turn_up ? y_up : y_down;
+      assign step_z[step*ANGLE_W+:ANGLE_W] = turn_up ? z_up : z_down;
     end
   endgenerate
 
@@ -136,9 +147,9 @@ module amu_sum_cordic (
     stage_y_q[0+:VEC_W]   <= y_start;
     stage_z_q[0+:ANGLE_W] <= {ANGLE_W{1'b0}};
     for (stage = 1; stage <= STAGES; stage = stage + 1) begin
-      stage_x_q[stage*VEC_W+:VEC_W] <= step_x[stage*CORDIC_STEPS_PER_STAGE*VEC_W+:VEC_W];
-      stage_y_q[stage*VEC_W+:VEC_W] <= step_y[stage*CORDIC_STEPS_PER_STAGE*VEC_W+:VEC_W];
-      stage_z_q[stage*ANGLE_W+:ANGLE_W] <= step_z[stage*CORDIC_STEPS_PER_STAGE*ANGLE_W+:ANGLE_W];
+      stage_x_q[stage*VEC_W+:VEC_W] <= step_x[(stage*CORDIC_STEPS_PER_STAGE-1)*VEC_W+:VEC_W];
+      stage_y_q[stage*VEC_W+:VEC_W] <= step_y[(stage*CORDIC_STEPS_PER_STAGE-1)*VEC_W+:VEC_W];
+      stage_z_q[stage*ANGLE_W+:ANGLE_W] <= step_z[(stage*CORDIC_STEPS_PER_STAGE-1)*ANGLE_W+:ANGLE_W];
     end
   end
 

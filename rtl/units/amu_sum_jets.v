@@ -20,10 +20,12 @@ module amu_sum_jets (
   `include "amu_defs.vh"
 
   localparam integer SLOT_W = 5;  // bits added by the 18 slots of a row
-  localparam integer PRODUCT_W = CAND_ET_W + TRIG_W;
-  localparam integer ROW_PRODUCT_W = PRODUCT_W + SLOT_W;
+  localparam integer HALF_W = CAND_ET_W / 2;
+  localparam integer PRODUCT_W = HALF_W + TRIG_W;  // half of the ET by a coefficient
+  localparam integer HALF_SUM_W = PRODUCT_W + SLOT_W;
+  localparam integer LOW_TO_TOTAL = SUM_MHT_ACC_W - HALF_SUM_W;
+  localparam integer HIGH_TO_TOTAL = SUM_MHT_ACC_W - HALF_SUM_W - HALF_W;
   localparam integer ROW_HT_W = CAND_ET_W + SLOT_W;
-  localparam integer ROW_TO_TOTAL = SUM_MHT_ACC_W - ROW_PRODUCT_W;
   localparam integer MHT_SHIFT = TRIG_FRAC - VEC_FRAC;
   localparam integer MHT_VEC_W = SUM_MHT_ACC_W - MHT_SHIFT;
 
@@ -58,9 +60,14 @@ module amu_sum_jets (
   reg [TRIG_W-1:0] jet_cos_q[0:JET_SLOTS-1];
   reg [TRIG_W-1:0] jet_sin_q[0:JET_SLOTS-1];
 
-  // STAGE 2: PRODUCTS AND ROW HT
-  reg signed [PRODUCT_W-1:0] product_cos_q[0:JET_SLOTS-1];
-  reg signed [PRODUCT_W-1:0] product_sin_q[0:JET_SLOTS-1];
+  // STAGE 2: HALF PRODUCTS AND ROW HT
+  // Each product is formed as the products of the two halves of the ET to
+  // fit the cycle. The halves are summed over the row apart and added in the
+  // event sum.
+  reg signed [PRODUCT_W-1:0] low_cos_q[0:JET_SLOTS-1];
+  reg signed [PRODUCT_W-1:0] low_sin_q[0:JET_SLOTS-1];
+  reg signed [PRODUCT_W-1:0] high_cos_q[0:JET_SLOTS-1];
+  reg signed [PRODUCT_W-1:0] high_sin_q[0:JET_SLOTS-1];
   reg [ROW_HT_W-1:0] product_ht_q;
   reg [ROW_HT_W-1:0] row_ht;
   integer jet;
@@ -72,6 +79,8 @@ module amu_sum_jets (
       wire [PHI_W-1:0] phi = row_cand_i[slot*CAND_W+CAND_PHI_LSB+:PHI_W];
       wire [TRIG_W-1:0] cos_value;
       wire [TRIG_W-1:0] sin_value;
+      wire signed [HALF_W:0] low_half = {1'b0, jet_et_q[slot][HALF_W-1:0]};
+      wire signed [HALF_W:0] high_half = {1'b0, jet_et_q[slot][CAND_ET_W-1:HALF_W]};
 
       amu_sum_trig u_trig (
           .phi_i(phi),
@@ -86,8 +95,10 @@ module amu_sum_jets (
       end
 
       always @(posedge clk_i) begin
-        product_cos_q[slot] <= $signed({1'b0, jet_et_q[slot]}) * $signed(jet_cos_q[slot]);
-        product_sin_q[slot] <= $signed({1'b0, jet_et_q[slot]}) * $signed(jet_sin_q[slot]);
+        low_cos_q[slot]  <= low_half * $signed(jet_cos_q[slot]);
+        low_sin_q[slot]  <= low_half * $signed(jet_sin_q[slot]);
+        high_cos_q[slot] <= high_half * $signed(jet_cos_q[slot]);
+        high_sin_q[slot] <= high_half * $signed(jet_sin_q[slot]);
       end
     end
   endgenerate
@@ -103,26 +114,36 @@ module amu_sum_jets (
     product_ht_q <= row_ht;
   end
 
-  // STAGE 3: ROW SUMS
-  reg signed [ROW_PRODUCT_W-1:0] row_cos_q;
-  reg signed [ROW_PRODUCT_W-1:0] row_sin_q;
+  // STAGE 3: ROW SUMS OF EACH HALF
+  reg signed [HALF_SUM_W-1:0] row_low_cos_q;
+  reg signed [HALF_SUM_W-1:0] row_low_sin_q;
+  reg signed [HALF_SUM_W-1:0] row_high_cos_q;
+  reg signed [HALF_SUM_W-1:0] row_high_sin_q;
   reg [ROW_HT_W-1:0] row_ht_q;
-  reg signed [ROW_PRODUCT_W-1:0] row_cos;
-  reg signed [ROW_PRODUCT_W-1:0] row_sin;
+  reg [HALF_SUM_W-1:0] row_low_cos;
+  reg [HALF_SUM_W-1:0] row_low_sin;
+  reg [HALF_SUM_W-1:0] row_high_cos;
+  reg [HALF_SUM_W-1:0] row_high_sin;
 
   always @(*) begin
-    row_cos = {ROW_PRODUCT_W{1'b0}};
-    row_sin = {ROW_PRODUCT_W{1'b0}};
+    row_low_cos  = {HALF_SUM_W{1'b0}};
+    row_low_sin  = {HALF_SUM_W{1'b0}};
+    row_high_cos = {HALF_SUM_W{1'b0}};
+    row_high_sin = {HALF_SUM_W{1'b0}};
     for (jet = 0; jet < JET_SLOTS; jet = jet + 1) begin
-      row_cos = row_cos + {{SLOT_W{product_cos_q[jet][PRODUCT_W-1]}}, product_cos_q[jet]};
-      row_sin = row_sin + {{SLOT_W{product_sin_q[jet][PRODUCT_W-1]}}, product_sin_q[jet]};
+      row_low_cos  = row_low_cos + {{SLOT_W{low_cos_q[jet][PRODUCT_W-1]}}, low_cos_q[jet]};
+      row_low_sin  = row_low_sin + {{SLOT_W{low_sin_q[jet][PRODUCT_W-1]}}, low_sin_q[jet]};
+      row_high_cos = row_high_cos + {{SLOT_W{high_cos_q[jet][PRODUCT_W-1]}}, high_cos_q[jet]};
+      row_high_sin = row_high_sin + {{SLOT_W{high_sin_q[jet][PRODUCT_W-1]}}, high_sin_q[jet]};
     end
   end
 
   always @(posedge clk_i) begin
-    row_cos_q <= row_cos;
-    row_sin_q <= row_sin;
-    row_ht_q  <= product_ht_q;
+    row_low_cos_q  <= row_low_cos;
+    row_low_sin_q  <= row_low_sin;
+    row_high_cos_q <= row_high_cos;
+    row_high_sin_q <= row_high_sin;
+    row_ht_q       <= product_ht_q;
   end
 
   // STAGE 4: EVENT SUMS
@@ -135,14 +156,22 @@ module amu_sum_jets (
   reg [3:1] stage_last_q;
 
   wire restart = stage_first_q[3];
-  wire signed [SUM_MHT_ACC_W-1:0] base_x = restart ? $signed({SUM_MHT_ACC_W{1'b0}}) : total_x_q;
-  wire signed [SUM_MHT_ACC_W-1:0] base_y = restart ? $signed({SUM_MHT_ACC_W{1'b0}}) : total_y_q;
+  wire [SUM_MHT_ACC_W-1:0] base_x = restart ? {SUM_MHT_ACC_W{1'b0}} : total_x_q;
+  wire [SUM_MHT_ACC_W-1:0] base_y = restart ? {SUM_MHT_ACC_W{1'b0}} : total_y_q;
   wire [SUM_HT_ACC_W-1:0] base_ht = restart ? {SUM_HT_ACC_W{1'b0}} : total_ht_q;
+  wire [SUM_MHT_ACC_W-1:0] low_x = {{LOW_TO_TOTAL{row_low_cos_q[HALF_SUM_W-1]}}, row_low_cos_q};
+  wire [SUM_MHT_ACC_W-1:0] low_y = {{LOW_TO_TOTAL{row_low_sin_q[HALF_SUM_W-1]}}, row_low_sin_q};
+  wire [SUM_MHT_ACC_W-1:0] high_x = {
+    {HIGH_TO_TOTAL{row_high_cos_q[HALF_SUM_W-1]}}, row_high_cos_q, {HALF_W{1'b0}}
+  };
+  wire [SUM_MHT_ACC_W-1:0] high_y = {
+    {HIGH_TO_TOTAL{row_high_sin_q[HALF_SUM_W-1]}}, row_high_sin_q, {HALF_W{1'b0}}
+  };
 
   always @(posedge clk_i) begin
     if (stage_valid_q[3]) begin
-      total_x_q  <= base_x - {{ROW_TO_TOTAL{row_cos_q[ROW_PRODUCT_W-1]}}, row_cos_q};
-      total_y_q  <= base_y - {{ROW_TO_TOTAL{row_sin_q[ROW_PRODUCT_W-1]}}, row_sin_q};
+      total_x_q  <= base_x - low_x - high_x;
+      total_y_q  <= base_y - low_y - high_y;
       total_ht_q <= base_ht + {{(SUM_HT_ACC_W - ROW_HT_W) {1'b0}}, row_ht_q};
     end
   end

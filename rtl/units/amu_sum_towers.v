@@ -24,8 +24,12 @@ module amu_sum_towers (
   localparam [STEP_W-1:0] LAST_STEP = LAST_STEP_INDEX[STEP_W-1:0];
   localparam integer MET_SHIFT = TRIG_FRAC + CAL_FRAC_W - VEC_FRAC;
   localparam integer MET_VEC_W = SUM_MET_ACC_W - MET_SHIFT;
-  localparam integer PRODUCT_W = SUM_COL_W + TRIG_W;
-  localparam integer GROUP_PRODUCT_W = PRODUCT_W + GROUP_SHIFT;
+  localparam integer PART_W = 8;
+  localparam integer PARTS = SUM_COL_W / PART_W;
+  localparam integer PRODUCT_W = PART_W + TRIG_W;  // part of a column by a coefficient
+  localparam integer PART_SUM_W = PRODUCT_W + GROUP_SHIFT;
+  localparam integer GROUP_PRODUCT_W = SUM_COL_W + TRIG_W + GROUP_SHIFT;
+  localparam integer PART_TO_GROUP = GROUP_PRODUCT_W - PART_SUM_W;
   localparam integer GROUP_COL_W = SUM_COL_W + GROUP_SHIFT;
   localparam integer GROUP_TO_TOTAL = SUM_MET_ACC_W - GROUP_PRODUCT_W;
   localparam integer ET_ROUND_W = SUM_ET_ACC_W - CAL_FRAC_W;
@@ -85,16 +89,24 @@ module amu_sum_towers (
     end
   end
 
-  // STAGE 1: PRODUCTS
-  wire [PHI_W-1:0] group_base = {read_step_q, {GROUP_SHIFT{1'b0}}};
-  reg product_valid_q;
-  reg product_first_q;
-  reg product_last_q;
-  reg signed [PRODUCT_W-1:0] product_cos_q[0:SUM_COL_GROUP-1];
-  reg signed [PRODUCT_W-1:0] product_sin_q[0:SUM_COL_GROUP-1];
+  // COEFFICIENTS
+  // The coefficients of the next group are looked up a cycle ahead, so that
+  // the table is off the product path.
+  wire [STEP_W-1:0] next_step = read_busy_q ? read_step_q + 1'b1 : {STEP_W{1'b0}};
+  wire [PHI_W-1:0] next_base = {next_step, {GROUP_SHIFT{1'b0}}};
+  reg [TRIG_W-1:0] coef_cos_q[0:SUM_COL_GROUP-1];
+  reg [TRIG_W-1:0] coef_sin_q[0:SUM_COL_GROUP-1];
+
+  // STAGE 1: PART PRODUCTS
+  // Each column sum is cut into PARTS parts of PART_W bits, and each part is
+  // multiplied on its own to fit the cycle. The parts are added back in
+  // stage 3.
+  reg signed [PRODUCT_W-1:0] part_cos_q[0:SUM_COL_GROUP*PARTS-1];
+  reg signed [PRODUCT_W-1:0] part_sin_q[0:SUM_COL_GROUP*PARTS-1];
   reg [SUM_COL_W-1:0] product_col_q[0:SUM_COL_GROUP-1];
 
   genvar member;
+  genvar part;
   generate
     for (member = 0; member < SUM_COL_GROUP; member = member + 1) begin : g_member
       localparam [PHI_W-1:0] OFFSET = member;
@@ -102,48 +114,90 @@ module amu_sum_towers (
       wire [TRIG_W-1:0] sin_value;
 
       amu_sum_trig u_trig (
-          .phi_i(group_base | OFFSET),
+          .phi_i(next_base | OFFSET),
           .cos_o(cos_value),
           .sin_o(sin_value)
       );
 
       always @(posedge clk_i) begin
-        product_cos_q[member] <= $signed({1'b0, column_q[member]}) * $signed(cos_value);
-        product_sin_q[member] <= $signed({1'b0, column_q[member]}) * $signed(sin_value);
+        coef_cos_q[member] <= cos_value;
+        coef_sin_q[member] <= sin_value;
         product_col_q[member] <= column_q[member];
+      end
+
+      for (part = 0; part < PARTS; part = part + 1) begin : g_part
+        wire signed [PART_W:0] piece = {1'b0, column_q[member][part*PART_W+:PART_W]};
+
+        always @(posedge clk_i) begin
+          part_cos_q[member*PARTS+part] <= piece * $signed(coef_cos_q[member]);
+          part_sin_q[member*PARTS+part] <= piece * $signed(coef_sin_q[member]);
+        end
       end
     end
   endgenerate
 
-  // STAGE 2: GROUP SUMS
+  // STAGE 2: SUMS OF EACH PART OVER THE GROUP
+  reg signed [PART_SUM_W-1:0] part_sum_cos_q[0:PARTS-1];
+  reg signed [PART_SUM_W-1:0] part_sum_sin_q[0:PARTS-1];
+  reg [GROUP_COL_W-1:0] part_col_q;
+  reg [PART_SUM_W-1:0] part_sum_cos[0:PARTS-1];
+  reg [PART_SUM_W-1:0] part_sum_sin[0:PARTS-1];
+  reg [GROUP_COL_W-1:0] part_col;
+  integer index;
+  integer piece_index;
+
+  always @(*) begin
+    part_col = {GROUP_COL_W{1'b0}};
+    for (index = 0; index < SUM_COL_GROUP; index = index + 1) begin
+      part_col = part_col + {{GROUP_SHIFT{1'b0}}, product_col_q[index]};
+    end
+    for (piece_index = 0; piece_index < PARTS; piece_index = piece_index + 1) begin
+      part_sum_cos[piece_index] = {PART_SUM_W{1'b0}};
+      part_sum_sin[piece_index] = {PART_SUM_W{1'b0}};
+      for (index = 0; index < SUM_COL_GROUP; index = index + 1) begin
+        part_sum_cos[piece_index] = part_sum_cos[piece_index]
+            + {{GROUP_SHIFT{part_cos_q[index*PARTS+piece_index][PRODUCT_W-1]}},
+               part_cos_q[index*PARTS+piece_index]};
+        part_sum_sin[piece_index] = part_sum_sin[piece_index]
+            + {{GROUP_SHIFT{part_sin_q[index*PARTS+piece_index][PRODUCT_W-1]}},
+               part_sin_q[index*PARTS+piece_index]};
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    for (piece_index = 0; piece_index < PARTS; piece_index = piece_index + 1) begin
+      part_sum_cos_q[piece_index] <= part_sum_cos[piece_index];
+      part_sum_sin_q[piece_index] <= part_sum_sin[piece_index];
+    end
+    part_col_q <= part_col;
+  end
+
+  // STAGE 3: GROUP SUMS
   reg group_valid_q;
   reg group_first_q;
   reg group_last_q;
   reg signed [GROUP_PRODUCT_W-1:0] group_cos_q;
   reg signed [GROUP_PRODUCT_W-1:0] group_sin_q;
   reg [GROUP_COL_W-1:0] group_col_q;
-  reg signed [GROUP_PRODUCT_W-1:0] group_cos;
-  reg signed [GROUP_PRODUCT_W-1:0] group_sin;
-  reg [GROUP_COL_W-1:0] group_col;
-  integer index;
+  reg [GROUP_PRODUCT_W-1:0] group_cos;
+  reg [GROUP_PRODUCT_W-1:0] group_sin;
 
   always @(*) begin
     group_cos = {GROUP_PRODUCT_W{1'b0}};
     group_sin = {GROUP_PRODUCT_W{1'b0}};
-    group_col = {GROUP_COL_W{1'b0}};
-    for (index = 0; index < SUM_COL_GROUP; index = index + 1) begin
-      group_cos = group_cos
-          + {{GROUP_SHIFT{product_cos_q[index][PRODUCT_W-1]}}, product_cos_q[index]};
-      group_sin = group_sin
-          + {{GROUP_SHIFT{product_sin_q[index][PRODUCT_W-1]}}, product_sin_q[index]};
-      group_col = group_col + {{GROUP_SHIFT{1'b0}}, product_col_q[index]};
+    for (piece_index = 0; piece_index < PARTS; piece_index = piece_index + 1) begin
+      group_cos = group_cos + ({{PART_TO_GROUP{part_sum_cos_q[piece_index][PART_SUM_W-1]}},
+                                part_sum_cos_q[piece_index]} << (piece_index * PART_W));
+      group_sin = group_sin + ({{PART_TO_GROUP{part_sum_sin_q[piece_index][PART_SUM_W-1]}},
+                                part_sum_sin_q[piece_index]} << (piece_index * PART_W));
     end
   end
 
   always @(posedge clk_i) begin
     group_cos_q <= group_cos;
     group_sin_q <= group_sin;
-    group_col_q <= group_col;
+    group_col_q <= part_col_q;
   end
 
   // STAGE 3: EVENT SUMS
@@ -153,12 +207,8 @@ module amu_sum_towers (
   reg signed [SUM_MET_ACC_W-1:0] total_y_q;
   reg [SUM_ET_ACC_W-1:0] total_et_q;
 
-  wire signed [SUM_MET_ACC_W-1:0] base_x = group_first_q ? $signed(
-      {SUM_MET_ACC_W{1'b0}}
-  ) : total_x_q;
-  wire signed [SUM_MET_ACC_W-1:0] base_y = group_first_q ? $signed(
-      {SUM_MET_ACC_W{1'b0}}
-  ) : total_y_q;
+  wire [SUM_MET_ACC_W-1:0] base_x = group_first_q ? {SUM_MET_ACC_W{1'b0}} : total_x_q;
+  wire [SUM_MET_ACC_W-1:0] base_y = group_first_q ? {SUM_MET_ACC_W{1'b0}} : total_y_q;
   wire [SUM_ET_ACC_W-1:0] base_et = group_first_q ? {SUM_ET_ACC_W{1'b0}} : total_et_q;
 
   always @(posedge clk_i) begin
@@ -190,11 +240,21 @@ module amu_sum_towers (
   end
 
   // PIPELINE CONTROL
+  reg product_valid_q;
+  reg product_first_q;
+  reg product_last_q;
+  reg part_valid_q;
+  reg part_first_q;
+  reg part_last_q;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_valid_q <= 1'b0;
       product_first_q <= 1'b0;
       product_last_q  <= 1'b0;
+      part_valid_q    <= 1'b0;
+      part_first_q    <= 1'b0;
+      part_last_q     <= 1'b0;
       group_valid_q   <= 1'b0;
       group_first_q   <= 1'b0;
       group_last_q    <= 1'b0;
@@ -204,9 +264,12 @@ module amu_sum_towers (
       product_valid_q <= read_busy_q;
       product_first_q <= read_busy_q && read_step_q == {STEP_W{1'b0}};
       product_last_q  <= read_busy_q && read_step_q == LAST_STEP;
-      group_valid_q   <= product_valid_q;
-      group_first_q   <= product_first_q;
-      group_last_q    <= product_last_q;
+      part_valid_q    <= product_valid_q;
+      part_first_q    <= product_first_q;
+      part_last_q     <= product_last_q;
+      group_valid_q   <= part_valid_q;
+      group_first_q   <= part_first_q;
+      group_last_q    <= part_last_q;
       total_valid_q   <= group_valid_q && group_last_q;
       vec_valid_o     <= total_valid_q;
     end
