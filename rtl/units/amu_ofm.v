@@ -244,13 +244,15 @@ module amu_ofm (
   end
 
   // LINK CRC
+  // The accumulator is loaded with the initial value when the frame starts,
+  // so no select lies between it and the CRC tree.
   genvar crc_link;
   generate
     for (crc_link = 0; crc_link < OFM_LINKS; crc_link = crc_link + 1) begin : g_crc
       amu_crc32 #(
           .DATA_W(OFM_W)
       ) u_crc (
-          .crc_i (frame_word_q[0] ? CRC_INIT : crc_acc_q[crc_link*32+:32]),
+          .crc_i (crc_acc_q[crc_link*32+:32]),
           .data_i(out_data_q[crc_link*OFM_W+:OFM_W]),
           .crc_o (crc_now[crc_link*32+:32])
       );
@@ -258,7 +260,7 @@ module amu_ofm (
   endgenerate
 
   always @(posedge clk_i) begin
-    crc_acc_q <= crc_now;
+    crc_acc_q <= frame_pop ? {OFM_LINKS{CRC_INIT}} : crc_now;
   end
 
   // SEQUENCE
