@@ -38,11 +38,12 @@ endif
 reconfig-long:
 	$(TEST_RUNNER) -j $(JOBS) --tests-file tests_long top
 
-# calibrated jet ET against a double-precision model, both builds
+# jet ET, ET, HT, missing ET and missing HT against a double-precision model, both builds
+ACCURACY_DUMPS := $(foreach build,large small,$(foreach test,accuracy sum_accuracy,build/test/top/$(build)/$(test).dump))
+
 accuracy:
-	$(TEST_RUNNER) -j $(JOBS) --only accuracy top
-	python3 dv/scripts/accuracy.py build/test/top/large/accuracy.dump
-	python3 dv/scripts/accuracy.py build/test/top/small/accuracy.dump
+	$(TEST_RUNNER) -j $(JOBS) --only accuracy,sum_accuracy top
+	@status=0; for dump in $(ACCURACY_DUMPS); do python3 dv/scripts/accuracy.py $$dump || status=1; done; exit $$status
 
 # every planted fault of dv/mutants/mutants.tsv
 mutants:

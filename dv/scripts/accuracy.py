@@ -13,6 +13,13 @@ JET_MAX = 0xFFFF
 TOWER_SAT_RAW = 511
 LIMIT = 1.0
 MAX_PRINTED = 20
+SUM_MAX = 0xFFFF
+PHASE_BINS = 144
+BIN_DEGREES = 2.5
+MAGNITUDE_LSB = 2.0
+MAGNITUDE_FRACTION = 0.005
+PHASE_FLOOR = 4.0
+ZERO = 1e-9
 
 
 class DumpError(Exception):
@@ -84,11 +91,20 @@ def read_dump(path):
                 else:
                     raw[row] = numbers(words[2:], NUM_PHI, where)
             index += 4
-        if index + 1 >= len(lines) or lines[index][1][0] != "jets" or \
-                lines[index + 1][1] != ["end"]:
-            raise DumpError(f"event at line {event['line']}: jet list or end missing")
+        if index + 3 >= len(lines) or lines[index][1][0] != "jets" or \
+                lines[index + 1][1][0] != "sums" or lines[index + 2][1][0] != "sum_words" or \
+                lines[index + 3][1] != ["end"]:
+            raise DumpError(f"event at line {event['line']}: jet list, sums or end missing")
         event["jets"] = numbers(lines[index][1][1:], top_n, f"line {lines[index][0]}", 16)
-        index += 2
+        number, words = lines[index + 1]
+        if len(words) != 9 or words[1::3] != ["sum_eta", "ht_eta", "ht_thr"]:
+            raise DumpError(f"line {number}: bad sums line")
+        event["sum_eta"] = numbers(words[2:4], 2, f"line {number}")
+        event["ht_eta"] = numbers(words[5:7], 2, f"line {number}")
+        event["ht_thr"] = numbers(words[8:9], 1, f"line {number}")[0]
+        number, words = lines[index + 2]
+        event["sum_words"] = numbers(words[1:], 4, f"line {number}", 16)
+        index += 4
         if raw.min() < 0 or raw.max() > TOWER_SAT_RAW:
             raise DumpError(f"event at line {event['line']}: raw ET out of range")
         event.update(cal=cal, jcal=jcal, mask=mask, raw=raw)
@@ -157,6 +173,152 @@ def expected_jet(event, et, saturated, eta, phi):
     return calibrate_jet(total, jcal[:, 0], jcal[:, 1], jcal[:, 2])
 
 
+def shifted(padded, rows, row_shift, phi_shift):
+    """Towers at (eta + row_shift, phi + phi_shift) for every eta, phi of the grid."""
+    return np.roll(padded[REACH + row_shift:REACH + row_shift + rows], -phi_shift, axis=1)
+
+
+def find_jets(event, et, saturated):
+    """Every jet of the event as (eta, phi, integer ET), by the seed rule in ET units."""
+    rows = et.shape[0]
+    padded = np.zeros((rows + 2 * REACH, NUM_PHI))
+    padded[REACH:REACH + rows] = et
+    seed = et >= event["seed_thr"]
+    for row_shift in range(1, HALF + 1):
+        for phi_shift in range(-HALF, HALF + 1):
+            seed &= et > shifted(padded, rows, row_shift, phi_shift)
+            seed &= et >= shifted(padded, rows, -row_shift, phi_shift)
+    top = np.ones(et.shape, dtype=bool)
+    flat = np.zeros(et.shape, dtype=bool)
+    for k in range(1, HALF + 1):
+        top &= (et >= np.roll(et, -k, axis=1)) & (et >= np.roll(et, k, axis=1))
+        flat |= et == np.roll(et, -k, axis=1)
+    clean = top & ~flat
+    last_top = NUM_PHI - 1 - np.argmax(top[:, ::-1], axis=1)
+    fallback = ~clean.any(axis=1)[:, None] & (np.arange(NUM_PHI)[None, :] == last_top[:, None])
+    seed &= top & (~flat | fallback)
+    jets = []
+    for eta, phi in zip(*np.nonzero(seed)):
+        value = expected_jet(event, et, saturated, int(eta), int(phi))
+        integer = JET_MAX if value is None else min(JET_MAX, int(np.floor(value + 0.5)))
+        jets.append((int(eta), int(phi), integer, value))
+    return jets
+
+
+def in_range(eta, limits):
+    return limits[0] <= eta <= limits[1]
+
+
+def missing_vector(weights, phis):
+    """Magnitude and phase in degrees of minus the vector sum, in double precision."""
+    angle = np.radians((np.asarray(phis, dtype=float) + 0.5) * 5.0)
+    x = -np.sum(np.asarray(weights, dtype=float) * np.cos(angle))
+    y = -np.sum(np.asarray(weights, dtype=float) * np.sin(angle))
+    if abs(x) < ZERO and abs(y) < ZERO:
+        return 0.0, None
+    return float(np.hypot(x, y)), float(np.degrees(np.arctan2(y, x)) % 360.0)
+
+
+class SumFigures:
+    """Worst figures of one missing sum over a dump."""
+
+    def __init__(self, name):
+        self.name = name
+        self.checked = 0
+        self.phase_checked = 0
+        self.below_floor = 0
+        self.zero = 0
+        self.overflow = 0
+        self.worst_error = 0.0
+        self.worst_relative = 0.0
+        self.worst_margin = 0.0
+        self.worst_bins = 0
+
+    def check(self, where, word, magnitude, phase, misses):
+        value = word & 0xFFFF
+        bin_seen = (word >> 16) & 0xFF
+        flag = (word >> 24) & 1
+        where = f"{where} {self.name} 0x{word:08x}"
+        if word >> 25 or bin_seen >= PHASE_BINS:
+            misses.append(f"{where}: not a sum word")
+            return
+        tolerance = max(MAGNITUDE_LSB, MAGNITUDE_FRACTION * magnitude)
+        if flag:
+            self.overflow += 1
+            if value != SUM_MAX or magnitude + tolerance < SUM_MAX:
+                misses.append(f"{where}: overflow, double model {magnitude:.4f}")
+        elif magnitude - tolerance > SUM_MAX:
+            misses.append(f"{where}: no overflow, double model {magnitude:.4f}")
+            return
+        else:
+            self.checked += 1
+            error = abs(value - magnitude)
+            self.worst_error = max(self.worst_error, error)
+            if magnitude > 0:
+                self.worst_relative = max(self.worst_relative, error / magnitude)
+            self.worst_margin = max(self.worst_margin, error / tolerance)
+            if error > tolerance:
+                misses.append(f"{where}: magnitude {value}, double model {magnitude:.4f}")
+        if phase is None:
+            self.zero += 1
+            if value != 0 or bin_seen != 0:
+                misses.append(f"{where}: zero vector, expected magnitude 0 and bin 0")
+            return
+        if magnitude < PHASE_FLOOR:
+            self.below_floor += 1
+            return
+        self.phase_checked += 1
+        expected_bin = int(phase // BIN_DEGREES) % PHASE_BINS
+        distance = abs(bin_seen - expected_bin)
+        distance = min(distance, PHASE_BINS - distance)
+        self.worst_bins = max(self.worst_bins, distance)
+        if distance > 1:
+            misses.append(f"{where}: bin {bin_seen}, double model {phase:.4f} degrees "
+                          f"(bin {expected_bin})")
+
+    def figure(self):
+        return (f"FIGURE accuracy {self.name} checked={self.checked} "
+                f"max_error={self.worst_error:.4f} LSB "
+                f"max_relative={100.0 * self.worst_relative:.4f} % "
+                f"max_of_limit={self.worst_margin:.4f} "
+                f"phase_checked={self.phase_checked} max_phase_bins={self.worst_bins} "
+                f"below_floor={self.below_floor} zero={self.zero} overflow={self.overflow}")
+
+
+def check_scalar(where, name, word, expected, misses):
+    """ET and HT are exact: the sum rounded half up, limited with the overflow bit."""
+    rounded = int(np.floor(expected + 0.5))
+    value = word & 0xFFFF
+    flag = (word >> 24) & 1
+    where = f"{where} {name} 0x{word:08x}"
+    if word >> 25 or (word >> 16) & 0xFF:
+        misses.append(f"{where}: not a scalar sum word")
+    elif flag != (rounded > SUM_MAX) or value != min(rounded, SUM_MAX):
+        misses.append(f"{where}: {value} overflow {flag}, double model {expected:.4f}")
+
+
+def check_sums(event, et, jets, figures, misses):
+    rows = et.shape[0]
+    where = f"event {event['number']}"
+    towers = np.array([in_range(eta, event["sum_eta"]) for eta in range(rows)])
+    columns = et[towers].sum(axis=0)
+    words = event["sum_words"]
+    check_scalar(where, "ET", words[0], float(columns.sum()), misses)
+    magnitude, phase = missing_vector(columns, range(NUM_PHI))
+    figures[0].check(where, words[2], magnitude, phase, misses)
+
+    kept = [(phi, integer) for eta, phi, integer, _ in jets
+            if integer >= event["ht_thr"] and in_range(eta, event["ht_eta"])]
+    check_scalar(where, "HT", words[1], float(sum(integer for _, integer in kept)), misses)
+    magnitude, phase = missing_vector([integer for _, integer in kept], [phi for phi, _ in kept])
+    figures[1].check(where, words[3], magnitude, phase, misses)
+
+
+def listed_order(jets, top_n):
+    ordered = sorted((jet for jet in jets if jet[2] > 0), key=lambda jet: (-jet[2], jet[0], jet[1]))
+    return [(eta, phi) for eta, phi, _, _ in ordered[:top_n]]
+
+
 def main():
     if len(sys.argv) != 2:
         print("usage: dv/scripts/accuracy.py DUMP", file=sys.stderr)
@@ -172,8 +334,15 @@ def main():
     saturated_windows = 0
     worst = 0.0
     misses = []
+    figures = [SumFigures("missing_et"), SumFigures("missing_ht")]
     for event in events:
         et, saturated = calibrate_towers(event)
+        jets = find_jets(event, et, saturated)
+        check_sums(event, et, jets, figures, misses)
+        listed = [((word >> 16) & 0x3F, (word >> 22) & 0x7F) for word in event["jets"] if word]
+        if listed != listed_order(jets, len(event["jets"])):
+            misses.append(f"event {event['number']}: jet list positions {listed}, "
+                          f"double model {listed_order(jets, len(event['jets']))}")
         for word in event["jets"]:
             if word == 0:
                 continue
@@ -203,10 +372,16 @@ def main():
         print(f"MISS   {miss}")
     print(f"accuracy: {path}: {len(events)} events, {checked} jets checked, "
           f"{saturated_windows} saturated windows, {len(misses)} misses")
+    print(f"FIGURE accuracy jets={checked} max_error={worst:.4f} LSB")
+    for figure in figures:
+        print(figure.figure())
     if checked == 0:
         print("accuracy: no jet checked")
         return 2
-    print(f"FIGURE accuracy jets={checked} max_error={worst:.4f} LSB")
+    for figure in figures:
+        if figure.checked == 0 or figure.phase_checked == 0:
+            print(f"accuracy: no {figure.name} magnitude or phase checked")
+            return 2
     return 1 if misses else 0
 
 

@@ -288,7 +288,7 @@ module tb_top;
 
     bcid = (tx_orbit_slot * SLOT_CROSSINGS) % ORBIT_CROSSINGS;
     number = tx_base + 32'(tx_slot);
-    if (accuracy_grid) accuracy_random_grid();
+    if (accuracy_grid) accuracy_event_grid();
     else if (!fixed_grid) random_grid();
     for (int l = 0; l < NUM_LINKS; l++) begin
       if (!link_on[l]) continue;

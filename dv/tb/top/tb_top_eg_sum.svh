@@ -457,13 +457,152 @@
     finish_test(40);
   endtask
 
+  // SUM ACCURACY
+
+  bit sum_directed = 0;
+  int sum_pattern = 0;
+
+  function automatic void accuracy_event_grid();
+    if (sum_directed && $urandom_range(5) != 0) sum_directed_grid();
+    else accuracy_random_grid();
+  endfunction
+
+  // Sum ranges and threshold of the event, and the frame's sum words
+  function automatic void dump_sums(amu_event ev);
+    $fdisplay(dump_file, "sums sum_eta %0d %0d ht_eta %0d %0d ht_thr %0d", ev.cfg.sum_first,
+              ev.cfg.sum_last, ev.cfg.ht_first, ev.cfg.ht_last, ev.cfg.ht_thr);
+    $fdisplay(dump_file, "sum_words %08h %08h %08h %08h", frame_slot(frame_words, OFM_SUM_SLOT0),
+              frame_slot(frame_words, OFM_SUM_SLOT0 + 1), frame_slot(frame_words, OFM_SUM_SLOT0 + 2),
+              frame_slot(frame_words, OFM_SUM_SLOT0 + 3));
+  endfunction
+
+  function automatic void clear_towers();
+    foreach (grid[r, p]) grid[r][p] = {$urandom_range(127), 9'h0};
+  endfunction
+
+  function automatic void add_et(int eta, int phi, int et);
+    grid[eta][(phi%NUM_PHI+NUM_PHI)%NUM_PHI][8:0] = 9'(et);
+  endfunction
+
+  // Missing vectors on and beside every bin edge, on the axes, small, cancelling and at full
+  // scale. Tower angles fall on odd edges and equal neighbours on even ones.
+  function automatic void sum_directed_grid();
+    int kind = sum_pattern % 8;
+    int step = sum_pattern / 8;
+    int axes[4] = '{71, 17, 35, 53};
+    int phi = step % NUM_PHI;
+    int eta = $urandom_range(NUM_ROWS - 1);
+    int value = $urandom_range(20, 300);
+    int rows;
+    sum_pattern++;
+    clear_towers();
+    case (kind)
+      0: begin
+        repeat ($urandom_range(1, 3)) add_et($urandom_range(NUM_ROWS - 1), phi, value);
+      end
+      1: begin
+        if (step % 4 == 0) phi = axes[(step/4)%4];
+        add_et(eta, phi, value);
+        add_et(eta, phi + 1, value);
+      end
+      2: begin
+        phi = $urandom_range(NUM_PHI - 1);
+        add_et(eta, phi, value);
+        if ($urandom_range(1)) add_et(eta, phi + 1, value + (($urandom_range(1) == 0) ? 1 : -1));
+        else add_et(eta, phi + ($urandom_range(1) ? 1 : -1), $urandom_range(1, 2));
+      end
+      3: begin
+        if ($urandom_range(2) == 0) begin
+          add_et(eta, phi, value);
+          add_et(eta, phi + NUM_PHI / 2, value);
+        end else
+          repeat ($urandom_range(1, 3))
+            add_et($urandom_range(NUM_ROWS - 1), $urandom_range(NUM_PHI - 1), $urandom_range(1, 3));
+      end
+      4: begin
+        rows = $urandom_range(2, NUM_ROWS);
+        phi = $urandom_range(NUM_PHI - 1);
+        for (int r = 0; r < rows; r++)
+          for (int k = 0; k < NUM_PHI / 2; k++) add_et(r, phi + k, $urandom_range(150, 510));
+      end
+      5: add_et(eta, phi, value);
+      6: begin
+        add_et(eta, phi, value);
+        add_et(eta, phi + WIN_HALF + 1, value);
+      end
+      default: begin
+        if (step % 2 == 0) begin
+          add_et(eta, phi, value);
+          add_et(eta, phi + NUM_PHI / 2, value);
+        end else
+          for (int k = 0; k < NUM_PHI / 2; k += WIN_HALF + 1)
+            for (int r = 0; r < NUM_ROWS; r += 2 * WIN_HALF + 1) add_et(r, phi + k, TWR_ET_SAT);
+      end
+    endcase
+  endfunction
+
+  // Full ranges and a low HT threshold in most banks, so that the directed events count
+  function automatic amu_bank sum_accuracy_bank(bit pus_mode);
+    amu_bank image = accuracy_bank(pus_mode);
+    if ($urandom_range(3) != 0) begin
+      image.set(reg_address("B_SUM_ETA"), {16'h0, 2'b00, 6'd63, 2'b00, 6'd0});
+      image.set(reg_address("B_HT_ETA"), {16'h0, 2'b00, 6'd63, 2'b00, 6'd0});
+      image.set(reg_address("B_HT_THR"), $urandom_range(0, 5));
+    end
+    return image;
+  endfunction
+
+  // Directed and random events under four banks, dumped for dv/scripts/accuracy.py
+  task automatic test_sum_accuracy();
+    string path;
+    int slots = 160;
+    int outcome;
+    bit [31:0] number;
+
+`ifdef AMU_BUILD_LARGE
+    path = "build/test/top/large/sum_accuracy.dump";
+`else
+    path = "build/test/top/small/sum_accuracy.dump";
+`endif
+    void'($value$plusargs("dump=%s", path));
+    void'($value$plusargs("slots=%d", slots));
+    watchdog_cycles = 100000 + 4 * slots * SLOT_CYCLES * 2;
+    dump_file = $fopen(path, "w");
+    if (dump_file == 0) begin
+      fail($sformatf("cannot write the dump %s", path));
+      finish_test(0);
+    end
+    $fdisplay(dump_file, "accuracy rows %0d phi %0d top_n %0d", NUM_ROWS, NUM_PHI, TOP_N);
+
+    accuracy_grid = 1;
+    sum_directed = 1;
+    bring_up(sum_accuracy_bank(1));
+    fault_per_mille = 2;
+    wait_slots(slots);
+    for (int i = 0; i < 3; i++) begin
+      fill_shadow(sum_accuracy_bank(i % 2), 0);
+      number = number_at(slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 4));
+      commit(number);
+      wait_commit_done(outcome);
+      expect_value("outcome", outcome, OUTCOME_SWITCHED);
+      wait_slots(slots);
+    end
+
+    $fdisplay(dump_file, "end_of_dump %0d", dumped_events);
+    $fclose(dump_file);
+    dump_file = 0;
+    $display("accuracy dump %s, %0d events, %0d directed patterns", path, dumped_events,
+             sum_pattern);
+    finish_test(4 * slots);
+  endtask
+
   // DISPATCH
 
   function automatic bit eg_sum_test(string name);
     case (name)
       "eg_plateau_wrap", "eg_had_max", "eg_thresholds", "eg_et_bins", "eg_eta_edges",
           "eg_saturated_masked", "eg_bank_switch", "sum_saturated", "sum_overflow", "sum_ranges",
-          "sum_ht_threshold", "sum_bank_switch":
+          "sum_ht_threshold", "sum_bank_switch", "sum_accuracy":
       return 1;
       default: return 0;
     endcase
@@ -483,6 +622,7 @@
       "sum_ranges": test_sum_ranges();
       "sum_ht_threshold": test_sum_ht_threshold();
       "sum_bank_switch": test_sum_bank_switch();
+      "sum_accuracy": test_sum_accuracy();
       default: ;
     endcase
   endtask

@@ -721,6 +721,7 @@
     line = "jets";
     foreach (last_jets[i]) line = $sformatf("%s %08h", line, last_jets[i]);
     $fdisplay(dump_file, "%s", line);
+    dump_sums(ev);
     $fdisplay(dump_file, "end");
     dumped_events++;
   endfunction
