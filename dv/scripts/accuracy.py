@@ -254,7 +254,7 @@ class SumFigures:
             self.checked += 1
             error = abs(value - magnitude)
             self.worst_error = max(self.worst_error, error)
-            if magnitude > 0:
+            if MAGNITUDE_FRACTION * magnitude >= MAGNITUDE_LSB:
                 self.worst_relative = max(self.worst_relative, error / magnitude)
             self.worst_margin = max(self.worst_margin, error / tolerance)
             if error > tolerance:
@@ -279,7 +279,7 @@ class SumFigures:
     def figure(self):
         return (f"FIGURE accuracy {self.name} checked={self.checked} "
                 f"max_error={self.worst_error:.4f} LSB "
-                f"max_relative={100.0 * self.worst_relative:.4f} % "
+                f"max_relative={100.0 * self.worst_relative:.4f} % (from 400 LSB) "
                 f"max_of_limit={self.worst_margin:.4f} "
                 f"phase_checked={self.phase_checked} max_phase_bins={self.worst_bins} "
                 f"below_floor={self.below_floor} zero={self.zero} overflow={self.overflow}")

@@ -104,9 +104,20 @@
   endtask
 
   task automatic test_latency();
+    // figures of the latency table in interface.rst
+`ifdef AMU_BUILD_LARGE
+    int table_fixed = 46;
+    int table_actual = 62;
+`else
+    int table_fixed = 44;
+    int table_actual = 60;
+`endif
     bring_up(identity_bank(15'h0042, 1, 0), LNK_SKEW_MAX);
     wait_slots(22);
     $display("LATENCY fixed=%0d actual=%0d", latency_fixed, latency_actual);
+    expect_value("fixed latency against the latency table", latency_fixed, table_fixed);
+    expect_value("latency at the earliest arrival against the latency table", latency_actual,
+                 table_actual);
     if (latency_fixed > LATENCY_FIXED_MAX)
       fail($sformatf("fixed latency %0d above %0d", latency_fixed, LATENCY_FIXED_MAX));
     if (latency_actual > LATENCY_MAX)
