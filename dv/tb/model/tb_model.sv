@@ -346,6 +346,116 @@ module tb_model;
     expect_equal("after reload", seen[4][31:0], 504);
   endtask
 
+  // E/GAMMA CLUSTERS
+  task automatic test_eg();
+    amu_bank bank = base_bank();
+    amu_bank_cfg cfg;
+    amu_event ev;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      bank.set('h800 + 4 * (8 * r), 256 << 9);
+      bank.set('h2000 + 4 * (16 * r), 1024 << 17);
+    end
+    bank.set('hC, 1);
+    bank.set('h14, 7);
+    bank.set('h3000 + 4 * (16 * 2 + 15), 3);
+    cfg = new(bank);
+
+    // three equal towers across the wrap give one seed, at phi 1
+    ev = blank_event(cfg);
+    for (int p = 71; p <= 73; p++) put(ev, 10, p, 7);
+    process_event(ev);
+    expect_equal("e/γ wrap plateau word", ev.eg_words[0], {2'b00, 1'b0, 7'd1, 6'd10, 16'd14});
+    expect_equal("e/γ wrap plateau count", ev.eg_words[1], 0);
+
+    // a ring of equal towers gives its seed at phi 71
+    ev = blank_event(cfg);
+    for (int p = 0; p < NUM_PHI; p++) put(ev, 5, p, 2);
+    process_event(ev);
+    expect_equal("e/γ ring phi", ev.eg_words[0][28:22], 71);
+    expect_equal("e/γ ring count", ev.eg_words[1], 0);
+
+    // a saturated cluster is 0xFFFF in ET bin 15, isolated at a limit of 3 with 3 around it
+    ev = blank_event(cfg);
+    put(ev, 9, 20, 511);
+    put(ev, 11, 22, 3);
+    put(ev, 30 % NUM_ROWS, 50, 12 | (3 << 9));
+    process_event(ev);
+    expect_equal("saturated cluster", ev.eg_words[0], {2'b01, 1'b1, 7'd20, 6'd9, 16'hFFFF});
+    expect_equal("hadronic code at the limit", ev.eg_words[1][15:0], 12);
+    cfg.eg_had_max = 2;
+    process_event(ev);
+    expect_equal("hadronic code above the limit", ev.eg_words[1][15:0], 3);
+    expect_equal("hadronic code above the limit, list end", ev.eg_words[2], 0);
+    cfg.eg_cluster_thr = 600;
+    process_event(ev);
+    expect_equal("saturated cluster under the cluster threshold", ev.eg_words[0][15:0], 16'hFFFF);
+  endtask
+
+  // ENERGY SUMS
+  function automatic int bin_distance(int a, int b);
+    int d = (a > b) ? a - b : b - a;
+    return (d > 72) ? 144 - d : d;
+  endfunction
+
+  task automatic test_sums();
+    amu_bank bank = base_bank();
+    amu_bank_cfg cfg;
+    amu_event ev;
+    real x;
+    real y;
+    real angle;
+    real magnitude;
+    int expected_bin;
+    for (int r = 0; r < NUM_ROWS; r++) bank.set('h800 + 4 * (8 * r), 256 << 9);
+    bank.set('h18, 63 << 8);
+    bank.set('h1C, 63 << 8);
+    cfg = new(bank);
+
+    expect_equal("COS(0)", trig_cos(0), 16761248);
+    expect_equal("SIN(0)", trig_sin(0), 731812);
+    expect_equal("SIN(71)", trig_sin(71), -731812);
+
+    // opposite towers cancel exactly: magnitude 0, bin 0
+    ev = blank_event(cfg);
+    put(ev, 3, 10, 100);
+    put(ev, 7, 46, 100);
+    process_event(ev);
+    expect_equal("cancelling ET", ev.sum_words[0], 200);
+    expect_equal("cancelling missing ET", ev.sum_words[2], 0);
+
+    // random vectors against real arithmetic, away from the bin edges
+    for (int trial = 0; trial < 200; trial++) begin
+      ev = blank_event(cfg);
+      x = 0.0;
+      y = 0.0;
+      repeat ($urandom_range(1, 6)) begin
+        int phi = $urandom_range(NUM_PHI - 1);
+        int eta = $urandom_range(NUM_ROWS - 1);
+        int et = $urandom_range(1, 400);
+        ev.raw_rows[eta][phi/2][16*(phi%2)+:9] += 9'(et);
+      end
+      for (int r = 0; r < NUM_ROWS; r++)
+        for (int p = 0; p < NUM_PHI; p++) begin
+          int et = ev.raw_rows[r][p/2][16*(p%2)+:9];
+          x -= et * $cos((p + 0.5) * 5.0 * 3.14159265358979 / 180.0);
+          y -= et * $sin((p + 0.5) * 5.0 * 3.14159265358979 / 180.0);
+        end
+      process_event(ev);
+      magnitude = $sqrt(x * x + y * y);
+      if (magnitude < 4.0) continue;
+      angle = $atan2(y, x) * 180.0 / 3.14159265358979;
+      if (angle < 0.0) angle += 360.0;
+      expected_bin = int'($floor(angle / 2.5)) % 144;
+      if (ev.sum_words[2][24] || magnitude > 65535.0) continue;
+      if ((ev.sum_words[2][15:0] > magnitude + 1.0) || (ev.sum_words[2][15:0] < magnitude - 1.0)
+          || bin_distance(ev.sum_words[2][23:16], expected_bin) > 1) begin
+        $error("missing ET 0x%08h, real arithmetic %f at %f degrees", ev.sum_words[2], magnitude,
+               angle);
+        errors++;
+      end
+    end
+  endtask
+
   initial begin
     test_calibration();
     test_slope_example();
@@ -355,6 +465,8 @@ module tb_model;
     test_frame();
     test_link_layer();
     test_count_reload();
+    test_eg();
+    test_sums();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
     $finish;
