@@ -185,7 +185,8 @@ package amu_model_pkg;
       ht_last = value[13:8];
       ht_thr = bank.get('h20) & 'hFFFF;
       for (int b = 0; b < EG_ETA_BINS; b++)
-        for (int k = 0; k < EG_ET_BINS; k++) eg_iso[b][k] = bank.get(EG_ISO_BASE + 4 * (16 * b + k));
+        for (int k = 0; k < EG_ET_BINS; k++)
+          eg_iso[b][k] = bank.get(EG_ISO_BASE + 4 * (16 * b + k));
       for (int r = 0; r < NUM_ROWS; r++) begin
         for (int s = 0; s < CAL_SEGMENTS; s++) begin
           value = bank.get('h800 + 4 * (8 * r + s));
@@ -356,8 +357,10 @@ package amu_model_pkg;
         row_condition(eta, EG_CLUSTER_HALF, centre);
         for (int phi = 0; phi < NUM_PHI; phi++) begin
           if (!is_seed(eta, phi, centre[phi], cfg.eg_seed_thr, EG_CLUSTER_HALF)) continue;
-          cluster = box(eta - EG_CLUSTER_HALF, eta + EG_CLUSTER_HALF, phi - EG_CLUSTER_HALF, phi + EG_CLUSTER_HALF);
-          item.sat = box_sat(eta - EG_CLUSTER_HALF, eta + EG_CLUSTER_HALF, phi - EG_CLUSTER_HALF, phi + EG_CLUSTER_HALF);
+          cluster = box(eta - EG_CLUSTER_HALF, eta + EG_CLUSTER_HALF, phi - EG_CLUSTER_HALF,
+                        phi + EG_CLUSTER_HALF);
+          item.sat = box_sat(eta - EG_CLUSTER_HALF, eta + EG_CLUSTER_HALF, phi - EG_CLUSTER_HALF,
+                             phi + EG_CLUSTER_HALF);
           if (had[eta][phi] > cfg.eg_had_max) continue;
           if (cluster < longint'(cfg.eg_cluster_thr) * 256 && !item.sat) continue;
           isolation = box(eta - EG_ISO_HALF, eta + EG_ISO_HALF, phi - EG_ISO_HALF,

@@ -2,7 +2,8 @@
 
   // Thresholds, table and sum ranges of a random bank, at values the random grids reach
   function automatic void random_eg_sum(amu_bank bank);
-    bank.set(reg_address("B_EG_SEED_THR"), ($urandom_range(7) == 0) ? $urandom : $urandom_range(0, 40));
+    bank.set(reg_address("B_EG_SEED_THR"),
+             ($urandom_range(7) == 0) ? $urandom : $urandom_range(0, 40));
     bank.set(reg_address("B_EG_CLUSTER_THR"),
              ($urandom_range(7) == 0) ? $urandom : $urandom_range(0, 120));
     bank.set(reg_address("B_EG_HAD_MAX"), $urandom_range(7));
@@ -60,7 +61,8 @@
   endfunction
 
   function automatic void expect_eg(bit [31:0] number, int index, bit [31:0] word);
-    expect_value($sformatf("event 0x%08h e/γ %0d", number, index), eg_word_of(number, index), word);
+    expect_value($sformatf("event 0x%08h e/γ %0d", number, index), eg_word_of(number, index),
+                 word);
   endfunction
 
   function automatic int eg_count(bit [31:0] number);
@@ -446,7 +448,8 @@
     bring_up(sum_bank(15'h2030, 0, 9, 0, 9, 0));
     wait_slots(20);
     switch_to(sum_bank(15'h2031, 10, last, 10, last, 0), number);
-    expect_value("ET before the switch", sum_word_of(number - 1, 0), sum_value(ring_total(0, 9) + 60));
+    expect_value("ET before the switch", sum_word_of(number - 1, 0),
+                 sum_value(ring_total(0, 9) + 60));
     expect_value("ET after the switch", sum_word_of(number, 0),
                  sum_value(ring_total(10, last) + 50));
     if (sum_word_of(number - 1, 3) == sum_word_of(number, 3))
@@ -472,7 +475,8 @@
     $fdisplay(dump_file, "sums sum_eta %0d %0d ht_eta %0d %0d ht_thr %0d", ev.cfg.sum_first,
               ev.cfg.sum_last, ev.cfg.ht_first, ev.cfg.ht_last, ev.cfg.ht_thr);
     $fdisplay(dump_file, "sum_words %08h %08h %08h %08h", frame_slot(frame_words, OFM_SUM_SLOT0),
-              frame_slot(frame_words, OFM_SUM_SLOT0 + 1), frame_slot(frame_words, OFM_SUM_SLOT0 + 2),
+              frame_slot(frame_words, OFM_SUM_SLOT0 + 1),
+              frame_slot(frame_words, OFM_SUM_SLOT0 + 2),
               frame_slot(frame_words, OFM_SUM_SLOT0 + 3));
   endfunction
 
