@@ -23,7 +23,7 @@ Benches
    * - top
      - amu_top
      - reference model, zlib through DPI-C
-     - link transmitters with skew, faults and drop-outs, timing receiver, AXI4-Lite host, global-trigger sink, latency, throughput, commits, resync, reset
+     - link transmitters with skew, faults and drop-outs, timing receiver, AXI4-Lite host, global-trigger sink, latency, throughput, commits, resync, reset, e/γ edges (wrap, hadronic code, thresholds, isolation, ET bins, η edges, saturation, bank switch), sum limits (saturation, overflow, ranges, HT threshold, bank switch)
    * - lnk
      - amu_lnk
      - link-state and event-count reference
@@ -43,7 +43,7 @@ Benches
    * - model
      - the reference model alone
      - worked examples from the specification
-     - calibration, the 1.25-slope jet example, the six-tower plateau, recovery and reload
+     - calibration, the 1.25-slope jet example, the six-tower plateau, recovery and reload, the e/γ plateau across the wrap, trig table entries, cancelling vectors, missing ET against real arithmetic
    * - common_tb
      - CRC and RAM wrappers, synchronizers
      - zlib and plain arrays
@@ -58,9 +58,20 @@ Acceptance figures
 * Reconfiguration is measured by top/reconfig, with 3 commits in CI and 500
   in ``make reconfig-long``. Faults are injected on the links throughout, and
   the sink reports any frame lost, duplicated or shifted.
-* Jet accuracy is measured by ``make accuracy``, which checks every
-  non-saturated jet of top/accuracy against a NumPy model in double
-  precision.
+* Jet and sum accuracy are measured by ``make accuracy``, which reads the
+  dumps of top/accuracy and top/sum_accuracy into a NumPy model in double
+  precision. The model calibrates the towers, finds every jet by the seed
+  rule and forms the sums with exact cosines and sines, independently of
+  the bit-exact reference. It checks every non-saturated listed jet (within
+  1 LSB), ET and HT exactly, and missing ET and missing HT against the
+  acceptance figures (magnitude within 2 LSB or 0.5 %, phase within one of
+  144 bins where the double-precision magnitude is at least 4 LSB, and
+  magnitude 0 with bin 0 for a vector that cancels exactly).
+* top/sum_accuracy places directed events among random ones: a single
+  column on every odd bin edge, equal neighbours on every even edge and on
+  the four axes, neighbours one LSB apart, small and cancelling vectors, and
+  full-scale vectors past the 0xFFFF limit, for the towers and for the
+  jets.
 
 Planted faults
 --------------
@@ -79,8 +90,6 @@ These cases are specified and wait for their units.
   answer that request with an error and never perform it. A TCK reset alone
   with a core transaction in flight, and an access in the first cycle after
   each reset.
-* Energy sums: exactly cancelling vectors report bin 0, and the phase check
-  applies from 4 LSB of magnitude.
 * Spy buffers: a freeze by a commit and by a CRC error keeps the triggering
   event.
 
