@@ -106,11 +106,11 @@
   task automatic test_latency();
     // figures of the latency table in interface.rst
 `ifdef AMU_BUILD_LARGE
-    int table_fixed = 46;
-    int table_actual = 62;
+    int table_fixed = 47;
+    int table_actual = 63;
 `else
-    int table_fixed = 44;
-    int table_actual = 60;
+    int table_fixed = 45;
+    int table_actual = 61;
 `endif
     bring_up(identity_bank(15'h0042, 1, 0), LNK_SKEW_MAX);
     wait_slots(22);
