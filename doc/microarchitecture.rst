@@ -604,7 +604,7 @@ the next event's words.
      - ET, HT, missing ET, missing HT (sum word layout)
 
 amu_pus has no bank output. Because a row takes exactly ``SUM_JET_LAG``
-(LBF_DLY + JET_DLY + PUS_DLY = 18) cycles from amu_cal to amu_pus, the bank of
+(LBF_DLY + JET_DLY + PUS_DLY = 19) cycles from amu_cal to amu_pus, the bank of
 a jet row is ``cal_row_bank_i`` delayed by that many cycles. This also holds
 in the small build, where the next event's calibrated rows start before the
 previous event's last jet row.
@@ -615,7 +615,9 @@ The towers are summed per column. After the last row the 72 column sums are
 read ``SUM_COL_GROUP`` (8) at a time over ``SUM_COL_STEPS`` (9) cycles, which
 gives S and the missing-ET products. One vectoring pipeline serves both
 missing vectors, one vector a cycle: a quadrant stage, six stages of two
-steps, a gain stage and an output stage. Missing ET enters it eight cycles
+steps, a gain stage and an output stage. The missing-ET vector is ready 14
+cycles after the last calibrated row and the missing-HT vector 4 cycles
+after the last jet row, so missing ET enters SUM_JET_LAG − 10 cycles (nine)
 before missing HT.
 
 .. list-table:: Accumulator widths (two's complement for signed quantities)

@@ -21,7 +21,9 @@ module amu_sum_chk (
   `include "amu_defs.vh"
 
   localparam int POLAR_DLY = 8;  // vector in to magnitude and phase out
-  localparam int MET_TO_SUM = 9;  // missing-ET result to the loaded words
+  localparam int TOWER_VEC_DLY = 14;  // last calibrated row to the missing-ET vector
+  localparam int JET_VEC_DLY = 4;  // last jet row to the missing-HT vector
+  localparam int MET_TO_SUM = SUM_JET_LAG + JET_VEC_DLY + 1 - TOWER_VEC_DLY;
 
   logic in_reset;
   assign in_reset = !rst_ni;
