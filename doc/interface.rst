@@ -1707,4 +1707,3 @@ Requests that meet
      - the handshake and the held trigger are abandoned, and XTRIG_LOST is unchanged
    * - core reset during a spy burst
      - the burst ends, and the first access after the reset is answered as any other
-
