@@ -26,6 +26,9 @@ def zlib_library():
     return path[: -len(".so")]
 
 
+# Field of a tests line that starts the named module from random two-state values
+RANDOM_START = "random-start="
+
 FIGURE_LINE = re.compile(r"^\s*(LATENCY|FIGURE)\b.*$", re.MULTILINE)
 
 
@@ -47,10 +50,18 @@ def read_tests(bench, problems, tests_file="tests"):
         if len(words) < 4 or words[1] not in BUILDS + ("both",) or not words[2].isdigit():
             problems.append(f"{path}:{number}: bad line")
             continue
+        random_start = [word for word in words[4:] if word.startswith(RANDOM_START)]
+        plusargs = [word for word in words[4:] if not word.startswith(RANDOM_START)]
+        if len(random_start) > 1 or any(word == RANDOM_START for word in random_start) \
+                or any(not word.startswith("+") for word in plusargs):
+            problems.append(f"{path}:{number}: bad line")
+            continue
+        module = random_start[0][len(RANDOM_START):] if random_start else ""
         builds = BUILDS if words[1] == "both" else (words[1],)
         for build in builds:
             tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
-                              top=words[3], plusargs=words[4:], xfail=xfail))
+                              top=words[3], plusargs=plusargs, random_start=module,
+                              xfail=xfail))
     return tests
 
 
@@ -70,7 +81,10 @@ def run(test, zlib, timeout, out, rtl_dir):
         "--cache", os.path.join(folder, "cache"),
         "--top", test["top"],
         "--seed", test["seed"],
-    ] + test["plusargs"]
+    ]
+    if test["random_start"]:
+        command += ["--two-state=random:" + test["seed"], "--two-state-module", test["random_start"]]
+    command += test["plusargs"]
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
