@@ -683,7 +683,7 @@ module tb_cfg;
         if (commit_pulse !== want.pulse)
           fail($sformatf("commit pulse %b with event %0d, expected %b", commit_pulse,
                          want.record.num, want.pulse));
-        if (cfg_evt_valid === 1'b1) pipe_bank = cfg_evt_bank;
+        if (cfg_evt_valid === 1'b1) pipe_bank <= cfg_evt_bank;
         tag_expect.delete(now);
       end else begin
         if (cfg_evt_valid !== 1'b0) fail("unexpected tagged record");
@@ -737,7 +737,9 @@ module tb_cfg;
           end
         end
       end
-      for (int unit = 0; unit < 3; unit++) stall_random[unit] = $urandom_range(99, 0) < 30;
+      // The fake ready depends on stall_random and pipe_bank, so both change
+      // after the edge. The design must never sample the ready of the next cycle.
+      for (int unit = 0; unit < 3; unit++) stall_random[unit] <= $urandom_range(99, 0) < 30;
       begin
         automatic bit [2:0] taken = unit_valid & unit_ready & {3{!bus_write}};
         automatic bit [31:0] value = 0;
