@@ -52,17 +52,41 @@ def read_tests(bench, problems, tests_file="tests"):
             continue
         random_start = [word for word in words[4:] if word.startswith(RANDOM_START)]
         plusargs = [word for word in words[4:] if not word.startswith(RANDOM_START)]
-        if len(random_start) > 1 or any(word == RANDOM_START for word in random_start) \
+        if len(random_start) > 1 or any("" in word[len(RANDOM_START):].split(",")
+                                        for word in random_start) \
                 or any(not word.startswith("+") for word in plusargs):
             problems.append(f"{path}:{number}: bad line")
             continue
-        module = random_start[0][len(RANDOM_START):] if random_start else ""
+        modules = random_start[0][len(RANDOM_START):].split(",") if random_start else []
         builds = BUILDS if words[1] == "both" else (words[1],)
         for build in builds:
             tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
-                              top=words[3], plusargs=plusargs, random_start=module,
+                              top=words[3], plusargs=plusargs, random_start=modules,
                               xfail=xfail))
     return tests
+
+
+MODULE_LINE = re.compile(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_$]*)", re.MULTILINE)
+
+
+def defined_modules(command):
+    """Names of the modules defined in the source files of a command."""
+    files = []
+    pending = list(command)
+    while pending:
+        word = pending.pop(0)
+        if word == "-f" and pending:
+            with open(pending.pop(0)) as listing:
+                pending[:0] = [line.split("//", 1)[0].strip() for line in listing
+                               if line.split("//", 1)[0].strip()]
+        elif word.endswith((".v", ".sv")):
+            files.append(word)
+    names = set()
+    for path in files:
+        if os.path.isfile(path):
+            with open(path) as source:
+                names.update(MODULE_LINE.findall(source.read()))
+    return names
 
 
 def run(test, zlib, timeout, out, rtl_dir):
@@ -83,21 +107,30 @@ def run(test, zlib, timeout, out, rtl_dir):
         "--seed", test["seed"],
     ]
     if test["random_start"]:
-        command += ["--two-state=random:" + test["seed"], "--two-state-module", test["random_start"]]
+        command.append("--two-state=random:" + test["seed"])
+        for module in test["random_start"]:
+            command += ["--two-state-module", module]
     command += test["plusargs"]
+    # The simulator runs an unknown module name in four states without a word.
+    missing = [module for module in test["random_start"]
+               if module not in defined_modules(command)]
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
-            log.write(f"\nrun_tests: timed out after {timeout} s\n")
+        if missing:
+            code = 2
+            log.write(f"run_tests: random-start module {', '.join(missing)} not in the sources\n")
+        else:
+            process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            try:
+                code = process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                code = None
+                log.write(f"\nrun_tests: timed out after {timeout} s\n")
     seconds = time.monotonic() - start
     with open(log_path) as log:
         text = log.read()
