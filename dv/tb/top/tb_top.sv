@@ -924,14 +924,16 @@ module tb_top;
     // frames still predicted are left in flight at the end
     if (frames_checked < min_frames)
       fail($sformatf("%0d frames checked, at least %0d expected", frames_checked, min_frames));
+    // Some simulators run on past $finish to the end of the time step.
     if (errors == 0) begin
       $display("frames checked %0d", frames_checked);
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $display("TEST FAILED: %0d errors, %0d frames checked, %0d frames shifted", errors,
+               frames_checked, shifted_frames);
+      $fatal(1, "test failed");
     end
-    $display("TEST FAILED: %0d errors, %0d frames checked, %0d frames shifted", errors,
-             frames_checked, shifted_frames);
-    $fatal(1, "test failed");
   endtask
 
   // TESTS
