@@ -6,7 +6,7 @@ module tb_ram;
   localparam int WATCHDOG_MARGIN = 10000;
 
   logic                        clk;
-  logic                        rst;
+  logic                        rst = 1'b1;
   int                          cycles;
   int                          watchdog;
   logic [      SP_CONFIGS-1:0] sp_done;
@@ -195,7 +195,6 @@ module tb_ram;
     if (!$value$plusargs("cycles=%d", cycles)) begin
       cycles = DEFAULT_CYCLES;
     end
-    rst = 1'b1;
     repeat (2) @(posedge clk);
     rst <= 1'b0;
   end
