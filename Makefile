@@ -20,7 +20,7 @@ WRAPPER_SHAPES := \
 	amu_ram_1r1w:64:100 \
 	amu_ram_1r1w:200:64
 
-.PHONY: all lint test elab synth-unit reconfig-long accuracy mutants formal clean
+.PHONY: all lint test test-verilator elab synth-unit reconfig-long accuracy mutants formal clean
 
 all: lint test elab
 
@@ -33,6 +33,10 @@ test:
 ifeq ($(BENCH),)
 	dv/mutants/run.sh --joined
 endif
+
+# every bench built and run in Verilator, both builds
+test-verilator:
+	scripts/run_verilator.py -j $(JOBS) $(BENCH)
 
 # 500 commits at random times under traffic with link faults, both builds
 reconfig-long:

@@ -1,0 +1,224 @@
+#!/usr/bin/env python3
+"""Build every testbench with Verilator and run its tests.
+
+Usage, from the repository root:
+  scripts/run_verilator.py [-j JOBS] [--only NAME[,NAME]] [--builds large|small] [BENCH ...]
+"""
+
+import argparse
+import os
+import re
+import shutil
+import signal
+import subprocess
+import sys
+import time
+from concurrent.futures import ThreadPoolExecutor
+
+BUILDS = ("large", "small")
+PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
+FAIL_LINE = re.compile(r"^\s*TEST FAILED|^\s*%(Error|Fatal)", re.MULTILINE)
+RANDOM_START = "random-start="
+OUT = "build/verilator"
+
+# The C++ of the top-level bench is large, and gcc spends most of the build on
+# it. Without optimization its build took 4 CPU-minutes instead of 12 at the
+# default -Os, and its smoke test ran about four times as long.
+MAKE_FLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+
+def read_tests(bench, problems):
+    path = f"dv/tb/{bench}/tests"
+    if not os.path.isfile(path) or not os.path.isfile(f"dv/tb/{bench}/bench.f"):
+        problems.append(f"{bench}: missing {path} or bench.f")
+        return []
+    tests = []
+    for number, line in enumerate(open(path), 1):
+        line = line.split("#", 1)[0]
+        xfail = ""
+        if "xfail:" in line:
+            line, xfail = line.split("xfail:", 1)
+            xfail = xfail.strip() or "no reason given"
+        words = line.split()
+        if not words:
+            continue
+        if len(words) < 4 or words[1] not in BUILDS + ("both",) or not words[2].isdigit():
+            problems.append(f"{path}:{number}: bad line")
+            continue
+        random_start = any(word.startswith(RANDOM_START) for word in words[4:])
+        plusargs = [word for word in words[4:] if not word.startswith(RANDOM_START)]
+        if any(not word.startswith("+") for word in plusargs):
+            problems.append(f"{path}:{number}: bad line")
+            continue
+        for build in BUILDS if words[1] == "both" else (words[1],):
+            tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
+                              top=words[3], plusargs=plusargs, xfail=xfail,
+                              random_start=random_start))
+    return tests
+
+
+def bench_files(bench):
+    """Sources of bench.f for Verilator, and its C files apart."""
+    sources = []
+    c_files = ["dv/common/amu_dpi.c"]
+    for line in open(f"dv/tb/{bench}/bench.f"):
+        line = line.split("//", 1)[0].strip()
+        if not line:
+            continue
+        if line.endswith(".c"):
+            c_files.append(line)
+        else:
+            sources.append(line)
+    return sources, c_files
+
+
+def build(key, log_lines):
+    bench, build_name, top = key
+    folder = os.path.join(OUT, bench, build_name, top)
+    shutil.rmtree(folder, ignore_errors=True)
+    os.makedirs(folder)
+    log_path = os.path.join(folder, "build.log")
+    sources, c_files = bench_files(bench)
+    with open(os.path.join(folder, "bench.f"), "w") as listing:
+        listing.write("\n".join(sources) + "\n")
+    start = time.monotonic()
+    ok = True
+    with open(log_path, "w") as log:
+        # DPI files are C, and Verilator would compile them as C++
+        objects = []
+        for path in c_files:
+            # make links from the object folder, so the path must be absolute
+            target = os.path.abspath(os.path.join(folder, os.path.basename(path)[:-2] + ".o"))
+            command = ["gcc", "-c", "-O2", "-fPIC", "-o", target, path]
+            log.write(" ".join(command) + "\n")
+            log.flush()
+            if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
+                ok = False
+                break
+            objects.append(target)
+        if ok:
+            command = [
+                "verilator", "--binary", "--timing", "--assert",
+                "--timescale", "1ns/1ps",
+                "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                "-f", f"rtl/amu_{build_name}.f",
+                "-f", "dv/models/macros.f",
+                "dv/common/amu_dpi_pkg.sv",
+                "-f", os.path.join(folder, "bench.f"),
+            ] + objects + [
+                "-LDFLAGS", "-lz",
+                "--top-module", top,
+                "--Mdir", os.path.join(folder, "obj"),
+                "-o", top,
+                "--build-jobs", "1",
+                "-MAKEFLAGS", MAKE_FLAGS,
+            ]
+            log.write(" ".join(command) + "\n")
+            log.flush()
+            ok = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+    seconds = time.monotonic() - start
+    binary = os.path.join(folder, "obj", top)
+    ok = ok and os.path.isfile(binary)
+    line = f"{'BUILT' if ok else 'FAIL':<6} {bench}/{build_name}/{top} build ({seconds:.0f} s)"
+    if not ok:
+        line += f", see {log_path}"
+    print(line, flush=True)
+    log_lines.append(line)
+    return binary if ok else None
+
+
+def run(test, binary, timeout):
+    folder = os.path.join(OUT, test["bench"], test["build"])
+    log_path = os.path.join(folder, test["name"] + ".log")
+    label = f"{test['bench']}/{test['build']}/{test['name']}"
+    if binary is None:
+        print(f"FAIL   {label} (no build)", flush=True)
+        return "FAIL"
+    command = [binary, f"+verilator+seed+{test['seed']}"] + test["plusargs"]
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write(" ".join(command) + "\n")
+        log.flush()
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                                   start_new_session=True)
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            code = None
+            log.write(f"\nrun_verilator: timed out after {timeout} s\n")
+    seconds = time.monotonic() - start
+    with open(log_path) as log:
+        text = log.read().split("\n", 1)[-1]
+    passed = code == 0 and PASS_LINE.search(text) is not None and FAIL_LINE.search(text) is None
+    if test["xfail"]:
+        verdict = "XPASS" if passed else "XFAIL"
+    else:
+        verdict = "PASS" if passed else "FAIL"
+    exit_text = "time-out" if code is None else f"exit {code}"
+    line = f"{verdict:<6} {label} ({seconds:.1f} s, {exit_text})"
+    if test["xfail"]:
+        line += f" xfail: {test['xfail']}"
+    print(line, flush=True)
+    return verdict
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
+    parser.add_argument("--only", default="", help="comma-separated test names to run")
+    parser.add_argument("--builds", default="both", choices=BUILDS + ("both",))
+    parser.add_argument("benches", nargs="*")
+    options = parser.parse_args()
+
+    if not os.path.isfile("rtl/amu_large.f"):
+        sys.exit("run_verilator: run from the repository root")
+    for tool in ("verilator", "gcc"):
+        if shutil.which(tool) is None:
+            sys.exit(f"run_verilator: {tool} not found")
+
+    benches = options.benches or sorted(
+        name for name in os.listdir("dv/tb") if os.path.isfile(f"dv/tb/{name}/tests"))
+    problems = []
+    tests = [test for bench in benches for test in read_tests(bench, problems)]
+    if options.only:
+        names = set(options.only.split(","))
+        tests = [test for test in tests if test["name"] in names]
+    if options.builds != "both":
+        tests = [test for test in tests if test["build"] == options.builds]
+    for problem in problems:
+        print(f"FAIL   {problem}")
+
+    # A random start of one module alone has no counterpart here, and the
+    # same test runs from the zero start on its own line.
+    skipped = [test for test in tests if test["random_start"]]
+    tests = [test for test in tests if not test["random_start"]]
+
+    keys = sorted({(test["bench"], test["build"], test["top"]) for test in tests})
+    for key in keys:
+        os.makedirs(os.path.join(OUT, key[0], key[1]), exist_ok=True)
+    build_lines = []
+    with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
+        binaries = dict(zip(keys, pool.map(lambda key: build(key, build_lines), keys)))
+        verdicts = list(pool.map(
+            lambda test: run(test, binaries[(test["bench"], test["build"], test["top"])],
+                             options.timeout), tests))
+
+    passed = sum(verdict in ("PASS", "XPASS") for verdict in verdicts)
+    xfailed = verdicts.count("XFAIL")
+    failed = verdicts.count("FAIL") + len(problems)
+    if not tests:
+        print("run_verilator: no test listed")
+        failed += 1
+    if skipped:
+        print(f"{len(skipped)} random-start runs not run here (simulator only)")
+    if xfailed:
+        print(f"{xfailed} expected failures (known issues)")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
