@@ -62,6 +62,34 @@ Acceptance figures
   non-saturated jet of top/accuracy against a NumPy model in double
   precision.
 
+Random start
+------------
+
+Every test of the top-level and unit benches also runs from a random start
+(the ``_random_start`` lines of each ``tests`` file, with the test's own
+seed). The device under test and everything below it, RAM models included,
+starts from random two-state values, while the bench stays in four states.
+The model bench has no design and no such run.
+
+Every bench asserts its reset from time zero. Such a reset gives the
+simulator no edge, so a flop takes its reset value only at the first clock
+edge, where the chip's asynchronous reset would act at once. The checks of
+reset values start after that edge: the host readies of the top-level bench
+from the second edge, the synchronizer outputs of common_tb one time unit
+after the first. The synchronizer's asynchronous assertion is checked
+between two edges.
+
+Verilator
+---------
+
+``make test-verilator`` builds every bench with Verilator (``--binary
+--timing --assert``, the DPI-C files compiled by gcc, zlib) and runs its
+tests with the same pass rule. A log with a ``TEST FAILED`` line or a
+Verilator error also fails. Verilator cannot start one module alone from
+random values, so the random-start lines run in the simulator only, and the
+target lists their count. The builds are compiled without C++ optimization,
+which cuts the build of the top-level bench to about a third.
+
 Planted faults
 --------------
 
