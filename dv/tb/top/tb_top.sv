@@ -68,23 +68,10 @@ module tb_top;
   wire [31:0] axil_rdata;
   wire [1:0] axil_rresp;
 
-  wire axi_awready;
-  wire axi_wready;
-  wire [3:0] axi_bid;
-  wire [1:0] axi_bresp;
-  wire axi_bvalid;
-  wire axi_arready;
-  wire [3:0] axi_rid;
-  wire [63:0] axi_rdata;
-  wire [1:0] axi_rresp;
-  wire axi_rlast;
-  wire axi_rvalid;
   logic jtag_trst_n = 0;
-  wire jtag_tdo;
-  wire jtag_tdo_oe;
-  wire [3:0] xtrig_req;
-  wire [3:0] xtrig_ack;
   wire irq;
+
+`include "tb_top_dbg_ports.svh"
 
   amu_top dut (
       .clk_i(clk),
@@ -117,46 +104,46 @@ module tb_top;
       .s_axil_rready_i(axil_rready),
       .s_axil_rdata_o(axil_rdata),
       .s_axil_rresp_o(axil_rresp),
-      .s_axi_awid_i(4'h0),
-      .s_axi_awaddr_i(20'h0),
-      .s_axi_awlen_i(8'h0),
-      .s_axi_awsize_i(3'h0),
-      .s_axi_awburst_i(2'h0),
-      .s_axi_awvalid_i(1'b0),
-      .s_axi_awready_o(axi_awready),
-      .s_axi_wdata_i(64'h0),
-      .s_axi_wstrb_i(8'h0),
-      .s_axi_wlast_i(1'b0),
-      .s_axi_wvalid_i(1'b0),
-      .s_axi_wready_o(axi_wready),
-      .s_axi_bid_o(axi_bid),
-      .s_axi_bresp_o(axi_bresp),
-      .s_axi_bvalid_o(axi_bvalid),
-      .s_axi_bready_i(1'b0),
-      .s_axi_arid_i(4'h0),
-      .s_axi_araddr_i(20'h0),
-      .s_axi_arlen_i(8'h0),
-      .s_axi_arsize_i(3'h0),
-      .s_axi_arburst_i(2'h0),
-      .s_axi_arvalid_i(1'b0),
-      .s_axi_arready_o(axi_arready),
-      .s_axi_rid_o(axi_rid),
-      .s_axi_rdata_o(axi_rdata),
-      .s_axi_rresp_o(axi_rresp),
-      .s_axi_rlast_o(axi_rlast),
-      .s_axi_rvalid_o(axi_rvalid),
-      .s_axi_rready_i(1'b0),
-      .jtag_tck_i(1'b0),
-      .jtag_trst_ni(jtag_trst_n),
-      .jtag_tms_i(1'b0),
-      .jtag_tdi_i(1'b0),
-      .jtag_tdo_o(jtag_tdo),
-      .jtag_tdo_oe_o(jtag_tdo_oe),
-      .dbg_disable_i(1'b0),
-      .xtrig_req_o(xtrig_req),
-      .xtrig_ack_i(4'h0),
-      .xtrig_req_i(4'h0),
-      .xtrig_ack_o(xtrig_ack),
+      .s_axi_awid_i(spy.awid),
+      .s_axi_awaddr_i(spy.awaddr),
+      .s_axi_awlen_i(spy.awlen),
+      .s_axi_awsize_i(spy.awsize),
+      .s_axi_awburst_i(spy.awburst),
+      .s_axi_awvalid_i(spy.awvalid),
+      .s_axi_awready_o(spy.awready),
+      .s_axi_wdata_i(spy.wdata),
+      .s_axi_wstrb_i(spy.wstrb),
+      .s_axi_wlast_i(spy.wlast),
+      .s_axi_wvalid_i(spy.wvalid),
+      .s_axi_wready_o(spy.wready),
+      .s_axi_bid_o(spy.bid),
+      .s_axi_bresp_o(spy.bresp),
+      .s_axi_bvalid_o(spy.bvalid),
+      .s_axi_bready_i(spy.bready),
+      .s_axi_arid_i(spy.arid),
+      .s_axi_araddr_i(spy.araddr),
+      .s_axi_arlen_i(spy.arlen),
+      .s_axi_arsize_i(spy.arsize),
+      .s_axi_arburst_i(spy.arburst),
+      .s_axi_arvalid_i(spy.arvalid),
+      .s_axi_arready_o(spy.arready),
+      .s_axi_rid_o(spy.rid),
+      .s_axi_rdata_o(spy.rdata),
+      .s_axi_rresp_o(spy.rresp),
+      .s_axi_rlast_o(spy.rlast),
+      .s_axi_rvalid_o(spy.rvalid),
+      .s_axi_rready_i(spy.rready),
+      .jtag_tck_i(jtag.tck),
+      .jtag_trst_ni(jtag_trst_n && jtag.trst_n),
+      .jtag_tms_i(jtag.tms),
+      .jtag_tdi_i(jtag.tdi),
+      .jtag_tdo_o(jtag.tdo),
+      .jtag_tdo_oe_o(jtag.tdo_oe),
+      .dbg_disable_i(dbg_disable),
+      .xtrig_req_o(xtrig.req_o),
+      .xtrig_ack_i(xtrig.ack_i),
+      .xtrig_req_i(xtrig.req_i),
+      .xtrig_ack_o(xtrig.ack_o),
       .irq_o(irq)
   );
 
@@ -533,9 +520,9 @@ module tb_top;
 
   // Debug plane and spy port at their idle values
   function automatic void idle_checks();
-    if ({jtag_tdo, jtag_tdo_oe, xtrig_req, xtrig_ack, irq} !== '0)
+    if ({jtag.tdo, jtag.tdo_oe, xtrig.req_o, xtrig.ack_o, irq} !== '0)
       fail("debug plane outputs not idle");
-    if ({axi_awready, axi_wready, axi_bvalid, axi_arready, axi_rvalid} !== '0)
+    if ({spy.awready, spy.wready, spy.bvalid, spy.arready, spy.rvalid} !== '0)
       fail("spy port asserts a ready or a valid");
   endfunction
 
