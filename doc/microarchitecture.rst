@@ -14,6 +14,7 @@ from outside are in ``interface.rst``.
 .. code-block:: text
 
    lnk_* -> amu_lnk -> amu_cal -> amu_lbf -> amu_jet -> amu_pus -> amu_srt -> amu_ofm -> ofm_*
+              |  ^        ^  \-----------------------------------> amu_sum ------^
               |  ^        ^                    \-> amu_eg -> amu_srt (e/g) --/   ^
               |  |        |                                                     |
               v  |        | tagged record                                      |
@@ -224,6 +225,14 @@ host port and starts no event until every ``clear_done`` is high.
    * - amu_pus
      - ring × 16 + segment × 2 + word
      - jet calibration segments (banked)
+   * - amu_eg
+     - η bin × 16 + ET bin
+     - isolation limits (banked)
+
+amu_cfg selects the unit with a three-bit code: 0 amu_lnk, 1 amu_cal,
+2 amu_pus and 3 amu_eg. Codes 4 to 7 are free for further units. The
+commit check reads the tables in CRC order, amu_cal first, then amu_pus,
+then amu_eg.
 
 Unit ports
 ----------
@@ -304,8 +313,8 @@ amu_cfg
    * - ``cfgbus_*_o``, ``cfgbus_*_i``
      -
      -
-     - shared request, and ``lnk_``, ``cal_``, ``pus_`` valid, ready, rvalid and rdata
-   * - ``cal_clear_done_i``, ``pus_clear_done_i``
+     - shared request, and ``lnk_``, ``cal_``, ``pus_``, ``eg_`` valid, ready, rvalid and rdata
+   * - ``cal_clear_done_i``, ``pus_clear_done_i``, ``eg_clear_done_i``
      - in
      - 1 each
      - bank-clear sweep finished
@@ -317,6 +326,18 @@ amu_cfg
      - out
      - 2
      - pile-up mode per bank (1 = strips)
+   * - ``cfg_eg_seed_thr_o``
+     - out
+     - 2 × 10
+     - e/γ seed threshold per bank
+   * - ``cfg_eg_cluster_thr_o``
+     - out
+     - 2 × 14
+     - e/γ cluster threshold per bank
+   * - ``cfg_eg_had_max_o``
+     - out
+     - 2 × 3
+     - highest hadronic code kept, per bank
    * - ``ofm_retire_valid_i``, ``ofm_retire_bank_i``, ``ofm_retire_sent_i``, ``ofm_retire_sat_i``
      - in
      - 1 each
@@ -468,14 +489,163 @@ amu_pus
      - 1
      - both banks cleared after reset
 
+amu_eg
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``win_valid_i``, ``win_first_i``, ``win_last_i``, ``win_eta_i``, ``win_bank_i``
+     - in
+     -
+     - centre sideband from amu_lbf
+   * - ``win_full_i``
+     - in
+     - WIN_FULL_W
+     - window from amu_lbf; rows η − 3 to η + 3 are read
+   * - ``cfg_eg_seed_thr_i``
+     - in
+     - 2 × 10
+     - seed threshold per bank, integer ET
+   * - ``cfg_eg_cluster_thr_i``
+     - in
+     - 2 × 14
+     - cluster threshold per bank, integer ET
+   * - ``cfg_eg_had_max_i``
+     - in
+     - 2 × 3
+     - highest hadronic code kept, per bank
+   * - ``eg_row_valid_o``, ``eg_row_first_o``, ``eg_row_last_o``, ``eg_row_eta_o``
+     - out
+     -
+     - row sideband, ``EG_DLY`` after the window
+   * - ``eg_row_cand_o``
+     - out
+     - EG_SLOTS × 32
+     - candidate words; slot k holds the cluster of φ 2k or 2k + 1, and a
+       slot without a cluster, or with rounded ET 0, is zero
+   * - ``clear_done_o``
+     - out
+     - 1
+     - both banks cleared after reset
+
+Two seeds of a row are never in adjacent columns, so each pair of columns
+has at most one cluster and the 36 slots hold every cluster of the row. The
+isolation table holds one word of 16 limits per η bin and bank, read by the
+pipeline once per row.
+
 amu_srt
 ~~~~~~~
 
-Parameters ``SLOTS`` and ``LIST_N``. Ports ``row_valid_i``,
+Parameters ``SLOTS`` and ``LIST_N``. There are two instances, one for the
+jets (``SLOTS`` = JET_SLOTS) and one for the e/γ clusters (``SLOTS`` =
+EG_SLOTS), both with ``LIST_N`` = TOP_N. Ports ``row_valid_i``,
 ``row_first_i``, ``row_last_i``, ``row_cand_i[SLOTS*32]``, ``list_valid_o``
 and ``list_o[LIST_N*32]``. The list is valid exactly ``SRT_DLY`` cycles after
 the last row and holds until the next list. Entry 0 is the best and empty
 entries are zero.
+
+amu_sum
+~~~~~~~
+
+The energy sums tap the calibrated rows of amu_cal and the candidate rows of
+amu_pus. The four sum words of an event are loaded together and held until
+the next event's words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``cal_row_valid_i``, ``cal_row_first_i``, ``cal_row_last_i``, ``cal_row_eta_i``, ``cal_row_bank_i``
+     - in
+     -
+     - calibrated row sideband from amu_cal
+   * - ``cal_row_data_i``
+     - in
+     - ROW_CAL_W
+     - calibrated towers (CTW layout)
+   * - ``pus_row_valid_i``, ``pus_row_first_i``, ``pus_row_last_i``, ``pus_row_eta_i``
+     - in
+     -
+     - jet row sideband from amu_pus
+   * - ``pus_row_cand_i``
+     - in
+     - 18 × 32
+     - calibrated jets (candidate words)
+   * - ``cfg_sum_eta_i``, ``cfg_ht_eta_i``
+     - in
+     - 2 × SUM_RANGE_W
+     - per bank, last ring in the upper ETA_W bits, first ring in the lower
+   * - ``cfg_ht_thr_i``
+     - in
+     - 2 × SUM_THR_W
+     - HT threshold per bank
+   * - ``sum_valid_o``
+     - out
+     - 1
+     - pulse, the event's words are loaded, ``SUM_DLY`` (13) cycles after its last jet row
+   * - ``sum_words_o``
+     - out
+     - 4 × 32
+     - ET, HT, missing ET, missing HT (sum word layout)
+
+amu_pus has no bank output. Because a row takes exactly ``SUM_JET_LAG``
+(LBF_DLY + JET_DLY + PUS_DLY = 18) cycles from amu_cal to amu_pus, the bank of
+a jet row is ``cal_row_bank_i`` delayed by that many cycles. This also holds
+in the small build, where the next event's calibrated rows start before the
+previous event's last jet row.
+
+The jets are summed as they pass: their ET and their products with COS and
+SIN are added row by row, in four stages from the jet row to the event total.
+The towers are summed per column. After the last row the 72 column sums are
+read ``SUM_COL_GROUP`` (8) at a time over ``SUM_COL_STEPS`` (9) cycles, which
+gives S and the missing-ET products. One vectoring pipeline serves both
+missing vectors, one vector a cycle: a quadrant stage, six stages of two
+steps, a gain stage and an output stage. Missing ET enters it nine cycles
+before missing HT.
+
+.. list-table:: Accumulator widths (two's complement for signed quantities)
+   :header-rows: 1
+
+   * - Quantity
+     - Localparam
+     - Bits
+     - Bound
+   * - column sum K, units 1/256
+     - SUM_COL_W
+     - 24
+     - 56 × (2^18 − 1)
+   * - S, units 1/256
+     - SUM_ET_ACC_W
+     - 31
+     - 4,032 × (2^18 − 1)
+   * - HT
+     - SUM_HT_ACC_W
+     - 27
+     - 1,008 jets × 0xFFFF
+   * - missing-ET X and Y, units 2^−32
+     - SUM_MET_ACC_W
+     - 56 (signed)
+     - 72 × 2^24 × 2^24
+   * - missing-HT X and Y, units 2^−24
+     - SUM_MHT_ACC_W
+     - 52 (signed)
+     - 1,008 × 0xFFFF × 2^24
+   * - x and y of the vectoring steps, units 1/256
+     - VEC_W
+     - 37 (signed)
+     - 1.65 × √2 × 2^34
+   * - z, units 2.5° / 4096
+     - ANGLE_W
+     - 19 (signed)
+     - ± 163,603
 
 amu_ofm
 ~~~~~~~
@@ -525,8 +695,12 @@ amu_ofm
      - one pulse per tagged record, in the cycle of its frame's CRC word
 
 Frame word 0 of an event leaves ``OFM_FRAME_START`` cycles after its tagged
-record. The jet list arrives one cycle after frame word 0, and the payload
-follows the header without a gap. amu_ofm queues up to four tagged records.
+record, and the payload follows the header without a gap. The header waits
+for the sum words, because their overflow bits enter its saturation flag. The
+frame therefore starts ``OFM_SUM_WAIT`` (7) cycles later than the jet list
+alone would allow, and the lists and sums are held in their units until the
+last payload word. amu_ofm queues up to four tagged records, and two are in
+flight at a time.
 
 amu_dbg_access
 ~~~~~~~~~~~~~~
@@ -748,15 +922,25 @@ at fixed cycles.
      - R + CAL_DLY + LBF_DLY + η
    * - seeds of row η leave amu_jet, then amu_pus
      - + JET_DLY, + PUS_DLY
+   * - clusters of row η leave amu_eg
+     - R + CAL_DLY + LBF_DLY + EG_DLY + η
+   * - e/γ list valid
+     - L − (JET_DLY + PUS_DLY − EG_DLY)
+   * - last jet row leaves amu_pus (J)
+     - R + NUM_ROWS − 1 + CAL_DLY + SUM_JET_LAG
    * - jet list valid (L)
-     - R + NUM_ROWS − 1 + PIPE_LIST_DLY
+     - J + SRT_DLY
+   * - sum words valid
+     - J + SUM_DLY
    * - frame word 0
-     - L − 1
+     - L − 1 + OFM_SUM_WAIT
    * - frame CRC word
-     - L + OFM_PAYLOAD_WORDS + 1
+     - L + OFM_SUM_WAIT + OFM_PAYLOAD_WORDS + 1
 
-The e/γ list must be valid by L and the sum words by the cycle before the
-last payload word.
+The e/γ list must be valid by L, and the sum words by the cycle before frame
+word 0. The e/γ list holds until the next event's list, which comes at least
+SLOT_CYCLES − (JET_DLY + PUS_DLY − EG_DLY) cycles after L, well after the
+payload has left.
 
 Resync inside the pipeline
 --------------------------
