@@ -1,12 +1,12 @@
 package amu_dbg_tb_pkg;
 
-  int errors = 0;
-  int printed = 0;
+  int dbg_error_count = 0;
+  int dbg_printed = 0;
 
   function automatic void dbg_fail(string message);
-    errors++;
-    printed++;
-    if (printed <= 30) $display("ERROR: %0t: %s", $realtime, message);
+    dbg_error_count++;
+    dbg_printed++;
+    if (dbg_printed <= 30) $display("ERROR: %0t: %s", $realtime, message);
   endfunction
 
 `include "amu_jtag_driver.svh"

@@ -303,11 +303,11 @@ module tb_dbg_models;
       axi_checks();
       pad_checks();
     join
-    if (local_errors == 0 && amu_dbg_tb_pkg::errors == 0) begin
+    if (local_errors == 0 && dbg_error_count == 0) begin
       $display("TEST PASSED");
       $finish;
     end
-    $display("TEST FAILED: %0d errors", local_errors + amu_dbg_tb_pkg::errors);
+    $display("TEST FAILED: %0d errors", local_errors + dbg_error_count);
     $fatal(1, "test failed");
   end
 

@@ -520,7 +520,7 @@ module tb_top;
 
   // Debug plane and spy port at their idle values
   function automatic void idle_checks();
-    if ({jtag.tdo, jtag.tdo_oe, xtrig.req_o, xtrig.ack_o, irq} !== '0)
+    if ({xtrig.req_o, xtrig.ack_o, irq} !== '0)
       fail("debug plane outputs not idle");
     if ({spy.awready, spy.wready, spy.bvalid, spy.arready, spy.rvalid} !== '0)
       fail("spy port asserts a ready or a valid");
@@ -554,6 +554,7 @@ module tb_top;
       sink(c);
       if (c > reset_release + 2) idle_checks();
     end
+    dbg_cycle(c);
 
     // transmitters, two cycles ahead so that a frame can lead its slot by 17
     tx_now = c;
@@ -921,6 +922,7 @@ module tb_top;
   // TESTS
 
 `include "tb_top_tests.svh"
+`include "tb_top_dbg_tests.svh"
 
   initial begin
     int seed;

@@ -1,3 +1,5 @@
+  import amu_dbg_tb_pkg::*;
+
   // DEBUG PLANE PINS
   amu_jtag_if jtag ();
   amu_spy_if spy (

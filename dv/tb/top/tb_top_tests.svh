@@ -794,9 +794,6 @@
       "accuracy": test_accuracy();
       "resync_high_number": test_resync_high_number();
       "resync_in_frame": test_resync_in_frame();
-      default: begin
-        $display("ERROR: unknown test %s", name);
-        $fatal(1, "unknown test");
-      end
+      default: run_dbg_test(name);
     endcase
   endtask
