@@ -216,6 +216,11 @@ module amu_top (
   wire lnk_row_last;
   wire [ETA_W-1:0] lnk_row_eta;
   wire [ROW_RAW_W-1:0] lnk_row_data;
+  // Raw rows for the input spy, which is not wired yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ROW_RAW_W-1:0] lnk_raw_data;
+  wire [NUM_LINKS-1:0] lnk_raw_ctrl;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire lnk_err_valid;
   wire [NUM_LINKS-1:0] lnk_err_links;
 
@@ -390,6 +395,8 @@ module amu_top (
       .lnk_row_last_o     (lnk_row_last),
       .lnk_row_eta_o      (lnk_row_eta),
       .lnk_row_data_o     (lnk_row_data),
+      .lnk_raw_data_o     (lnk_raw_data),
+      .lnk_raw_ctrl_o     (lnk_raw_ctrl),
       .lnk_err_valid_o    (lnk_err_valid),
       .lnk_err_links_o    (lnk_err_links)
   );

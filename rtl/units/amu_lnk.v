@@ -27,6 +27,8 @@ module amu_lnk (
     lnk_row_last_o,
     lnk_row_eta_o,
     lnk_row_data_o,
+    lnk_raw_data_o,
+    lnk_raw_ctrl_o,
     lnk_err_valid_o,
     lnk_err_links_o
 );
@@ -95,6 +97,8 @@ module amu_lnk (
   output reg lnk_row_last_o;
   output reg [ETA_W-1:0] lnk_row_eta_o;
   output wire [ROW_RAW_W-1:0] lnk_row_data_o;
+  output wire [ROW_RAW_W-1:0] lnk_raw_data_o;
+  output wire [NUM_LINKS-1:0] lnk_raw_ctrl_o;
   output reg lnk_err_valid_o;
   output wire [NUM_LINKS-1:0] lnk_err_links_o;
 
@@ -287,6 +291,8 @@ module amu_lnk (
           .good_o        (link_good[lane*GOOD_W+:GOOD_W]),
           .skew_o        (link_skew[lane*POS_W+:POS_W]),
           .row_word_o    (lnk_row_data_o[lane*LINK_W+:LINK_W]),
+          .raw_word_o    (lnk_raw_data_o[lane*LINK_W+:LINK_W]),
+          .raw_ctrl_o    (lnk_raw_ctrl_o[lane]),
           .err_o         (lnk_err_links_o[lane]),
           .counters_o    (counters[lane*LINK_COUNTERS_W+:LINK_COUNTERS_W]),
           .snapshots_o   (snapshots[lane*LINK_COUNTERS_W+:LINK_COUNTERS_W])

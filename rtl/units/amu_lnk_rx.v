@@ -30,6 +30,8 @@ module amu_lnk_rx (
     good_o,
     skew_o,
     row_word_o,
+    raw_word_o,
+    raw_ctrl_o,
     err_o,
     counters_o,
     snapshots_o
@@ -82,6 +84,8 @@ module amu_lnk_rx (
   output wire [GOOD_W-1:0] good_o;
   output wire [POS_W-1:0] skew_o;
   output reg [LINK_W-1:0] row_word_o;
+  output reg [LINK_W-1:0] raw_word_o;  // deskewed row word before masking
+  output reg raw_ctrl_o;
   output reg err_o;
   output wire [COUNTERS*COUNTER_W-1:0] counters_o;
   output wire [COUNTERS*COUNTER_W-1:0] snapshots_o;
@@ -208,6 +212,8 @@ module amu_lnk_rx (
   // Masked links and words with the control flag set read as zero towers.
   always @(posedge clk_i) begin
     row_word_o <= (row_en_i & ~evt_masked_i & ~frame_ctrl) ? frame_data : {LINK_W{1'b0}};
+    raw_word_o <= row_en_i ? frame_data : {LINK_W{1'b0}};
+    raw_ctrl_o <= row_en_i & frame_ctrl;
   end
 
   // FRAME CHECKS
