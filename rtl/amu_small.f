@@ -14,6 +14,13 @@ rtl/units/amu_cfg_commit.v
 rtl/units/amu_cfg_decode.v
 rtl/units/amu_cfg_regs.v
 rtl/units/amu_cfg_timing.v
+rtl/units/amu_dbg.v
+rtl/units/amu_dbg_axi.v
+rtl/units/amu_dbg_port.v
+rtl/units/amu_dbg_regs.v
+rtl/units/amu_dbg_spy_ctl.v
+rtl/units/amu_dbg_spy_frame.v
+rtl/units/amu_dbg_spy_in.v
 rtl/units/amu_jet.v
 rtl/units/amu_jet_pack.v
 rtl/units/amu_jet_seed.v

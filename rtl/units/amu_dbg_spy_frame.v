@@ -1,0 +1,99 @@
+// Frame spy: output words of the last 32 sent frames.
+module amu_dbg_spy_frame (
+    clk_i,
+    rst_ni,
+    ofm_data_i,
+    ofm_valid_i,
+    ofm_sof_i,
+    freeze_lane_i,
+    freeze_csr_i,
+    rearm_i,
+    read_i,
+    addr_i,
+    rdata_o,
+    readable_o,
+    entry_valid_o,
+    status_o,
+    event_o
+);
+
+  `include "amu_defs.vh"
+
+  localparam integer ADDR_W = $clog2(SPY_FRAME_DEPTH);
+  localparam integer WORD_W = ADDR_W - SPY_ENTRY_W;
+  localparam integer LAST_WORD = OFM_FRAME_WORDS - 1;
+  localparam [WORD_W-1:0] WORD_LAST = LAST_WORD[WORD_W-1:0];
+
+  input wire clk_i;
+  input wire rst_ni;
+  input wire [SPY_FRAME_W-1:0] ofm_data_i;
+  input wire ofm_valid_i;
+  input wire ofm_sof_i;
+  input wire freeze_lane_i;
+  input wire freeze_csr_i;
+  input wire rearm_i;
+  input wire read_i;
+  input wire [ADDR_W-1:0] addr_i;
+  output wire [SPY_FRAME_W-1:0] rdata_o;
+  output wire readable_o;
+  output wire [SPY_ENTRIES-1:0] entry_valid_o;
+  output wire [CFGBUS_DATA_W-1:0] status_o;
+  output wire [EVT_NUM_W-1:0] event_o;
+
+  // FRAME POSITION
+  reg [WORD_W-1:0] word_q;
+  wire [WORD_W-1:0] word = ofm_sof_i ? {WORD_W{1'b0}} : word_q;
+  wire frame_close = ofm_valid_i & (word == WORD_LAST);
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q <= {WORD_W{1'b0}};
+    end else if (ofm_valid_i) begin
+      word_q <= word + 1'b1;
+    end
+  end
+
+  wire open_record;
+  wire record;
+  wire [SPY_ENTRY_W-1:0] write_entry;
+
+  // The entry counts as written one cycle after its CRC word, which the
+  // RAM took in the CRC word's own cycle.
+  /* verilator lint_off PINCONNECTEMPTY */
+  amu_dbg_spy_ctl u_ctl (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .open_i       (ofm_sof_i),
+      .close_i      (frame_close),
+      .open_num_i   (ofm_data_i[HDR0_EVT_LSB+:EVT_NUM_W]),
+      .freeze_lane_i(freeze_lane_i),
+      .freeze_csr_i (freeze_csr_i),
+      .rearm_i      (rearm_i),
+      .open_record_o(open_record),
+      .record_o     (record),
+      .write_entry_o(write_entry),
+      .closing_o    (),
+      .readable_o   (readable_o),
+      .entry_valid_o(entry_valid_o),
+      .status_o     (status_o),
+      .event_o      (event_o)
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // FRAME RAM
+  // Reads are made only while the spy is frozen, when nothing is written.
+  wire frame_write = ofm_valid_i & (open_record | record);
+
+  amu_ram_sp #(
+      .DEPTH(SPY_FRAME_DEPTH),
+      .WIDTH(SPY_FRAME_W)
+  ) u_frames (
+      .clk_i  (clk_i),
+      .en_i   (frame_write | read_i),
+      .we_i   (frame_write),
+      .addr_i (frame_write ? {write_entry, word} : addr_i),
+      .wdata_i(ofm_data_i),
+      .rdata_o(rdata_o)
+  );
+
+endmodule
