@@ -1040,7 +1040,9 @@ low for at least two cycles each.
 In **point-to-point** mode each trigger is a four-phase handshake.
 
 #. The port raises ``xtrig_req_o[p]``. While the synchronized
-   ``xtrig_ack_i[p]`` is high the port counts as busy and raises nothing.
+   ``xtrig_ack_i[p]`` is high on a port without a handshake, the port
+   counts as busy and raises nothing. A trigger then held raises the request
+   in the cycle after the first cycle in which the acknowledge reads low.
 #. The remote raises its acknowledge. The port lowers the request in the
    cycle after the synchronized acknowledge is high.
 #. The remote lowers its acknowledge. The first cycle in which the
@@ -1102,8 +1104,9 @@ event in the input spy, and a saturation its own frame in the frame spy. A
 freeze request to a spy that is freezing or frozen is ignored.
 
 A SPY_CTRL re-arm bit in a write taken in cycle w makes the spy armed from
-cycle w + 1. Its entries are kept, writing goes on at the entry after the
-frozen one, and an event that opened before cycle w + 1 is not recorded.
+cycle w + 2. Its entries are kept, writing goes on at the entry after the
+frozen one, and an event that opened before cycle w + 2 is not recorded. A
+beat read from cycle w + 1 on answers SLVERR.
 
 The status registers give the state, the entry of the named event, whether
 a lane or SPY_CTRL named it, the number of entries that hold a complete

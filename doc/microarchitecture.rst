@@ -554,10 +554,10 @@ only while its spy is frozen, so reads never meet writes.
      - in
      -
      - tagged record (all fields)
-   * - ``row_valid_i``, ``row_eta_i``
+   * - ``row_valid_i``
      - in
-     - 1, ETA_W
-     - row sideband from amu_lnk
+     - 1
+     - row valid from amu_lnk; rows of an event come in η order
    * - ``raw_data_i``, ``raw_ctrl_i``
      - in
      - ROW_RAW_W, 36
