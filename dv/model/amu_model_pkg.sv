@@ -417,6 +417,8 @@ package amu_model_pkg;
     ev.built = 1;
   endfunction
 
+`include "amu_dbg_regs.svh"
+
   // CHIP MODEL
 
   class amu_model;
@@ -472,6 +474,7 @@ package amu_model_pkg;
     amu_event flight[$];
     amu_event frames[$];
     amu_event ghosts[$];
+    amu_dbg_regs dbg = new();
     bit verbose;
 
     function new();
@@ -515,6 +518,7 @@ package amu_model_pkg;
       inflight[0] = 0;
       inflight[1] = 0;
       foreach (counter[i]) counter[i] = 0;
+      dbg.reset();
       pending.delete();
       flight.delete();
       frames.delete();
@@ -863,6 +867,7 @@ package amu_model_pkg;
                                   bit [3:0] strobe);
       bit [31:0] implemented;
       if (strobe != 4'hF) return RESP_SLVERR;
+      if (address >= 'h1000 && address < 'h2000) return dbg.host_write(address, data);
       if (address >= 'h8000 && address < 'hC000) begin
         if (!bank_word_info(address - 'h8000, implemented)) return RESP_SLVERR;
         if (shadow_locked()) return RESP_SLVERR;
@@ -915,6 +920,7 @@ package amu_model_pkg;
       bit [31:0] implemented;
       data = 32'h0;
       care = '1;
+      if (address >= 'h1000 && address < 'h2000) return dbg.host_read(address, data, care);
       if (address >= 'h8000) begin
         if (!bank_word_info(address & 'h3FFF, implemented)) return RESP_SLVERR;
         data = (address >= 'hC000) ? bank[active].get(address - 'hC000)

@@ -518,14 +518,6 @@ module tb_top;
     end
   endfunction
 
-  // Debug plane and spy port at their idle values
-  function automatic void idle_checks();
-    if ({xtrig.req_o, xtrig.ack_o, irq} !== '0)
-      fail("debug plane outputs not idle");
-    if ({spy.awready, spy.wready, spy.bvalid, spy.arready, spy.rvalid} !== '0)
-      fail("spy port asserts a ready or a valid");
-  endfunction
-
   // CYCLE LOOP
   longint watchdog_cycles = 400000;
 
@@ -552,7 +544,6 @@ module tb_top;
       host_monitor(c);
       model.timing(c, tmg_bc, tmg_orbit, tmg_accept, tmg_resync);
       sink(c);
-      if (c > reset_release + 2) idle_checks();
     end
     dbg_cycle(c);
 

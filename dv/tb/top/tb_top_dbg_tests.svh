@@ -41,8 +41,10 @@
     if (!rst_n) begin
       // a bridge write not yet taken is never performed after a core reset
       jtag_writes.delete();
+      spy_reset();
       return;
     end
+    xtrig_cycle(c);
     while (jtag_writes.size() > 0 && jtag_writes[0].at <= c) begin
       jtag_write_t write = jtag_writes.pop_front();
       jtag_write_resp.push_back(model.host_write(c, write.address, write.data, 4'hF));
@@ -200,6 +202,7 @@
   endtask
 
 `include "tb_top_dbg_access.svh"
+`include "tb_top_dbg_xtrig.svh"
 
   task automatic run_dbg_test(string name);
     case (name)
@@ -211,6 +214,15 @@
       "jtag_stopped_reset": test_jtag_stopped_reset();
       "jtag_tck_reset": test_jtag_tck_reset();
       "jtag_disable": test_jtag_disable();
+      "spy_link_error": test_spy_link_error();
+      "spy_commit": test_spy_commit();
+      "spy_freeze_between": test_spy_freeze_between();
+      "spy_slverr": test_spy_slverr();
+      "spy_reset": test_spy_reset();
+      "xtrig_wire_or": test_xtrig_wire_or();
+      "xtrig_p2p": test_xtrig_p2p();
+      "xtrig_irq": test_xtrig_irq();
+      "xtrig_lanes": test_xtrig_lanes();
       default: begin
         $display("ERROR: unknown test %s", name);
         $fatal(1, "unknown test");
