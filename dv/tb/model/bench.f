@@ -1,2 +1,3 @@
++incdir+dv/model
 dv/model/amu_model_pkg.sv
 dv/tb/model/tb_model.sv

@@ -15,6 +15,7 @@ dv/checkers/amu_pus_bind.sv
 dv/checkers/amu_srt_chk.sv
 dv/checkers/amu_srt_bind.sv
 +incdir+dv/tb/top
++incdir+dv/model
 dv/model/amu_model_pkg.sv
 dv/tb/top/amu_regs_dpi.c
 dv/tb/top/amu_dbg_if.sv

@@ -223,6 +223,7 @@
       "xtrig_p2p": test_xtrig_p2p();
       "xtrig_irq": test_xtrig_irq();
       "xtrig_lanes": test_xtrig_lanes();
+      "reconfig_dbg": test_reconfig_dbg();
       default: begin
         $display("ERROR: unknown test %s", name);
         $fatal(1, "unknown test");

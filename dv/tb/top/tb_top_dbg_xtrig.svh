@@ -760,3 +760,78 @@
     end
     dbg_finish(40);
   endtask
+
+  // RECONFIGURATION WITH THE DEBUG PLANE ACTIVE
+  // The debugger and the spy master work beside the host of test_reconfig:
+  // lanes routed to every output, spies checked and re-armed when frozen,
+  // and remote triggers on two ports.
+  task automatic dbg_background();
+    bit [31:0] data;
+    bit [31:0] status;
+    bit [DBG_STATUS_W-1:0] jtag_status;
+    string names[5] = '{"ID", "BUILD", "LNK_WINDOW", "ACCEPTS", "LNK_LOCKED_LO"};
+    wait (frames_checked > 0);
+    jtag_after_reset();
+    debugger.stop_per_mille = 50;
+    debugger.move(1'b0);
+    for (int p = 0; p < XTRIG_PORTS; p++) begin
+      pads[p] = new(xtrig, p);
+      pads[p].set_mode(p % 2 ? PAD_FOUR_PHASE : PAD_WIRE_OR);
+      fork
+        automatic amu_xtrig_pad pad = pads[p];
+        pad.watch();
+      join_none
+    end
+    pads_started = 1;
+    jtag_write(dbg_address("XTRIG_MODE"), 4'b1010, jtag_status);
+    jtag_write(dbg_address("XTRIG_ROUTE", XTRIG_OUT_FREEZE_INPUT), 1 << XTRIG_IN_LINK_ERROR,
+               jtag_status);
+    jtag_write(dbg_address("XTRIG_ROUTE", XTRIG_OUT_FREEZE_FRAME), 1 << XTRIG_IN_COMMIT,
+               jtag_status);
+    jtag_write(dbg_address("XTRIG_ROUTE", XTRIG_OUT_SNAPSHOT), 1 << XTRIG_IN_SATURATION,
+               jtag_status);
+    jtag_write(dbg_address("XTRIG_ROUTE", XTRIG_OUT_IRQ), 1 << XTRIG_IN_ACCEPT, jtag_status);
+    jtag_write(dbg_address("XTRIG_ROUTE", XTRIG_PORT_LANE0),
+               (1 << XTRIG_IN_SATURATION) | (1 << XTRIG_IN_ACCEPT), jtag_status);
+    jtag_write(dbg_address("XTRIG_ROUTE", XTRIG_PORT_LANE0 + 1), 1 << XTRIG_IN_ACCEPT,
+               jtag_status);
+    jtag_write(dbg_address("XTRIG_ROUTE", XTRIG_PORT_LANE0 + 2), 1 << (XTRIG_PORT_LANE0 + 3),
+               jtag_status);
+    jtag_write(dbg_address("XTRIG_ROUTE", XTRIG_PORT_LANE0 + 3), 1 << (XTRIG_PORT_LANE0 + 2),
+               jtag_status);
+    jtag_write(dbg_address("IRQ_ENABLE"), 1, jtag_status);
+    forever begin
+      case ($urandom_range(5))
+        0: jtag_read_reg(names[$urandom_range(4)], data);
+        1: begin
+          jtag_read(dbg_address("ISPY_STATUS"), status, jtag_status);
+          if (status[1:0] == SPY_FROZEN) begin
+            jtag_read(dbg_address("ISPY_EVENT"), data, jtag_status);
+            check_input_entry(status[12:8], data);
+            jtag_write(dbg_address("SPY_CTRL"), 1 << SPY_CTRL_REARM_INPUT, jtag_status);
+          end
+        end
+        2: begin
+          jtag_read(dbg_address("FSPY_STATUS"), status, jtag_status);
+          if (status[1:0] == SPY_FROZEN) begin
+            jtag_read(dbg_address("FSPY_EVENT"), data, jtag_status);
+            check_frame_entry(status[12:8], data);
+            jtag_write(dbg_address("SPY_CTRL"), 1 << SPY_CTRL_REARM_FRAME, jtag_status);
+          end
+        end
+        3: pads[2 + $urandom_range(1)].send();
+        4: jtag_write(dbg_address("IRQ_STATUS"), 1, jtag_status);
+        default: begin
+          amu_axi_burst burst;
+          spy_master.read(4'($urandom), 20'($urandom), $urandom_range(1, 16), burst);
+        end
+      endcase
+    end
+  endtask
+
+  task automatic test_reconfig_dbg();
+    fork
+      dbg_background();
+    join_none
+    test_reconfig();
+  endtask
