@@ -65,6 +65,10 @@ module amu_cfg (
     eg_cfgbus_ready_i,
     eg_cfgbus_rvalid_i,
     eg_cfgbus_rdata_i,
+    dbg_cfgbus_valid_o,
+    dbg_cfgbus_ready_i,
+    dbg_cfgbus_rvalid_i,
+    dbg_cfgbus_rdata_i,
     cal_clear_done_i,
     pus_clear_done_i,
     eg_clear_done_i,
@@ -180,6 +184,10 @@ module amu_cfg (
   input wire eg_cfgbus_ready_i;
   input wire eg_cfgbus_rvalid_i;
   input wire [CFGBUS_DATA_W-1:0] eg_cfgbus_rdata_i;
+  output wire dbg_cfgbus_valid_o;
+  input wire dbg_cfgbus_ready_i;
+  input wire dbg_cfgbus_rvalid_i;
+  input wire [CFGBUS_DATA_W-1:0] dbg_cfgbus_rdata_i;
   input wire cal_clear_done_i;
   input wire pus_clear_done_i;
   input wire eg_clear_done_i;
@@ -371,7 +379,11 @@ module amu_cfg (
       .eg_cfgbus_valid_o  (eg_cfgbus_valid_o),
       .eg_cfgbus_ready_i  (eg_cfgbus_ready_i),
       .eg_cfgbus_rvalid_i (eg_cfgbus_rvalid_i),
-      .eg_cfgbus_rdata_i  (eg_cfgbus_rdata_i)
+      .eg_cfgbus_rdata_i  (eg_cfgbus_rdata_i),
+      .dbg_cfgbus_valid_o (dbg_cfgbus_valid_o),
+      .dbg_cfgbus_ready_i (dbg_cfgbus_ready_i),
+      .dbg_cfgbus_rvalid_i(dbg_cfgbus_rvalid_i),
+      .dbg_cfgbus_rdata_i (dbg_cfgbus_rdata_i)
   );
 
   // COMMIT AND TAG POINT

@@ -47,7 +47,11 @@ module amu_cfg_bus (
     eg_cfgbus_valid_o,
     eg_cfgbus_ready_i,
     eg_cfgbus_rvalid_i,
-    eg_cfgbus_rdata_i
+    eg_cfgbus_rdata_i,
+    dbg_cfgbus_valid_o,
+    dbg_cfgbus_ready_i,
+    dbg_cfgbus_rvalid_i,
+    dbg_cfgbus_rdata_i
 );
 
   `include "amu_defs.vh"
@@ -55,7 +59,7 @@ module amu_cfg_bus (
   parameter integer STEAL_MAX = 2;  // host requests that may delay one check
 
   localparam integer UNIT_W = CFGBUS_UNIT_W;
-  localparam integer UNITS = 4;  // unit code is the index
+  localparam integer UNITS = 5;  // unit code is the index
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_PTR_W = 2;
   localparam integer QUEUE_CNT_W = 3;
@@ -117,16 +121,32 @@ module amu_cfg_bus (
   input wire eg_cfgbus_ready_i;
   input wire eg_cfgbus_rvalid_i;
   input wire [CFGBUS_DATA_W-1:0] eg_cfgbus_rdata_i;
+  output wire dbg_cfgbus_valid_o;
+  input wire dbg_cfgbus_ready_i;
+  input wire dbg_cfgbus_rvalid_i;
+  input wire [CFGBUS_DATA_W-1:0] dbg_cfgbus_rdata_i;
 
   // UNIT PORTS BY CODE
   wire [UNITS-1:0] unit_ready = {
-    eg_cfgbus_ready_i, pus_cfgbus_ready_i, cal_cfgbus_ready_i, lnk_cfgbus_ready_i
+    dbg_cfgbus_ready_i,
+    eg_cfgbus_ready_i,
+    pus_cfgbus_ready_i,
+    cal_cfgbus_ready_i,
+    lnk_cfgbus_ready_i
   };
   wire [UNITS-1:0] unit_rvalid = {
-    eg_cfgbus_rvalid_i, pus_cfgbus_rvalid_i, cal_cfgbus_rvalid_i, lnk_cfgbus_rvalid_i
+    dbg_cfgbus_rvalid_i,
+    eg_cfgbus_rvalid_i,
+    pus_cfgbus_rvalid_i,
+    cal_cfgbus_rvalid_i,
+    lnk_cfgbus_rvalid_i
   };
   wire [UNITS*CFGBUS_DATA_W-1:0] unit_rdata = {
-    eg_cfgbus_rdata_i, pus_cfgbus_rdata_i, cal_cfgbus_rdata_i, lnk_cfgbus_rdata_i
+    dbg_cfgbus_rdata_i,
+    eg_cfgbus_rdata_i,
+    pus_cfgbus_rdata_i,
+    cal_cfgbus_rdata_i,
+    lnk_cfgbus_rdata_i
   };
 
   // WRITE QUEUE
@@ -292,6 +312,7 @@ module amu_cfg_bus (
   assign cal_cfgbus_valid_o = req_sel_q[1];
   assign pus_cfgbus_valid_o = req_sel_q[2];
   assign eg_cfgbus_valid_o = req_sel_q[3];
+  assign dbg_cfgbus_valid_o = req_sel_q[4];
   assign req_check_o = req_valid & (req_src_q == SRC_CHECK);
 
   assign write_idle_o = queue_empty & ~(req_valid & req_write_q);

@@ -29,6 +29,7 @@ module amu_cfg_decode (
   localparam [UNIT_W-1:0] UNIT_CAL = 3'd1;
   localparam [UNIT_W-1:0] UNIT_PUS = 3'd2;
   localparam [UNIT_W-1:0] UNIT_EG = 3'd3;
+  localparam [UNIT_W-1:0] UNIT_DBG = 3'd4;
 
   // CSR word indices inside the configuration block
   localparam [7:0] CSR_LAST_PLAIN = 8'h08;
@@ -51,6 +52,8 @@ module amu_cfg_decode (
   localparam [7:0] LNK_PLAIN_LAST = 8'h06;
   localparam [CFGBUS_ADDR_W-1:0] CAL_MASK_BASE = 12'h200;
   localparam [8:0] EG_ISO_END = EG_ISO_WORDS[8:0];
+  localparam [9:0] DBG_WORD_LAST = DBG_LAST[9:0];
+  localparam [9:0] DBG_WRITE_LAST = DBG_WRITABLE_LAST[9:0];
 
   input wire [HOST_ADDR_W-1:0] addr_i;
   output reg mapped_o;
@@ -131,6 +134,15 @@ module amu_cfg_decode (
         end
       endcase
       waitable_o = active_view_o && (kind_o == KIND_UNIT);
+
+    end else if (addr_i[14:12] == 3'd1) begin
+
+      // DEBUG BLOCK
+      kind_o      = KIND_UNIT;
+      unit_o      = UNIT_DBG;
+      unit_addr_o = {2'd0, addr_i[11:2]};
+      mapped_o    = addr_i[11:2] <= DBG_WORD_LAST;
+      writable_o  = addr_i[11:2] <= DBG_WRITE_LAST;
 
     end else if (addr_i[14:12] == 3'd0) begin
 

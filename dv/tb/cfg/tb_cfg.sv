@@ -153,6 +153,16 @@ module tb_cfg;
   logic pus_clear_done = 0;
   logic eg_clear_done = 0;
 
+  // The debug block is not modelled here. It takes every request and reads
+  // as zero, and the bench touches its range only in the SLVERR test.
+  wire dbg_valid;
+  logic [CFGBUS_RD_LAT-1:0] dbg_read_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) dbg_read_pipe <= '0;
+    else dbg_read_pipe <= {dbg_read_pipe[CFGBUS_RD_LAT-2:0], dbg_valid & !bus_write};
+  end
+
   wire [2*JET_SEED_THR_W-1:0] jet_seed_thr;
   wire [1:0] pus_mode;
   wire [19:0] eg_seed_thr;
@@ -234,6 +244,10 @@ module tb_cfg;
       .eg_cfgbus_ready_i  (unit_ready[U_EG]),
       .eg_cfgbus_rvalid_i (unit_rvalid[U_EG]),
       .eg_cfgbus_rdata_i  (unit_rdata[U_EG]),
+      .dbg_cfgbus_valid_o (dbg_valid),
+      .dbg_cfgbus_ready_i (1'b1),
+      .dbg_cfgbus_rvalid_i(dbg_read_pipe[CFGBUS_RD_LAT-1]),
+      .dbg_cfgbus_rdata_i ('0),
       .cal_clear_done_i   (cal_clear_done),
       .pus_clear_done_i   (pus_clear_done),
       .eg_clear_done_i    (eg_clear_done),
@@ -1144,7 +1158,7 @@ module tb_cfg;
       "slverr": begin
         automatic int unsigned bad[$] = '{
             'h024, 'h03C, 'h070, 'h0BC, 'h0F0, 'h3FC, 'h41C, 'h7FC, 'h80C + 16 * NUM_LINKS,
-            'hC0C, 'hC00 + 16 * NUM_LINKS, 'hFFC, 'h1000, 'h1FFC, 'h2000, 'h7FFC, 'h8024, 'h87FC
+            'hC0C, 'hC00 + 16 * NUM_LINKS, 'hFFC, 'h1058, 'h1FFC, 'h2000, 'h7FFC, 'h8024, 'h87FC
         };
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_cal_seg(NUM_ROWS, 0));
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tower_mask(0, 3));
