@@ -113,8 +113,6 @@ module amu_top (
   output wire [AXIL_DATA_W-1:0] s_axil_rdata_o;
   output wire [1:0] s_axil_rresp_o;
 
-  // The debug plane is not built yet, so its inputs are not read.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [AXI_ID_W-1:0] s_axi_awid_i;
   input wire [AXI_ADDR_W-1:0] s_axi_awaddr_i;
   input wire [7:0] s_axi_awlen_i;
@@ -144,6 +142,8 @@ module amu_top (
   output wire s_axi_rlast_o;
   output wire s_axi_rvalid_o;
   input wire s_axi_rready_i;
+  // The TAP is not built yet, so its inputs are not read.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire jtag_tck_i;
   input wire jtag_trst_ni;
   input wire jtag_tms_i;
@@ -151,12 +151,12 @@ module amu_top (
   output wire jtag_tdo_o;
   output wire jtag_tdo_oe_o;
   input wire dbg_disable_i;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire [XTRIG_PORTS-1:0] xtrig_req_o;
   input wire [XTRIG_PORTS-1:0] xtrig_ack_i;
   input wire [XTRIG_PORTS-1:0] xtrig_req_i;
   output wire [XTRIG_PORTS-1:0] xtrig_ack_o;
   output wire irq_o;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // RESET
   wire core_rst_n;
@@ -204,10 +204,12 @@ module amu_top (
   wire [2*16-1:0] cfg_ht_thr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The commit pulse waits for the cross-trigger matrix, which is not built.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire cfg_commit_pulse;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire dbg_cfgbus_valid;
+  wire dbg_cfgbus_ready;
+  wire dbg_cfgbus_rvalid;
+  wire [CFGBUS_DATA_W-1:0] dbg_cfgbus_rdata;
+  wire dbg_snapshot;
 
   // LINK RECORD AND ROWS
   wire lnk_evt_valid;
@@ -221,11 +223,8 @@ module amu_top (
   wire lnk_row_last;
   wire [ETA_W-1:0] lnk_row_eta;
   wire [ROW_RAW_W-1:0] lnk_row_data;
-  // Raw rows for the input spy, which is not wired yet
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ROW_RAW_W-1:0] lnk_raw_data;
   wire [NUM_LINKS-1:0] lnk_raw_ctrl;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire lnk_err_valid;
   wire [NUM_LINKS-1:0] lnk_err_links;
 
@@ -322,7 +321,7 @@ module amu_top (
       .tmg_bcid_o          (tmg_bcid),
       .tmg_run_o           (tmg_run),
       .tmg_resync_o        (tmg_resync),
-      .cnt_snapshot_i      (1'b0),
+      .cnt_snapshot_i      (dbg_snapshot),
       .cnt_snapshot_o      (cnt_snapshot),
       .lnk_evt_valid_i     (lnk_evt_valid),
       .lnk_evt_num_i       (lnk_evt_num),
@@ -358,6 +357,10 @@ module amu_top (
       .eg_cfgbus_ready_i   (eg_cfgbus_ready),
       .eg_cfgbus_rvalid_i  (eg_cfgbus_rvalid),
       .eg_cfgbus_rdata_i   (eg_cfgbus_rdata),
+      .dbg_cfgbus_valid_o  (dbg_cfgbus_valid),
+      .dbg_cfgbus_ready_i  (dbg_cfgbus_ready),
+      .dbg_cfgbus_rvalid_i (dbg_cfgbus_rvalid),
+      .dbg_cfgbus_rdata_i  (dbg_cfgbus_rdata),
       .cal_clear_done_i    (cal_clear_done),
       .pus_clear_done_i    (pus_clear_done),
       .eg_clear_done_i     (eg_clear_done),
@@ -578,22 +581,77 @@ module amu_top (
   assign eg_cfgbus_rdata = {CFGBUS_DATA_W{1'b0}};
   assign eg_clear_done = 1'b1;
 
-  // DEBUG PLANE IDLE VALUES
-  assign s_axi_awready_o = 1'b0;
-  assign s_axi_wready_o = 1'b0;
-  assign s_axi_bid_o = {AXI_ID_W{1'b0}};
-  assign s_axi_bresp_o = 2'b00;
-  assign s_axi_bvalid_o = 1'b0;
-  assign s_axi_arready_o = 1'b0;
-  assign s_axi_rid_o = {AXI_ID_W{1'b0}};
-  assign s_axi_rdata_o = {AXI_DATA_W{1'b0}};
-  assign s_axi_rresp_o = 2'b00;
-  assign s_axi_rlast_o = 1'b0;
-  assign s_axi_rvalid_o = 1'b0;
+  // CROSS-TRIGGER AND SPY
+  amu_dbg u_dbg (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .cfgbus_valid_i (dbg_cfgbus_valid),
+      .cfgbus_ready_o (dbg_cfgbus_ready),
+      .cfgbus_write_i (cfgbus_write),
+      .cfgbus_addr_i  (cfgbus_addr),
+      .cfgbus_wdata_i (cfgbus_wdata),
+      .cfgbus_rvalid_o(dbg_cfgbus_rvalid),
+      .cfgbus_rdata_o (dbg_cfgbus_rdata),
+      .evt_valid_i    (cfg_evt_valid),
+      .evt_num_i      (cfg_evt_num),
+      .evt_bcid_i     (cfg_evt_bcid),
+      .evt_masked_i   (cfg_evt_masked),
+      .evt_predicted_i(cfg_evt_predicted),
+      .evt_restart_i  (cfg_evt_restart),
+      .evt_bank_i     (cfg_evt_bank),
+      .evt_cfgid_i    (cfg_evt_cfgid),
+      .row_valid_i    (lnk_row_valid),
+      .raw_data_i     (lnk_raw_data),
+      .raw_ctrl_i     (lnk_raw_ctrl),
+      .lnk_err_valid_i(lnk_err_valid),
+      .lnk_err_links_i(lnk_err_links),
+      .commit_pulse_i (cfg_commit_pulse),
+      .retire_valid_i (ofm_retire_valid),
+      .retire_sent_i  (ofm_retire_sent),
+      .retire_sat_i   (ofm_retire_sat),
+      .tmg_accept_i   (tmg_accept_i),
+      .ofm_data_i     (ofm_data_o),
+      .ofm_valid_i    (ofm_valid_o[0]),
+      .ofm_sof_i      (ofm_sof_o[0]),
+      .cnt_snapshot_o (dbg_snapshot),
+      .s_axi_awid_i   (s_axi_awid_i),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awlen_i  (s_axi_awlen_i),
+      .s_axi_awsize_i (s_axi_awsize_i),
+      .s_axi_awburst_i(s_axi_awburst_i),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_wdata_i  (s_axi_wdata_i),
+      .s_axi_wstrb_i  (s_axi_wstrb_i),
+      .s_axi_wlast_i  (s_axi_wlast_i),
+      .s_axi_wvalid_i (s_axi_wvalid_i),
+      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_bid_o    (s_axi_bid_o),
+      .s_axi_bresp_o  (s_axi_bresp_o),
+      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bready_i (s_axi_bready_i),
+      .s_axi_arid_i   (s_axi_arid_i),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arlen_i  (s_axi_arlen_i),
+      .s_axi_arsize_i (s_axi_arsize_i),
+      .s_axi_arburst_i(s_axi_arburst_i),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_rid_o    (s_axi_rid_o),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .s_axi_rlast_o  (s_axi_rlast_o),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i),
+      .xtrig_req_o    (xtrig_req_o),
+      .xtrig_ack_i    (xtrig_ack_i),
+      .xtrig_req_i    (xtrig_req_i),
+      .xtrig_ack_o    (xtrig_ack_o),
+      .irq_o          (irq_o)
+  );
+
+  // TAP IDLE VALUES
   assign jtag_tdo_o = 1'b0;
   assign jtag_tdo_oe_o = 1'b0;
-  assign xtrig_req_o = {XTRIG_PORTS{1'b0}};
-  assign xtrig_ack_o = {XTRIG_PORTS{1'b0}};
-  assign irq_o = 1'b0;
 
 endmodule
