@@ -38,6 +38,9 @@ module amu_cfg_chk (
     input logic        eg_cfgbus_valid_o,
     input logic        eg_cfgbus_ready_i,
     input logic        eg_cfgbus_rvalid_i,
+    input logic        dbg_cfgbus_valid_o,
+    input logic        dbg_cfgbus_ready_i,
+    input logic        dbg_cfgbus_rvalid_i,
     // events
     input logic        lnk_evt_valid_i,
     input logic [31:0] lnk_evt_num_i,
@@ -72,7 +75,8 @@ module amu_cfg_chk (
   `include "amu_defs.vh"
 
   localparam int QUEUE_DEPTH = 4;
-  localparam int UNITS = 4;
+  localparam int UNITS = 5;
+  localparam int BANKED_LAST = 3;  // units 1 to 3 hold banked tables
   localparam int ENTRY_W = CFGBUS_UNIT_W + 1 + CFGBUS_ADDR_W + CFGBUS_DATA_W;  // unit, bank, address, data
   localparam int EVT_FIFO_DEPTH = 16;
   localparam logic [1:0] ST_IDLE = 2'd0;
@@ -233,10 +237,26 @@ module amu_cfg_chk (
 
   // CONFIGURATION BUS
   logic [UNITS-1:0] bus_valid, bus_ready, bus_rvalid, bus_taken;
-  assign bus_valid  = {eg_cfgbus_valid_o, pus_cfgbus_valid_o, cal_cfgbus_valid_o, lnk_cfgbus_valid_o};
-  assign bus_ready  = {eg_cfgbus_ready_i, pus_cfgbus_ready_i, cal_cfgbus_ready_i, lnk_cfgbus_ready_i};
+  assign bus_valid = {
+    dbg_cfgbus_valid_o,
+    eg_cfgbus_valid_o,
+    pus_cfgbus_valid_o,
+    cal_cfgbus_valid_o,
+    lnk_cfgbus_valid_o
+  };
+  assign bus_ready = {
+    dbg_cfgbus_ready_i,
+    eg_cfgbus_ready_i,
+    pus_cfgbus_ready_i,
+    cal_cfgbus_ready_i,
+    lnk_cfgbus_ready_i
+  };
   assign bus_rvalid = {
-    eg_cfgbus_rvalid_i, pus_cfgbus_rvalid_i, cal_cfgbus_rvalid_i, lnk_cfgbus_rvalid_i
+    dbg_cfgbus_rvalid_i,
+    eg_cfgbus_rvalid_i,
+    pus_cfgbus_rvalid_i,
+    cal_cfgbus_rvalid_i,
+    lnk_cfgbus_rvalid_i
   };
   assign bus_taken  = bus_valid & bus_ready;
 
@@ -278,7 +298,7 @@ module amu_cfg_chk (
 
   a_write_shadow_only :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      |bus_taken[UNITS-1:1] && cfgbus_write_o |-> cfgbus_bank_o != active_bank
+      |bus_taken[BANKED_LAST:1] && cfgbus_write_o |-> cfgbus_bank_o != active_bank
       && inflight_bank[cfgbus_bank_o] == '0)
   else $error("amu_cfg: table write to the active bank or to a bank still in flight");
 
