@@ -43,6 +43,7 @@
   bit lane_in[XTRIG_LANES];
   bit lane_in_last[XTRIG_LANES];
   bit lane_out[XTRIG_LANES];
+  int saturated_frames = 0;
 
   // Wire-OR port reference: request level, busy end and held trigger
   bit port_check = 0;
@@ -156,6 +157,7 @@
     foreach (lane_in[i]) lane_in[i] = 0;
     lane_in[XTRIG_IN_SATURATION] = crc_word && dbg_frame[0][0][61];
     lane_in[XTRIG_IN_ACCEPT] = tmg_accept;
+    if (lane_in[XTRIG_IN_SATURATION]) saturated_frames++;
     foreach (lane_out[j]) begin
       lane_out[j] = 0;
       foreach (lane_in_last[i]) if (lane_in_last[i] && model.dbg.route[j][i]) lane_out[j] = 1;
@@ -393,6 +395,8 @@
     longint accepted;
     watchdog_cycles = 1500000;
     bring_up(random_bank());
+    // after the switch of the first bank
+    wait_slots(4);
     write_reg_at("XTRIG_ROUTE", 1 << XTRIG_IN_COMMIT, XTRIG_OUT_FREEZE_FRAME);
     for (int round = 0; round < 2; round++) begin
       wait_slots(36);
@@ -406,6 +410,7 @@
       wait_spy_frozen("FSPY_STATUS", status);
       expect_value("frame spy named by lane 1", status[SPY_STATUS_LANE_BIT], 1);
       read_dbg("FSPY_EVENT", data);
+      $display("commit at event 0x%08h froze the frame of event 0x%08h", event_number, data);
       // the frame open at the tagged record of the switching event, or the next one
       if (!spy_inputs.exists(event_number)) fail("switching event not recorded");
       else expect_value("frame spy event", data, frame_named_at(spy_inputs[event_number].opened));
@@ -598,6 +603,7 @@
     accept_per_mille = 0;
     wait_slots(2);
     for (int p = 0; p < XTRIG_PORTS; p++) begin
+      $display("port %0d: %0d triggers sent, %0d dropped", p, port_sent[p], port_lost[p]);
       read_dbg("XTRIG_LOST", data, p);
       expect_value($sformatf("XTRIG_LOST(%0d)", p), data, port_lost[p]);
       expect_value($sformatf("port %0d triggers at the remote", p), pads[p].received, port_sent[p]);
@@ -682,6 +688,7 @@
     read_dbg("IRQ_STATUS", data);
     expect_value("IRQ_STATUS with the route cleared", data, 0);
     expect_value("irq_o with the route cleared", irq, 0);
+    wait_slots(12);
     dbg_finish(10);
   endtask
 
@@ -697,6 +704,8 @@
     bring_up(random_bank());
     start_pads(4'b1010);
     accept_per_mille = 0;
+    // no saturation but the one of lane 2
+    clear_grid();
     for (int i = 0; i < XTRIG_LANES; i++) begin
       bit [31:0] snapshot_before;
       wait_slots(20);
@@ -707,6 +716,8 @@
       foreach (pads[p]) pads[p].clear_counts();
       wait_slots(2);
       for (int j = 0; j < XTRIG_LANES; j++) write_reg_at("XTRIG_ROUTE", 1 << i, j);
+      repeat (8) @(posedge clk);
+      saturated_frames = 0;
       case (i)
         XTRIG_IN_LINK_ERROR: begin
           start = slot_start_ahead(3);
@@ -722,12 +733,11 @@
           wait_slots(4);
         end
         XTRIG_IN_SATURATION: begin
-          // one tower at 511 saturates its frame
-          fixed_grid = 1;
-          foreach (grid[r, p]) grid[r][p] = '0;
+          // one tower at 511 saturates the frames of one slot or two
           grid[3][5][8:0] = 511;
+          wait_slots(1);
+          grid[3][5][8:0] = 0;
           wait_slots(8);
-          fixed_grid = 0;
         end
         XTRIG_IN_ACCEPT: begin
           pulse_accept();
@@ -739,6 +749,7 @@
         end
       endcase
       clear_routes();
+      if (i == XTRIG_IN_SATURATION && saturated_frames == 0) fail("no saturated frame");
       wait_slots(12);
       // lane 0 and 1 outputs: spy freezes
       read_dbg("ISPY_STATUS", status);
@@ -756,7 +767,8 @@
       expect_value($sformatf("lane %0d to interrupt", i), data, 1);
       // lanes 4 to 7: one trigger on each port
       foreach (pads[p])
-        expect_value($sformatf("lane %0d to port %0d", i, p), pads[p].received, 1);
+        expect_value($sformatf("lane %0d to port %0d", i, p), pads[p].received,
+                     (i == XTRIG_IN_SATURATION) ? saturated_frames : 1);
     end
     dbg_finish(40);
   endtask
