@@ -180,7 +180,7 @@
         port_sent[p]++;
       end
       if (lane_out[XTRIG_PORT_LANE0+p]) begin
-        if (c + 1 > port_busy_to[p]) begin
+        if (c > port_busy_to[p]) begin
           port_high_from[p] = c + 1;
           port_high_to[p] = c + length;
           port_busy_to[p] = c + 2 * length;
@@ -575,6 +575,17 @@
     dbg_finish(18);
   endtask
 
+  // A new pulse length while the ports are idle. The length of a trigger held
+  // across a write is not specified, so the bench never does that.
+  task automatic set_stretch_idle(int stretch);
+    accept_per_mille = 0;
+    grid[5][9][8:0] = 0;
+    wait_slots(4);
+    write_reg_at("XTRIG_STRETCH", stretch);
+    repeat (8) @(posedge clk);
+    grid[5][9][8:0] = 511;
+  endtask
+
   // Saturation and accept routed to each port in wire-OR mode, checked to the cycle
   task automatic test_xtrig_wire_or();
     bit [31:0] data;
@@ -582,12 +593,12 @@
     bring_up(random_bank());
     start_pads('0);
     accept_per_mille = 0;
-    write_reg_at("XTRIG_STRETCH", 3);
+    clear_grid();
     for (int p = 0; p < XTRIG_PORTS; p++)
       write_reg_at("XTRIG_ROUTE", (p % 2 == 0) ? (1 << XTRIG_IN_ACCEPT)
                                                : ((1 << XTRIG_IN_ACCEPT) | (1 << XTRIG_IN_SATURATION)),
                    XTRIG_PORT_LANE0 + p);
-    repeat (4) @(posedge clk);
+    set_stretch_idle(3);
     port_check = 1;
     // single accepts, then bursts that fill the held slot and drop the rest
     repeat (6) begin
@@ -596,12 +607,19 @@
     end
     accept_per_mille = 900;
     wait_slots(6);
-    accept_per_mille = 0;
-    write_reg_at("XTRIG_STRETCH", 0);
+    // pulses longer than the strobe spacing, so that triggers are held and dropped
+    set_stretch_idle(7);
+    accept_per_mille = 900;
+    wait_slots(6);
+    set_stretch_idle(20);
+    accept_per_mille = 500;
+    wait_slots(6);
+    set_stretch_idle(0);
     accept_per_mille = 300;
     wait_slots(6);
     accept_per_mille = 0;
-    wait_slots(2);
+    grid[5][9][8:0] = 0;
+    wait_slots(4);
     for (int p = 0; p < XTRIG_PORTS; p++) begin
       $display("port %0d: %0d triggers sent, %0d dropped", p, port_sent[p], port_lost[p]);
       read_dbg("XTRIG_LOST", data, p);
