@@ -332,13 +332,14 @@
         check_input_entry((k - i + SPY_ENTRIES) % SPY_ENTRIES, number - i);
   endtask
 
-  // The frame named by a lane input in cycle t: open then, or the next one
-  function automatic bit [31:0] frame_named_at(longint t);
+  // The event a SPY_CTRL freeze or a timing-only lane names in cycle t: the
+  // input spy event open then, or else the next one tagged
+  function automatic bit [31:0] event_named_at(longint t);
     longint best = -1;
     bit [31:0] number = 0;
-    foreach (spy_frames[n])
-      if (spy_frames[n].closed >= t && (best < 0 || spy_frames[n].opened < best)) begin
-        best = spy_frames[n].opened;
+    foreach (spy_inputs[n])
+      if (spy_inputs[n].closed >= t && (best < 0 || spy_inputs[n].opened < best)) begin
+        best = spy_inputs[n].opened;
         number = n;
       end
     return number;
@@ -410,10 +411,7 @@
       wait_spy_frozen("FSPY_STATUS", status);
       expect_value("frame spy named by lane 1", status[SPY_STATUS_LANE_BIT], 1);
       read_dbg("FSPY_EVENT", data);
-      $display("commit at event 0x%08h froze the frame of event 0x%08h", event_number, data);
-      // the frame open at the tagged record of the switching event, or the next one
-      if (!spy_inputs.exists(event_number)) fail("switching event not recorded");
-      else expect_value("frame spy event", data, frame_named_at(spy_inputs[event_number].opened));
+      expect_value("frame spy stopped on the switching event", data, event_number);
       check_frame_entry(status[12:8], data);
       for (int i = 1; i <= 3; i++)
         check_frame_entry((status[12:8] - i + SPY_ENTRIES) % SPY_ENTRIES, data - i);
@@ -457,7 +455,7 @@
       axil_write_at(dbg_address("SPY_CTRL"), 1 << SPY_CTRL_FREEZE_FRAME, cycle + 2, accepted);
       wait_spy_frozen("FSPY_STATUS", status);
       read_dbg("FSPY_EVENT", data);
-      expect_value("frame spy event", data, frame_named_at(accepted + 4));
+      expect_value("frame spy event", data, event_named_at(accepted + 4));
       check_frame_entry(status[12:8], data);
       write_reg_at("SPY_CTRL", (1 << SPY_CTRL_REARM_INPUT) | (1 << SPY_CTRL_REARM_FRAME));
       ispy_arm_at = last_write_accept + 6;
