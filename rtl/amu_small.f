@@ -14,6 +14,12 @@ rtl/units/amu_cfg_commit.v
 rtl/units/amu_cfg_decode.v
 rtl/units/amu_cfg_regs.v
 rtl/units/amu_cfg_timing.v
+rtl/units/amu_dbg_access.v
+rtl/units/amu_dbg_arb.v
+rtl/units/amu_dbg_bridge_core.v
+rtl/units/amu_dbg_bridge_tck.v
+rtl/units/amu_dbg_cdc.v
+rtl/units/amu_dbg_tap.v
 rtl/units/amu_jet.v
 rtl/units/amu_jet_pack.v
 rtl/units/amu_jet_seed.v

@@ -113,8 +113,15 @@ module amu_top (
   input wire s_axil_rready_i;
   output wire [AXIL_DATA_W-1:0] s_axil_rdata_o;
   output wire [1:0] s_axil_rresp_o;
+  input wire jtag_tck_i;
+  input wire jtag_trst_ni;
+  input wire jtag_tms_i;
+  input wire jtag_tdi_i;
+  output wire jtag_tdo_o;
+  output wire jtag_tdo_oe_o;
+  input wire dbg_disable_i;
 
-  // The debug plane is not built yet, so its inputs are not read.
+  // The debug block is not built yet, so its inputs are not read.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [AXI_ID_W-1:0] s_axi_awid_i;
   input wire [AXI_ADDR_W-1:0] s_axi_awaddr_i;
@@ -145,13 +152,6 @@ module amu_top (
   output wire s_axi_rlast_o;
   output wire s_axi_rvalid_o;
   input wire s_axi_rready_i;
-  input wire jtag_tck_i;
-  input wire jtag_trst_ni;
-  input wire jtag_tms_i;
-  input wire jtag_tdi_i;
-  output wire jtag_tdo_o;
-  output wire jtag_tdo_oe_o;
-  input wire dbg_disable_i;
   output wire [XTRIG_PORTS-1:0] xtrig_req_o;
   input wire [XTRIG_PORTS-1:0] xtrig_ack_i;
   input wire [XTRIG_PORTS-1:0] xtrig_req_i;
@@ -161,6 +161,27 @@ module amu_top (
 
   // RESET
   wire core_rst_n;
+
+  // HOST PORT BEHIND THE DEBUG ARBITER
+  wire cfg_axil_awvalid;
+  wire cfg_axil_awready;
+  wire [AXIL_ADDR_W-1:0] cfg_axil_awaddr;
+  wire [2:0] cfg_axil_awprot;
+  wire cfg_axil_wvalid;
+  wire cfg_axil_wready;
+  wire [AXIL_DATA_W-1:0] cfg_axil_wdata;
+  wire [AXIL_DATA_W/8-1:0] cfg_axil_wstrb;
+  wire cfg_axil_bvalid;
+  wire cfg_axil_bready;
+  wire [1:0] cfg_axil_bresp;
+  wire cfg_axil_arvalid;
+  wire cfg_axil_arready;
+  wire [AXIL_ADDR_W-1:0] cfg_axil_araddr;
+  wire [2:0] cfg_axil_arprot;
+  wire cfg_axil_rvalid;
+  wire cfg_axil_rready;
+  wire [AXIL_DATA_W-1:0] cfg_axil_rdata;
+  wire [1:0] cfg_axil_rresp;
 
   // TIMING
   wire [PHASE_W-1:0] tmg_phase;
@@ -282,29 +303,80 @@ module amu_top (
       .rst_no(core_rst_n)
   );
 
+  // DEBUG ACCESS PATH
+  amu_dbg_access u_dbg_access (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awprot_i (s_axil_awprot_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arprot_i (s_axil_arprot_i),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .m_axil_awvalid_o(cfg_axil_awvalid),
+      .m_axil_awready_i(cfg_axil_awready),
+      .m_axil_awaddr_o (cfg_axil_awaddr),
+      .m_axil_awprot_o (cfg_axil_awprot),
+      .m_axil_wvalid_o (cfg_axil_wvalid),
+      .m_axil_wready_i (cfg_axil_wready),
+      .m_axil_wdata_o  (cfg_axil_wdata),
+      .m_axil_wstrb_o  (cfg_axil_wstrb),
+      .m_axil_bvalid_i (cfg_axil_bvalid),
+      .m_axil_bready_o (cfg_axil_bready),
+      .m_axil_bresp_i  (cfg_axil_bresp),
+      .m_axil_arvalid_o(cfg_axil_arvalid),
+      .m_axil_arready_i(cfg_axil_arready),
+      .m_axil_araddr_o (cfg_axil_araddr),
+      .m_axil_arprot_o (cfg_axil_arprot),
+      .m_axil_rvalid_i (cfg_axil_rvalid),
+      .m_axil_rready_o (cfg_axil_rready),
+      .m_axil_rdata_i  (cfg_axil_rdata),
+      .m_axil_rresp_i  (cfg_axil_rresp),
+      .jtag_tck_i      (jtag_tck_i),
+      .jtag_trst_ni    (jtag_trst_ni),
+      .jtag_tms_i      (jtag_tms_i),
+      .jtag_tdi_i      (jtag_tdi_i),
+      .jtag_tdo_o      (jtag_tdo_o),
+      .jtag_tdo_oe_o   (jtag_tdo_oe_o),
+      .dbg_disable_i   (dbg_disable_i)
+  );
+
   // CONFIGURATION, TIMING AND COMMIT
   amu_cfg u_cfg (
       .clk_i               (clk_i),
       .rst_ni              (core_rst_n),
-      .s_axil_awvalid_i    (s_axil_awvalid_i),
-      .s_axil_awready_o    (s_axil_awready_o),
-      .s_axil_awaddr_i     (s_axil_awaddr_i),
-      .s_axil_awprot_i     (s_axil_awprot_i),
-      .s_axil_wvalid_i     (s_axil_wvalid_i),
-      .s_axil_wready_o     (s_axil_wready_o),
-      .s_axil_wdata_i      (s_axil_wdata_i),
-      .s_axil_wstrb_i      (s_axil_wstrb_i),
-      .s_axil_bvalid_o     (s_axil_bvalid_o),
-      .s_axil_bready_i     (s_axil_bready_i),
-      .s_axil_bresp_o      (s_axil_bresp_o),
-      .s_axil_arvalid_i    (s_axil_arvalid_i),
-      .s_axil_arready_o    (s_axil_arready_o),
-      .s_axil_araddr_i     (s_axil_araddr_i),
-      .s_axil_arprot_i     (s_axil_arprot_i),
-      .s_axil_rvalid_o     (s_axil_rvalid_o),
-      .s_axil_rready_i     (s_axil_rready_i),
-      .s_axil_rdata_o      (s_axil_rdata_o),
-      .s_axil_rresp_o      (s_axil_rresp_o),
+      .s_axil_awvalid_i    (cfg_axil_awvalid),
+      .s_axil_awready_o    (cfg_axil_awready),
+      .s_axil_awaddr_i     (cfg_axil_awaddr),
+      .s_axil_awprot_i     (cfg_axil_awprot),
+      .s_axil_wvalid_i     (cfg_axil_wvalid),
+      .s_axil_wready_o     (cfg_axil_wready),
+      .s_axil_wdata_i      (cfg_axil_wdata),
+      .s_axil_wstrb_i      (cfg_axil_wstrb),
+      .s_axil_bvalid_o     (cfg_axil_bvalid),
+      .s_axil_bready_i     (cfg_axil_bready),
+      .s_axil_bresp_o      (cfg_axil_bresp),
+      .s_axil_arvalid_i    (cfg_axil_arvalid),
+      .s_axil_arready_o    (cfg_axil_arready),
+      .s_axil_araddr_i     (cfg_axil_araddr),
+      .s_axil_arprot_i     (cfg_axil_arprot),
+      .s_axil_rvalid_o     (cfg_axil_rvalid),
+      .s_axil_rready_i     (cfg_axil_rready),
+      .s_axil_rdata_o      (cfg_axil_rdata),
+      .s_axil_rresp_o      (cfg_axil_rresp),
       .tmg_bc_i            (tmg_bc_i),
       .tmg_orbit_i         (tmg_orbit_i),
       .tmg_accept_i        (tmg_accept_i),
@@ -545,7 +617,7 @@ module amu_top (
       .ofm_retire_sat_o  (ofm_retire_sat)
   );
 
-  // DEBUG PLANE IDLE VALUES
+  // DEBUG BLOCK IDLE VALUES
   assign s_axi_awready_o = 1'b0;
   assign s_axi_wready_o = 1'b0;
   assign s_axi_bid_o = {AXI_ID_W{1'b0}};
@@ -557,8 +629,6 @@ module amu_top (
   assign s_axi_rresp_o = 2'b00;
   assign s_axi_rlast_o = 1'b0;
   assign s_axi_rvalid_o = 1'b0;
-  assign jtag_tdo_o = 1'b0;
-  assign jtag_tdo_oe_o = 1'b0;
   assign xtrig_req_o = {XTRIG_PORTS{1'b0}};
   assign xtrig_ack_o = {XTRIG_PORTS{1'b0}};
   assign irq_o = 1'b0;
