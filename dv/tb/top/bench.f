@@ -14,6 +14,8 @@ dv/checkers/amu_pus_chk.sv
 dv/checkers/amu_pus_bind.sv
 dv/checkers/amu_srt_chk.sv
 dv/checkers/amu_srt_bind.sv
+dv/checkers/amu_dbg_access_chk.sv
+dv/checkers/amu_dbg_access_bind.sv
 +incdir+dv/tb/top
 dv/model/amu_model_pkg.sv
 dv/tb/top/amu_regs_dpi.c
