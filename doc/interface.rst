@@ -1141,7 +1141,11 @@ together, from either master, as on the host port alone.
   WVALID, and for the read channel ARVALID.
 * The turn passes to the bridge when a host transaction completes and to
   the host when a bridge transaction completes. It starts with the host.
-* The offer is a register, so a change takes effect in the next cycle.
+* The offer is a register, so a change takes effect in the next cycle. It
+  changes only in a cycle in which amu_cfg is shown no valid on that
+  channel, and a master's AW, W or AR is hidden from amu_cfg from its
+  handshake until the response. A valid shown to amu_cfg therefore stays,
+  with its master, until it is taken.
 
 With the bridge idle the channel stays offered to the host, so the host
 port behaves cycle for cycle as without the arbiter, and every figure given
