@@ -79,7 +79,7 @@ module tb_top;
   wire [1:0] axi_rresp;
   wire axi_rlast;
   wire axi_rvalid;
-  logic jtag_trst_n = 0;
+  logic jtag_trst_n = 1'b1;
   wire jtag_tdo;
   wire jtag_tdo_oe;
   wire [3:0] xtrig_req;
@@ -943,8 +943,9 @@ module tb_top;
     model.verbose = $test$plusargs("verbose");
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     bc_phase = 3;
-    // a falling edge, so that the asynchronous reset acts before the first clock edge
+    // falling edges, so that the asynchronous resets act before the first clock edge
     #1 rst_n = 0;
+    jtag_trst_n = 0;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
     run_test(test_name);
