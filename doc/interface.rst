@@ -1429,7 +1429,10 @@ cycles. ``xtrig_ack_i[p]`` is ignored and ``xtrig_ack_o[p]`` stays 0.
 Received, a trigger is a rising edge of the synchronized
 ``xtrig_req_i[p]``: input lane 4 + p pulses in the cycle after the
 synchronizer output rises. The remote must hold the request high and then
-low for at least two cycles each.
+low for at least two cycles each. The port takes ``xtrig_req_i[p]`` as it
+finds it. Where the board returns the chip's own request on it, a route from
+input lane 4 + p to output lane 4 + p repeats without end, and software must
+not set one.
 
 In **point-to-point** mode each trigger is a four-phase handshake.
 
@@ -1487,27 +1490,60 @@ reset. The spy is armed, freezing or frozen.
 * **Freezing.** A freeze request has named an event. The spy records events
   until the named event has closed and is written, and then stops.
 * **Frozen.** The spy writes nothing and its entries can be read on the
-  AXI4 port. It is frozen from cycle E + 2 (C + 2) of the named event.
+  AXI4 port.
 
-A freeze request is an input spy freeze (output lane 0) or frame spy freeze
-(output lane 1) for a lane input raised in cycle t, or a SPY_CTRL freeze bit
-in a write taken in cycle t. It names the event of the spy that is open in
-cycle t (T ≤ t ≤ E, or F ≤ t ≤ C), if the spy records that event. Otherwise
-it names the next event the spy opens. A link error thus names its own
-event in the input spy, and a saturation its own frame in the frame spy. A
-freeze request to a spy that is freezing or frozen is ignored.
+A freeze request is an input spy freeze (output lane 0) or a frame spy
+freeze (output lane 1) for lane inputs raised in cycle t, or a SPY_CTRL
+freeze bit in a write taken in cycle t. It names an event by its number, so
+that both spies stop on the same event when one trigger is routed to both.
+
+.. list-table:: Event named by a freeze request
+   :header-rows: 1
+
+   * - Cause in cycle t
+     - Named event
+   * - link error (lane 0)
+     - the event of the error record
+   * - commit (lane 1)
+     - the switching event
+   * - saturation (lane 2)
+     - the event of the frame
+   * - any other lane, SPY_CTRL
+     - the event with T ≤ t ≤ E, or else the next event to be tagged after cycle t
+
+When several inputs routed to one freeze lane pulse in the same cycle, the
+lowest-numbered lane of the table names the event. A lane freeze and a
+SPY_CTRL freeze of one spy in the same cycle name the lane's event.
+
+A spy takes the request in cycle t + 1 and compares the named number N with
+the events it recorded last.
+
+* N is the open event, or an event still to come: the spy goes on recording
+  and stops on the first event numbered N or later (32-bit serial order).
+  It is frozen from cycle E + 2 (C + 2) of that event.
+* N is the latest or the one before the latest recorded event, and it has
+  closed: the spy stops at once and is frozen from cycle t + 2. An event
+  still open then is abandoned and its entry holds no event.
+* N is older: the spy stops at once on the latest complete event.
+
+A saturation thus stops the input spy on the event of the saturated frame,
+which is usually the one before the open event, and a commit stops the frame
+spy after the frame of the switching event. When the named event's frame is
+dropped, the frame spy stops after the next frame sent, if its number is
+later. A freeze request to a spy that is freezing or frozen is ignored.
 
 A SPY_CTRL re-arm bit in a write taken in cycle w makes the spy armed from
 cycle w + 2. Its entries are kept, writing goes on at the entry after the
 frozen one, and an event that opened before cycle w + 2 is not recorded. A
 beat read from cycle w + 1 on answers SLVERR.
 
-The status registers give the state, the entry of the named event, whether
-a lane or SPY_CTRL named it, the number of entries that hold a complete
-event (0 to 32), and the event number. The input spy takes the number from
-the tagged record and the frame spy from bits 31:0 of frame word 0. When
-the named event is in entry k, entry (k − i) modulo 32 holds the event
-recorded i events earlier, for i below the entry count.
+The status registers give the state, the entry of the event the spy
+stopped on, whether a lane or SPY_CTRL named it, the number of entries that
+hold a complete event (0 to 32), and the event number. The input spy takes
+the number from the tagged record and the frame spy from bits 31:0 of frame
+word 0. When the spy stopped on entry k, entry (k − i) modulo 32 holds the
+event recorded i events earlier, for i below the entry count, except for an
+abandoned entry.
 
 Debug block
 ~~~~~~~~~~~
@@ -1563,12 +1599,12 @@ to read-only registers.
      - ISPY_STATUS
      - RO
      - 0
-     - input spy: 1:0 state (0 armed, 1 freezing, 2 frozen), 2 named by lane 0 (else by SPY_CTRL), 12:8 entry of the named event, 21:16 entries held
+     - input spy: 1:0 state (0 armed, 1 freezing, 2 frozen), 2 named by lane 0 (else by SPY_CTRL), 12:8 entry (of the event stopped on, while frozen), 21:16 entries held
    * - 0x103C
      - ISPY_EVENT
      - RO
      - 0
-     - 31:0 number of the named event, valid while frozen
+     - 31:0 number of the event the spy stopped on, valid while frozen
    * - 0x1040
      - FSPY_STATUS
      - RO
@@ -1578,7 +1614,7 @@ to read-only registers.
      - FSPY_EVENT
      - RO
      - 0
-     - 31:0 number of the named frame's event, valid while frozen
+     - 31:0 number of the event of the frame the spy stopped on, valid while frozen
    * - 0x1048 + 4p
      - XTRIG_LOST(p), p = 0 to 3
      - RO
@@ -1694,14 +1730,12 @@ Requests that meet
      - beats read before the re-arm take effect carry data, every later beat of the burst answers SLVERR
    * - freeze of a spy during a read burst of it
      - beats read before the spy is frozen answer SLVERR, later beats carry data
-   * - second freeze request while a spy is freezing or frozen, or two in one cycle
-     - the first named event stands; two requests in one cycle name the same event
+   * - second freeze request while a spy is freezing or frozen
+     - ignored, the first named event stands
    * - freeze lane input raised, or SPY_CTRL freeze taken, in the cycle a SPY_CTRL re-arm of the same spy is taken
      - the spy is re-armed and the freeze request is ignored
-   * - input spy freezing on the next event during a resync
-     - the named event is the next started event, after the restart
-   * - frame spy freezing on the next frame while frames are dropped
-     - the named frame is the next sent frame
+   * - spy freezing on an event still to come when a resync restarts the count
+     - the spy stops on the first event whose number is at or after the named one in serial order, which can be far off; SPY_CTRL re-arm ends the wait
    * - lane 3 pulse in the cycle IRQ_STATUS bit 0 is written 1
      - the bit stays set
    * - trigger to a busy port with one already held
