@@ -195,9 +195,13 @@ module amu_dbg_axi_chk (
   else $error("amu_dbg: return FIFO written while full");
 
   a_one_ram_read :
-  assert property (@(posedge clk_i) disable iff (in_reset) $onehot0(
-      {input_row_read_o, input_rec_read_o, frame_read_o}
-  ))
+  assert property (@(posedge clk_i) disable iff (in_reset) !(input_row_read_o && frame_read_o))
   else $error("amu_dbg: one beat read two spy RAMs");
+
+  a_record_read_alone :
+  assert property (@(posedge clk_i) disable iff (in_reset) input_rec_read_o |-> !$past(
+      input_row_read_o || frame_read_o
+  ))
+  else $error("amu_dbg: one beat read the record RAM and another spy RAM");
 
 endmodule

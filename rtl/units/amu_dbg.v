@@ -162,8 +162,14 @@ module amu_dbg (
   wire [XTRIG_PORTS-1:0] p2p;
   wire [XTRIG_STRETCH_W-1:0] stretch;
   wire [XTRIG_PORTS-1:0] mode_write;
-  wire freeze_input_csr;
-  wire freeze_frame_csr;
+  wire freeze_input;
+  wire freeze_input_lane;
+  wire freeze_input_next;
+  wire [EVT_NUM_W-1:0] freeze_input_num;
+  wire freeze_frame;
+  wire freeze_frame_lane;
+  wire freeze_frame_next;
+  wire [EVT_NUM_W-1:0] freeze_frame_num;
   wire rearm_input;
   wire rearm_frame;
   wire [XTRIG_PORTS-1:0] port_busy;
@@ -175,33 +181,44 @@ module amu_dbg (
   wire [EVT_NUM_W-1:0] frame_event;
 
   amu_dbg_regs u_regs (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .cfgbus_valid_i (cfgbus_valid_i),
-      .cfgbus_ready_o (cfgbus_ready_o),
-      .cfgbus_write_i (cfgbus_write_i),
-      .cfgbus_addr_i  (cfgbus_addr_i),
-      .cfgbus_wdata_i (cfgbus_wdata_i),
-      .cfgbus_rvalid_o(cfgbus_rvalid_o),
-      .cfgbus_rdata_o (cfgbus_rdata_o),
-      .lane_in_i      (lane_in),
-      .lane_out_o     (lane_out),
-      .irq_o          (irq_o),
-      .p2p_o          (p2p),
-      .stretch_o      (stretch),
-      .mode_write_o   (mode_write),
-      .freeze_input_o (freeze_input_csr),
-      .freeze_frame_o (freeze_frame_csr),
-      .rearm_input_o  (rearm_input),
-      .rearm_frame_o  (rearm_frame),
-      .port_busy_i    (port_busy),
-      .port_held_i    (port_held),
-      .port_ack_i     (xtrig_ack_o),
-      .port_lost_i    (port_lost),
-      .input_status_i (input_status),
-      .input_event_i  (input_event),
-      .frame_status_i (frame_status),
-      .frame_event_i  (frame_event)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfgbus_valid_i     (cfgbus_valid_i),
+      .cfgbus_ready_o     (cfgbus_ready_o),
+      .cfgbus_write_i     (cfgbus_write_i),
+      .cfgbus_addr_i      (cfgbus_addr_i),
+      .cfgbus_wdata_i     (cfgbus_wdata_i),
+      .cfgbus_rvalid_o    (cfgbus_rvalid_o),
+      .cfgbus_rdata_o     (cfgbus_rdata_o),
+      .lane_in_i          (lane_in),
+      .lane_out_o         (lane_out),
+      .evt_valid_i        (evt_valid_i),
+      .evt_num_i          (evt_num_i),
+      .err_valid_i        (lnk_err_valid_i),
+      .frame_sof_i        (ofm_sof_i),
+      .frame_num_i        (ofm_data_i[HDR0_EVT_LSB+:EVT_NUM_W]),
+      .irq_o              (irq_o),
+      .p2p_o              (p2p),
+      .stretch_o          (stretch),
+      .mode_write_o       (mode_write),
+      .freeze_input_o     (freeze_input),
+      .freeze_input_lane_o(freeze_input_lane),
+      .freeze_input_next_o(freeze_input_next),
+      .freeze_input_num_o (freeze_input_num),
+      .freeze_frame_o     (freeze_frame),
+      .freeze_frame_lane_o(freeze_frame_lane),
+      .freeze_frame_next_o(freeze_frame_next),
+      .freeze_frame_num_o (freeze_frame_num),
+      .rearm_input_o      (rearm_input),
+      .rearm_frame_o      (rearm_frame),
+      .port_busy_i        (port_busy),
+      .port_held_i        (port_held),
+      .port_ack_i         (xtrig_ack_o),
+      .port_lost_i        (port_lost),
+      .input_status_i     (input_status),
+      .input_event_i      (input_event),
+      .frame_status_i     (frame_status),
+      .frame_event_i      (frame_event)
   );
 
   // TRIGGER PORTS
@@ -253,8 +270,10 @@ module amu_dbg (
       .raw_ctrl_i     (raw_ctrl_i),
       .err_valid_i    (lnk_err_valid_i),
       .err_links_i    (lnk_err_links_i),
-      .freeze_lane_i  (lane_out[XTRIG_OUT_FREEZE_INPUT]),
-      .freeze_csr_i   (freeze_input_csr),
+      .freeze_i       (freeze_input),
+      .freeze_lane_i  (freeze_input_lane),
+      .freeze_next_i  (freeze_input_next),
+      .freeze_num_i   (freeze_input_num),
       .rearm_i        (rearm_input),
       .row_read_i     (input_row_read),
       .row_addr_i     (input_row_addr),
@@ -281,8 +300,12 @@ module amu_dbg (
       .ofm_data_i   (ofm_data_i),
       .ofm_valid_i  (ofm_valid_i),
       .ofm_sof_i    (ofm_sof_i),
-      .freeze_lane_i(lane_out[XTRIG_OUT_FREEZE_FRAME]),
-      .freeze_csr_i (freeze_frame_csr),
+      .evt_valid_i  (evt_valid_i),
+      .evt_num_i    (evt_num_i),
+      .freeze_i     (freeze_frame),
+      .freeze_lane_i(freeze_frame_lane),
+      .freeze_next_i(freeze_frame_next),
+      .freeze_num_i (freeze_frame_num),
       .rearm_i      (rearm_frame),
       .read_i       (frame_read),
       .addr_i       (frame_addr),

@@ -253,12 +253,19 @@ module amu_dbg_axi (
       * NUM_ROWS[ROW_ADDR_W-1:0];
   wire [ROW_ADDR_W-1:0] row_addr = entry_base + {{(ROW_ADDR_W - 6) {1'b0}}, input_row};
 
+  // The row and frame RAMs register their port, so their reads leave from
+  // here and the data come back in stage 2 as for the record RAM.
+  assign input_row_read_o = issue & ~is_frame & row_in_map & input_ok;
+  assign input_row_addr_o = row_addr;
+  assign frame_read_o = issue & is_frame & frame_ok;
+  assign frame_addr_o = {frame_entry, frame_word};
+
   // STAGE 1: RAM READ
   reg s1_valid_q;
   reg s1_ok_q;
   reg [1:0] s1_kind_q;
   reg [SEL_W-1:0] s1_sel_q;
-  reg [ROW_ADDR_W-1:0] s1_addr_q;
+  reg [SPY_ENTRY_W-1:0] s1_entry_q;
   reg [ID_W-1:0] s1_id_q;
   reg s1_last_q;
 
@@ -280,27 +287,15 @@ module amu_dbg_axi (
 
   always @(posedge clk_i) begin
     if (issue) begin
-      s1_id_q   <= burst_id_q;
+      s1_id_q <= burst_id_q;
       s1_last_q <= issue_last;
-      if (is_frame) begin
-        s1_sel_q  <= {3'd0, frame_link};
-        s1_addr_q <= {{(ROW_ADDR_W - FRAME_ADDR_W) {1'b0}}, frame_entry, frame_word};
-      end else if (record_in_map) begin
-        s1_sel_q  <= input_word;
-        s1_addr_q <= {{(ROW_ADDR_W - SPY_ENTRY_W) {1'b0}}, input_entry};
-      end else begin
-        s1_sel_q  <= input_word;
-        s1_addr_q <= row_addr;
-      end
+      s1_sel_q <= is_frame ? {3'd0, frame_link} : input_word;
+      s1_entry_q <= input_entry;
     end
   end
 
-  assign input_row_read_o  = s1_ok_q & (s1_kind_q == KIND_ROW);
-  assign input_row_addr_o  = s1_addr_q;
   assign input_rec_read_o  = s1_ok_q & (s1_kind_q == KIND_RECORD);
-  assign input_rec_entry_o = s1_addr_q[SPY_ENTRY_W-1:0];
-  assign frame_read_o      = s1_ok_q & (s1_kind_q == KIND_FRAME);
-  assign frame_addr_o      = s1_addr_q[FRAME_ADDR_W-1:0];
+  assign input_rec_entry_o = s1_entry_q;
 
   // STAGE 2: WORD SELECT
   reg s2_valid_q;

@@ -11,12 +11,23 @@ module amu_dbg_regs (
     cfgbus_rdata_o,
     lane_in_i,
     lane_out_o,
+    evt_valid_i,
+    evt_num_i,
+    err_valid_i,
+    frame_sof_i,
+    frame_num_i,
     irq_o,
     p2p_o,
     stretch_o,
     mode_write_o,
     freeze_input_o,
+    freeze_input_lane_o,
+    freeze_input_next_o,
+    freeze_input_num_o,
     freeze_frame_o,
+    freeze_frame_lane_o,
+    freeze_frame_next_o,
+    freeze_frame_num_o,
     rearm_input_o,
     rearm_frame_o,
     port_busy_i,
@@ -62,12 +73,23 @@ module amu_dbg_regs (
   output reg [CFGBUS_DATA_W-1:0] cfgbus_rdata_o;
   input wire [XTRIG_LANES-1:0] lane_in_i;
   output reg [XTRIG_LANES-1:0] lane_out_o;
+  input wire evt_valid_i;
+  input wire [EVT_NUM_W-1:0] evt_num_i;
+  input wire err_valid_i;
+  input wire frame_sof_i;
+  input wire [EVT_NUM_W-1:0] frame_num_i;
   output reg irq_o;
   output reg [XTRIG_PORTS-1:0] p2p_o;
   output reg [XTRIG_STRETCH_W-1:0] stretch_o;
   output reg [XTRIG_PORTS-1:0] mode_write_o;
-  output reg freeze_input_o;
-  output reg freeze_frame_o;
+  output wire freeze_input_o;
+  output wire freeze_input_lane_o;
+  output wire freeze_input_next_o;
+  output wire [EVT_NUM_W-1:0] freeze_input_num_o;
+  output wire freeze_frame_o;
+  output wire freeze_frame_lane_o;
+  output wire freeze_frame_next_o;
+  output wire [EVT_NUM_W-1:0] freeze_frame_num_o;
   output reg rearm_input_o;
   output reg rearm_frame_o;
   input wire [XTRIG_PORTS-1:0] port_busy_i;
@@ -120,19 +142,95 @@ module amu_dbg_regs (
   end
 
   // SPY CONTROL PULSES
+  reg csr_freeze_input_q;
+  reg csr_freeze_frame_q;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      freeze_input_o <= 1'b0;
-      freeze_frame_o <= 1'b0;
-      rearm_input_o  <= 1'b0;
-      rearm_frame_o  <= 1'b0;
+      csr_freeze_input_q <= 1'b0;
+      csr_freeze_frame_q <= 1'b0;
+      rearm_input_o      <= 1'b0;
+      rearm_frame_o      <= 1'b0;
     end else begin
-      freeze_input_o <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_FREEZE_INPUT];
-      freeze_frame_o <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_FREEZE_FRAME];
-      rearm_input_o  <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_REARM_INPUT];
-      rearm_frame_o  <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_REARM_FRAME];
+      csr_freeze_input_q <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_FREEZE_INPUT];
+      csr_freeze_frame_q <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_FREEZE_FRAME];
+      rearm_input_o      <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_REARM_INPUT];
+      rearm_frame_o      <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_REARM_FRAME];
     end
   end
+
+  // NAMED EVENT
+  // A link error names the event of its error record, a commit the switching
+  // event and a saturation the event of the frame. Any other trigger names
+  // the event between its tagged record and its error record, or else the
+  // next event to be tagged.
+  reg in_event_q;
+  reg [EVT_NUM_W-1:0] event_num_q;
+  reg [EVT_NUM_W-1:0] frame_num_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_event_q  <= 1'b0;
+      event_num_q <= {EVT_NUM_W{1'b0}};
+      frame_num_q <= {EVT_NUM_W{1'b0}};
+    end else begin
+      if (evt_valid_i) begin
+        in_event_q  <= 1'b1;
+        event_num_q <= evt_num_i;
+      end else if (err_valid_i) begin
+        in_event_q <= 1'b0;
+      end
+      if (frame_sof_i) begin
+        frame_num_q <= frame_num_i;
+      end
+    end
+  end
+
+  wire event_open = evt_valid_i | in_event_q;
+  wire [EVT_NUM_W-1:0] open_num = evt_valid_i ? evt_num_i : event_num_q;
+
+  reg [1:0] name_next_q;
+  reg [2*EVT_NUM_W-1:0] name_num_q;
+  reg csr_next_q;
+  reg [EVT_NUM_W-1:0] csr_num_q;
+  integer spy;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      name_next_q <= 2'b00;
+      name_num_q  <= {(2 * EVT_NUM_W) {1'b0}};
+      csr_next_q  <= 1'b0;
+      csr_num_q   <= {EVT_NUM_W{1'b0}};
+    end else begin
+      for (spy = 0; spy < 2; spy = spy + 1) begin
+        name_next_q[spy] <= 1'b0;
+        if (lane_in_i[XTRIG_IN_LINK_ERROR] & route_q[spy][XTRIG_IN_LINK_ERROR]) begin
+          name_num_q[spy*EVT_NUM_W+:EVT_NUM_W] <= event_num_q;
+        end else if (lane_in_i[XTRIG_IN_COMMIT] & route_q[spy][XTRIG_IN_COMMIT]) begin
+          name_num_q[spy*EVT_NUM_W+:EVT_NUM_W] <= evt_num_i;
+        end else if (lane_in_i[XTRIG_IN_SATURATION] & route_q[spy][XTRIG_IN_SATURATION]) begin
+          name_num_q[spy*EVT_NUM_W+:EVT_NUM_W] <= frame_num_q;
+        end else begin
+          name_num_q[spy*EVT_NUM_W+:EVT_NUM_W] <= open_num;
+          name_next_q[spy] <= ~event_open;
+        end
+      end
+      csr_next_q <= ~event_open;
+      csr_num_q  <= open_num;
+    end
+  end
+
+  // A lane and a SPY_CTRL freeze in one cycle name the lane's event.
+  wire [1:0] lane_freeze = {lane_out_o[XTRIG_OUT_FREEZE_FRAME], lane_out_o[XTRIG_OUT_FREEZE_INPUT]};
+
+  assign freeze_input_o = lane_freeze[0] | csr_freeze_input_q;
+  assign freeze_input_lane_o = lane_freeze[0];
+  assign freeze_input_next_o = lane_freeze[0] ? name_next_q[0] : csr_next_q;
+  assign freeze_input_num_o = lane_freeze[0] ? name_num_q[0+:EVT_NUM_W] : csr_num_q;
+  assign freeze_frame_o = lane_freeze[1] | csr_freeze_frame_q;
+  assign freeze_frame_lane_o = lane_freeze[1];
+  assign freeze_frame_next_o = lane_freeze[1] ? name_next_q[1] : csr_next_q;
+  assign freeze_frame_num_o = lane_freeze[1] ? name_num_q[EVT_NUM_W+:EVT_NUM_W] : csr_num_q;
 
   // MATRIX
   integer out_lane;

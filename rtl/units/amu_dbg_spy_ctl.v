@@ -5,11 +5,15 @@ module amu_dbg_spy_ctl (
     open_i,
     close_i,
     open_num_i,
+    tag_valid_i,
+    tag_num_i,
+    freeze_i,
     freeze_lane_i,
-    freeze_csr_i,
+    freeze_next_i,
+    freeze_num_i,
     rearm_i,
     open_record_o,
-    record_o,
+    write_o,
     write_entry_o,
     closing_o,
     readable_o,
@@ -25,95 +29,187 @@ module amu_dbg_spy_ctl (
 
   input wire clk_i;
   input wire rst_ni;
-  input wire open_i;  // first cycle of an event
-  input wire close_i;  // last cycle of an event
+  input wire open_i;  // first cycle of an event of this spy
+  input wire close_i;  // last cycle of an event of this spy
   input wire [EVT_NUM_W-1:0] open_num_i;
+  input wire tag_valid_i;  // tagged record, which gives "the next event" its number
+  input wire [EVT_NUM_W-1:0] tag_num_i;
+  input wire freeze_i;
   input wire freeze_lane_i;
-  input wire freeze_csr_i;
+  input wire freeze_next_i;  // the request names the next tagged event
+  input wire [EVT_NUM_W-1:0] freeze_num_i;
   input wire rearm_i;
   output wire open_record_o;  // the event opening now is recorded
-  output reg record_o;  // an event is being recorded, from the cycle after its open
+  output wire write_o;  // the event open since an earlier cycle is still recorded
   output wire [SPY_ENTRY_W-1:0] write_entry_o;
-  output reg closing_o;  // cycle after a recorded event closed
+  output reg closing_o;  // cycle after a recorded event closed, its entry turns valid
   output wire readable_o;
   output wire [SPY_ENTRIES-1:0] entry_valid_o;
   output wire [CFGBUS_DATA_W-1:0] status_o;
   output wire [EVT_NUM_W-1:0] event_o;
 
+  // Serial order of event numbers: a is at or after b
+  function automatic at_or_after;
+    input [EVT_NUM_W-1:0] a;
+    input [EVT_NUM_W-1:0] b;
+    reg [EVT_NUM_W-1:0] distance;
+    begin
+      distance    = a - b;
+      at_or_after = ~distance[EVT_NUM_W-1];
+    end
+  endfunction
+
   reg [1:0] state_q;
-  reg named_current_q;  // the named event has opened
   reg by_lane_q;
-  reg window_q;  // a recorded event was open in the previous cycle
+  reg record_q;  // the current event is being recorded
+  reg complete_q;  // the current event closed and is written
+  reg seen_q;  // an event has been recorded since reset
   reg [SPY_ENTRY_W-1:0] entry_q;
+  reg [EVT_NUM_W-1:0] num_q;
+  reg prev_valid_q;  // the event before the current one is complete
+  reg [SPY_ENTRY_W-1:0] prev_entry_q;
+  reg [EVT_NUM_W-1:0] prev_num_q;
   reg [SPY_ENTRY_W-1:0] next_entry_q;
   reg [SPY_ENTRIES-1:0] valid_q;
   reg [HELD_W-1:0] held_q;
-  reg [EVT_NUM_W-1:0] event_q;
+  reg have_target_q;
+  reg target_open_q;  // the target has opened and is the current event
+  reg [EVT_NUM_W-1:0] target_q;
+  reg [SPY_ENTRY_W-1:0] shown_entry_q;
+  reg [EVT_NUM_W-1:0] shown_num_q;
 
-  wire armed = state_q != SPY_FROZEN;
-  wire open_record = open_i & armed;
-  wire freeze = (freeze_lane_i | freeze_csr_i) & (state_q == SPY_ARMED) & ~rearm_i;
-  wire replaces_valid = open_record & valid_q[next_entry_q];
+  wire frozen = state_q == SPY_FROZEN;
+  wire open_allowed = open_i & ~frozen;
+  wire request = freeze_i & (state_q == SPY_ARMED) & ~rearm_i;
 
-  // RECORDING
-  // A freeze request arrives one cycle after its lane input, so it is
-  // judged against the window of the previous cycle.
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      record_o  <= 1'b0;
-      window_q  <= 1'b0;
-      closing_o <= 1'b0;
-    end else begin
-      if (open_record) begin
-        record_o <= 1'b1;
-      end else if (close_i) begin
-        record_o <= 1'b0;
-      end
-      window_q  <= open_record | record_o;
-      closing_o <= close_i & record_o;
+  // REQUEST DECISION
+  // A numbered request finds its event open, already closed (the current or
+  // the previous event), or still to come. Anything older stops the spy on
+  // the latest complete event.
+  wire current_done = complete_q | closing_o;
+  wire named_open = record_q & (num_q == freeze_num_i);
+  wire named_current = current_done & (num_q == freeze_num_i);
+  wire named_previous = prev_valid_q & (prev_num_q == freeze_num_i);
+  wire named_later = ~seen_q | ~at_or_after(num_q, freeze_num_i);
+  wire named_opening = named_later & open_allowed & at_or_after(open_num_i, freeze_num_i);
+  wire next_opening = tag_valid_i & open_allowed & at_or_after(open_num_i, tag_num_i);
+
+  // TARGET TRACKING
+  wire resolve = (state_q == SPY_FREEZING) & ~have_target_q & tag_valid_i;
+  wire [EVT_NUM_W-1:0] target = resolve ? tag_num_i : target_q;
+  wire target_opens = (state_q == SPY_FREEZING) & (have_target_q | resolve) & ~target_open_q
+      & open_allowed & at_or_after(
+      open_num_i, target
+  );
+
+  reg freeze_now;
+  reg freeze_previous;
+
+  always @(*) begin
+    freeze_now      = 1'b0;
+    freeze_previous = 1'b0;
+    if (request & ~freeze_next_i & ~named_open
+        & (named_current | named_previous | ~named_later)) begin
+      freeze_now      = 1'b1;
+      freeze_previous = ~named_current & (named_previous | ~current_done);
+    end else if ((state_q == SPY_FREEZING) & target_open_q & closing_o) begin
+      freeze_now = 1'b1;
     end
   end
 
-  // FREEZE STATE
+  // An event opening in the cycle the spy stops is not recorded.
+  wire open_record = open_allowed & ~freeze_now;
+  wire replaces_valid = open_record & valid_q[next_entry_q];
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q         <= SPY_ARMED;
-      named_current_q <= 1'b0;
-      by_lane_q       <= 1'b0;
+      state_q       <= SPY_ARMED;
+      by_lane_q     <= 1'b0;
+      have_target_q <= 1'b0;
+      target_open_q <= 1'b0;
+      target_q      <= {EVT_NUM_W{1'b0}};
     end else if (rearm_i) begin
-      state_q         <= SPY_ARMED;
-      named_current_q <= 1'b0;
-    end else if (freeze) begin
+      state_q       <= SPY_ARMED;
+      have_target_q <= 1'b0;
+      target_open_q <= 1'b0;
+    end else if (freeze_now) begin
+      state_q <= SPY_FROZEN;
+      if (request) begin
+        by_lane_q <= freeze_lane_i;
+      end
+    end else if (request) begin
+      state_q   <= SPY_FREEZING;
       by_lane_q <= freeze_lane_i;
-      if (window_q & closing_o) begin
-        state_q <= SPY_FROZEN;
+      if (freeze_next_i) begin
+        have_target_q <= tag_valid_i;
+        target_q      <= tag_num_i;
+        target_open_q <= next_opening;
       end else begin
-        state_q         <= SPY_FREEZING;
-        named_current_q <= window_q | open_record;
+        have_target_q <= 1'b1;
+        target_q      <= freeze_num_i;
+        target_open_q <= named_open | named_opening;
       end
     end else if (state_q == SPY_FREEZING) begin
-      if (named_current_q & closing_o) begin
-        state_q <= SPY_FROZEN;
-      end else if (open_record) begin
-        named_current_q <= 1'b1;
+      if (resolve) begin
+        have_target_q <= 1'b1;
+        target_q      <= tag_num_i;
       end
+      if (target_opens) begin
+        target_open_q <= 1'b1;
+      end
+    end
+  end
+
+  // RECORDING
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_q   <= 1'b0;
+      complete_q <= 1'b0;
+      closing_o  <= 1'b0;
+    end else begin
+      if (open_record) begin
+        record_q <= 1'b1;
+      end else if (close_i | frozen) begin
+        record_q <= 1'b0;
+      end
+      if (open_record) begin
+        complete_q <= 1'b0;
+      end else if (closing_o) begin
+        complete_q <= 1'b1;
+      end
+      closing_o <= close_i & record_q & ~frozen;
     end
   end
 
   // ENTRY RING
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      entry_q      <= {SPY_ENTRY_W{1'b0}};
-      next_entry_q <= {SPY_ENTRY_W{1'b0}};
-      valid_q      <= {SPY_ENTRIES{1'b0}};
-      held_q       <= {HELD_W{1'b0}};
-      event_q      <= {EVT_NUM_W{1'b0}};
+      seen_q        <= 1'b0;
+      entry_q       <= {SPY_ENTRY_W{1'b0}};
+      num_q         <= {EVT_NUM_W{1'b0}};
+      prev_valid_q  <= 1'b0;
+      prev_entry_q  <= {SPY_ENTRY_W{1'b0}};
+      prev_num_q    <= {EVT_NUM_W{1'b0}};
+      next_entry_q  <= {SPY_ENTRY_W{1'b0}};
+      valid_q       <= {SPY_ENTRIES{1'b0}};
+      held_q        <= {HELD_W{1'b0}};
+      shown_entry_q <= {SPY_ENTRY_W{1'b0}};
+      shown_num_q   <= {EVT_NUM_W{1'b0}};
     end else begin
       if (open_record) begin
+        seen_q                <= 1'b1;
         entry_q               <= next_entry_q;
+        num_q                 <= open_num_i;
+        prev_valid_q          <= complete_q;
+        prev_entry_q          <= entry_q;
+        prev_num_q            <= num_q;
         next_entry_q          <= next_entry_q + 1'b1;
         valid_q[next_entry_q] <= 1'b0;
-        event_q               <= open_num_i;
+        shown_entry_q         <= next_entry_q;
+        shown_num_q           <= open_num_i;
+      end else if (freeze_now & freeze_previous) begin
+        shown_entry_q <= prev_entry_q;
+        shown_num_q   <= prev_num_q;
       end
       if (closing_o) begin
         valid_q[entry_q] <= 1'b1;
@@ -130,16 +226,17 @@ module amu_dbg_spy_ctl (
   // A re-arm pulse lets the spy write from the next cycle, so a read decided
   // in the cycle of the pulse is refused.
   assign open_record_o = open_record;
+  assign write_o = record_q & ~frozen;
   assign write_entry_o = open_record ? next_entry_q : entry_q;
-  assign readable_o = (state_q == SPY_FROZEN) & ~rearm_i;
+  assign readable_o = frozen & ~rearm_i;
   assign entry_valid_o = valid_q;
-  assign event_o = event_q;
+  assign event_o = shown_num_q;
 
   assign status_o[1:0] = state_q;
   assign status_o[SPY_STATUS_LANE_BIT] = by_lane_q;
   assign status_o[SPY_STATUS_ENTRY_LSB-1:SPY_STATUS_LANE_BIT+1] =
       {(SPY_STATUS_ENTRY_LSB - SPY_STATUS_LANE_BIT - 1) {1'b0}};
-  assign status_o[SPY_STATUS_ENTRY_LSB+:SPY_ENTRY_W] = entry_q;
+  assign status_o[SPY_STATUS_ENTRY_LSB+:SPY_ENTRY_W] = shown_entry_q;
   assign status_o[SPY_STATUS_HELD_LSB-1:SPY_STATUS_ENTRY_LSB+SPY_ENTRY_W] =
       {(SPY_STATUS_HELD_LSB - SPY_STATUS_ENTRY_LSB - SPY_ENTRY_W) {1'b0}};
   assign status_o[SPY_STATUS_HELD_LSB+:HELD_W] = held_q;

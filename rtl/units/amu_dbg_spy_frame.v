@@ -5,8 +5,12 @@ module amu_dbg_spy_frame (
     ofm_data_i,
     ofm_valid_i,
     ofm_sof_i,
+    evt_valid_i,
+    evt_num_i,
+    freeze_i,
     freeze_lane_i,
-    freeze_csr_i,
+    freeze_next_i,
+    freeze_num_i,
     rearm_i,
     read_i,
     addr_i,
@@ -29,10 +33,14 @@ module amu_dbg_spy_frame (
   input wire [SPY_FRAME_W-1:0] ofm_data_i;
   input wire ofm_valid_i;
   input wire ofm_sof_i;
+  input wire evt_valid_i;
+  input wire [EVT_NUM_W-1:0] evt_num_i;
+  input wire freeze_i;
   input wire freeze_lane_i;
-  input wire freeze_csr_i;
+  input wire freeze_next_i;
+  input wire [EVT_NUM_W-1:0] freeze_num_i;
   input wire rearm_i;
-  input wire read_i;
+  input wire read_i;  // a read decided now is made in the next cycle
   input wire [ADDR_W-1:0] addr_i;
   output wire [SPY_FRAME_W-1:0] rdata_o;
   output wire readable_o;
@@ -57,8 +65,8 @@ module amu_dbg_spy_frame (
   wire record;
   wire [SPY_ENTRY_W-1:0] write_entry;
 
-  // The entry counts as written one cycle after its CRC word, which the
-  // RAM took in the CRC word's own cycle.
+  // The entry counts as written one cycle after its CRC word, which the RAM
+  // port took in the CRC word's own cycle.
   /* verilator lint_off PINCONNECTEMPTY */
   amu_dbg_spy_ctl u_ctl (
       .clk_i        (clk_i),
@@ -66,11 +74,15 @@ module amu_dbg_spy_frame (
       .open_i       (ofm_sof_i),
       .close_i      (frame_close),
       .open_num_i   (ofm_data_i[HDR0_EVT_LSB+:EVT_NUM_W]),
+      .tag_valid_i  (evt_valid_i),
+      .tag_num_i    (evt_num_i),
+      .freeze_i     (freeze_i),
       .freeze_lane_i(freeze_lane_i),
-      .freeze_csr_i (freeze_csr_i),
+      .freeze_next_i(freeze_next_i),
+      .freeze_num_i (freeze_num_i),
       .rearm_i      (rearm_i),
       .open_record_o(open_record),
-      .record_o     (record),
+      .write_o      (record),
       .write_entry_o(write_entry),
       .closing_o    (),
       .readable_o   (readable_o),
@@ -80,19 +92,44 @@ module amu_dbg_spy_frame (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // FRAME RAM
-  // Reads are made only while the spy is frozen, when nothing is written.
+  // FRAME RAM PORT
+  // Registered for the fan-out to the macros. Writes are decided only while
+  // the spy is not frozen and reads only while it is.
   wire frame_write = ofm_valid_i & (open_record | record);
+  reg port_en_q;
+  reg port_we_q;
+  reg [ADDR_W-1:0] port_addr_q;
+  reg [SPY_FRAME_W-1:0] port_wdata_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_en_q   <= 1'b0;
+      port_we_q   <= 1'b0;
+      port_addr_q <= {ADDR_W{1'b0}};
+    end else begin
+      port_en_q <= frame_write | read_i;
+      port_we_q <= frame_write;
+      if (frame_write) begin
+        port_addr_q <= {write_entry, word};
+      end else if (read_i) begin
+        port_addr_q <= addr_i;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    port_wdata_q <= ofm_data_i;
+  end
 
   amu_ram_sp #(
       .DEPTH(SPY_FRAME_DEPTH),
       .WIDTH(SPY_FRAME_W)
   ) u_frames (
       .clk_i  (clk_i),
-      .en_i   (frame_write | read_i),
-      .we_i   (frame_write),
-      .addr_i (frame_write ? {write_entry, word} : addr_i),
-      .wdata_i(ofm_data_i),
+      .en_i   (port_en_q),
+      .we_i   (port_we_q),
+      .addr_i (port_addr_q),
+      .wdata_i(port_wdata_q),
       .rdata_o(rdata_o)
   );
 

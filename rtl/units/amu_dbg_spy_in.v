@@ -15,8 +15,10 @@ module amu_dbg_spy_in (
     raw_ctrl_i,
     err_valid_i,
     err_links_i,
+    freeze_i,
     freeze_lane_i,
-    freeze_csr_i,
+    freeze_next_i,
+    freeze_num_i,
     rearm_i,
     row_read_i,
     row_addr_i,
@@ -52,10 +54,12 @@ module amu_dbg_spy_in (
   input wire [NUM_LINKS-1:0] raw_ctrl_i;
   input wire err_valid_i;
   input wire [NUM_LINKS-1:0] err_links_i;
+  input wire freeze_i;
   input wire freeze_lane_i;
-  input wire freeze_csr_i;
+  input wire freeze_next_i;
+  input wire [EVT_NUM_W-1:0] freeze_num_i;
   input wire rearm_i;
-  input wire row_read_i;
+  input wire row_read_i;  // a read decided now is made in the next cycle
   input wire [ROW_ADDR_W-1:0] row_addr_i;
   output wire [SPY_IN_W-1:0] row_rdata_o;
   input wire rec_read_i;
@@ -77,11 +81,15 @@ module amu_dbg_spy_in (
       .open_i       (evt_valid_i),
       .close_i      (err_valid_i),
       .open_num_i   (evt_num_i),
+      .tag_valid_i  (evt_valid_i),
+      .tag_num_i    (evt_num_i),
+      .freeze_i     (freeze_i),
       .freeze_lane_i(freeze_lane_i),
-      .freeze_csr_i (freeze_csr_i),
+      .freeze_next_i(freeze_next_i),
+      .freeze_num_i (freeze_num_i),
       .rearm_i      (rearm_i),
       .open_record_o(open_record),
-      .record_o     (record),
+      .write_o      (record),
       .write_entry_o(write_entry),
       .closing_o    (closing),
       .readable_o   (readable_o),
@@ -111,18 +119,44 @@ module amu_dbg_spy_in (
     end
   end
 
-  // ROW RAM
-  // Writes stop before the spy is frozen and reads are made only while it
-  // is, so the single port never sees both.
+  // ROW RAM PORT
+  // The port is registered, because its controls fan out to every macro of
+  // the array. A write is decided only while the spy is not frozen and a read
+  // only while it is, so the single port never sees both.
+  reg port_en_q;
+  reg port_we_q;
+  reg [ROW_ADDR_W-1:0] port_addr_q;
+  reg [SPY_IN_W-1:0] port_wdata_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_en_q   <= 1'b0;
+      port_we_q   <= 1'b0;
+      port_addr_q <= {ROW_ADDR_W{1'b0}};
+    end else begin
+      port_en_q <= row_write | row_read_i;
+      port_we_q <= row_write;
+      if (row_write) begin
+        port_addr_q <= row_addr_q;
+      end else if (row_read_i) begin
+        port_addr_q <= row_addr_i;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    port_wdata_q <= {raw_ctrl_i, raw_data_i};
+  end
+
   amu_ram_sp #(
       .DEPTH(SPY_IN_DEPTH),
       .WIDTH(SPY_IN_W)
   ) u_rows (
       .clk_i  (clk_i),
-      .en_i   (row_write | row_read_i),
-      .we_i   (row_write),
-      .addr_i (row_write ? row_addr_q : row_addr_i),
-      .wdata_i({raw_ctrl_i, raw_data_i}),
+      .en_i   (port_en_q),
+      .we_i   (port_we_q),
+      .addr_i (port_addr_q),
+      .wdata_i(port_wdata_q),
       .rdata_o(row_rdata_o)
   );
 
