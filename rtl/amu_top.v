@@ -120,8 +120,6 @@ module amu_top (
   output wire jtag_tdo_oe_o;
   input wire dbg_disable_i;
 
-  // The debug block is not built yet, so its inputs are not read.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [AXI_ID_W-1:0] s_axi_awid_i;
   input wire [AXI_ADDR_W-1:0] s_axi_awaddr_i;
   input wire [7:0] s_axi_awlen_i;
@@ -156,7 +154,6 @@ module amu_top (
   input wire [XTRIG_PORTS-1:0] xtrig_req_i;
   output wire [XTRIG_PORTS-1:0] xtrig_ack_o;
   output wire irq_o;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // RESET
   wire core_rst_n;
@@ -206,24 +203,31 @@ module amu_top (
   wire pus_cfgbus_ready;
   wire pus_cfgbus_rvalid;
   wire [CFGBUS_DATA_W-1:0] pus_cfgbus_rdata;
+  wire eg_cfgbus_valid;
+  wire eg_cfgbus_ready;
+  wire eg_cfgbus_rvalid;
+  wire [CFGBUS_DATA_W-1:0] eg_cfgbus_rdata;
   wire cal_clear_done;
   wire pus_clear_done;
+  wire eg_clear_done;
   wire [2*JET_SEED_THR_W-1:0] cfg_jet_seed_thr;
   wire [1:0] cfg_pus_mode;
   // Parameters of the e/γ finder and the sums, which are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*10-1:0] cfg_eg_seed_thr;
-  wire [2*14-1:0] cfg_eg_cluster_thr;
-  wire [2*3-1:0] cfg_eg_had_max;
+  wire [2*EG_SEED_THR_W-1:0] cfg_eg_seed_thr;
+  wire [2*EG_CLUSTER_THR_W-1:0] cfg_eg_cluster_thr;
+  wire [2*EG_HAD_MAX_W-1:0] cfg_eg_had_max;
   wire [2*12-1:0] cfg_sum_eta;
   wire [2*12-1:0] cfg_ht_eta;
   wire [2*16-1:0] cfg_ht_thr;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // The commit pulse waits for the cross-trigger matrix, which is not built.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire cfg_commit_pulse;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire dbg_cfgbus_valid;
+  wire dbg_cfgbus_ready;
+  wire dbg_cfgbus_rvalid;
+  wire [CFGBUS_DATA_W-1:0] dbg_cfgbus_rdata;
+  wire dbg_snapshot;
 
   // LINK RECORD AND ROWS
   wire lnk_evt_valid;
@@ -237,6 +241,8 @@ module amu_top (
   wire lnk_row_last;
   wire [ETA_W-1:0] lnk_row_eta;
   wire [ROW_RAW_W-1:0] lnk_row_data;
+  wire [ROW_RAW_W-1:0] lnk_raw_data;
+  wire [NUM_LINKS-1:0] lnk_raw_ctrl;
   wire lnk_err_valid;
   wire [NUM_LINKS-1:0] lnk_err_links;
 
@@ -384,7 +390,7 @@ module amu_top (
       .tmg_bcid_o          (tmg_bcid),
       .tmg_run_o           (tmg_run),
       .tmg_resync_o        (tmg_resync),
-      .cnt_snapshot_i      (1'b0),
+      .cnt_snapshot_i      (dbg_snapshot),
       .cnt_snapshot_o      (cnt_snapshot),
       .lnk_evt_valid_i     (lnk_evt_valid),
       .lnk_evt_num_i       (lnk_evt_num),
@@ -416,8 +422,17 @@ module amu_top (
       .pus_cfgbus_ready_i  (pus_cfgbus_ready),
       .pus_cfgbus_rvalid_i (pus_cfgbus_rvalid),
       .pus_cfgbus_rdata_i  (pus_cfgbus_rdata),
+      .eg_cfgbus_valid_o   (eg_cfgbus_valid),
+      .eg_cfgbus_ready_i   (eg_cfgbus_ready),
+      .eg_cfgbus_rvalid_i  (eg_cfgbus_rvalid),
+      .eg_cfgbus_rdata_i   (eg_cfgbus_rdata),
+      .dbg_cfgbus_valid_o  (dbg_cfgbus_valid),
+      .dbg_cfgbus_ready_i  (dbg_cfgbus_ready),
+      .dbg_cfgbus_rvalid_i (dbg_cfgbus_rvalid),
+      .dbg_cfgbus_rdata_i  (dbg_cfgbus_rdata),
       .cal_clear_done_i    (cal_clear_done),
       .pus_clear_done_i    (pus_clear_done),
+      .eg_clear_done_i     (eg_clear_done),
       .cfg_jet_seed_thr_o  (cfg_jet_seed_thr),
       .cfg_pus_mode_o      (cfg_pus_mode),
       .cfg_eg_seed_thr_o   (cfg_eg_seed_thr),
@@ -462,6 +477,8 @@ module amu_top (
       .lnk_row_last_o     (lnk_row_last),
       .lnk_row_eta_o      (lnk_row_eta),
       .lnk_row_data_o     (lnk_row_data),
+      .lnk_raw_data_o     (lnk_raw_data),
+      .lnk_raw_ctrl_o     (lnk_raw_ctrl),
       .lnk_err_valid_o    (lnk_err_valid),
       .lnk_err_links_o    (lnk_err_links)
   );
@@ -616,20 +633,90 @@ module amu_top (
       .ofm_retire_sat_o  (ofm_retire_sat)
   );
 
-  // DEBUG BLOCK IDLE VALUES
-  assign s_axi_awready_o = 1'b0;
-  assign s_axi_wready_o = 1'b0;
-  assign s_axi_bid_o = {AXI_ID_W{1'b0}};
-  assign s_axi_bresp_o = 2'b00;
-  assign s_axi_bvalid_o = 1'b0;
-  assign s_axi_arready_o = 1'b0;
-  assign s_axi_rid_o = {AXI_ID_W{1'b0}};
-  assign s_axi_rdata_o = {AXI_DATA_W{1'b0}};
-  assign s_axi_rresp_o = 2'b00;
-  assign s_axi_rlast_o = 1'b0;
-  assign s_axi_rvalid_o = 1'b0;
-  assign xtrig_req_o = {XTRIG_PORTS{1'b0}};
-  assign xtrig_ack_o = {XTRIG_PORTS{1'b0}};
-  assign irq_o = 1'b0;
+  // E/GAMMA BUS PORT UNTIL AMU_EG IS IN
+  // The unit reads as an empty table, so that a commit check completes.
+  reg [CFGBUS_RD_LAT-1:0] eg_read_q;
+
+  always @(posedge clk_i or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      eg_read_q <= {CFGBUS_RD_LAT{1'b0}};
+    end else begin
+      eg_read_q <= {eg_read_q[CFGBUS_RD_LAT-2:0], eg_cfgbus_valid & ~cfgbus_write};
+    end
+  end
+
+  assign eg_cfgbus_ready = 1'b1;
+  assign eg_cfgbus_rvalid = eg_read_q[CFGBUS_RD_LAT-1];
+  assign eg_cfgbus_rdata = {CFGBUS_DATA_W{1'b0}};
+  assign eg_clear_done = 1'b1;
+
+  // CROSS-TRIGGER AND SPY
+  amu_dbg u_dbg (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .cfgbus_valid_i (dbg_cfgbus_valid),
+      .cfgbus_ready_o (dbg_cfgbus_ready),
+      .cfgbus_write_i (cfgbus_write),
+      .cfgbus_addr_i  (cfgbus_addr),
+      .cfgbus_wdata_i (cfgbus_wdata),
+      .cfgbus_rvalid_o(dbg_cfgbus_rvalid),
+      .cfgbus_rdata_o (dbg_cfgbus_rdata),
+      .evt_valid_i    (cfg_evt_valid),
+      .evt_num_i      (cfg_evt_num),
+      .evt_bcid_i     (cfg_evt_bcid),
+      .evt_masked_i   (cfg_evt_masked),
+      .evt_predicted_i(cfg_evt_predicted),
+      .evt_restart_i  (cfg_evt_restart),
+      .evt_bank_i     (cfg_evt_bank),
+      .evt_cfgid_i    (cfg_evt_cfgid),
+      .row_valid_i    (lnk_row_valid),
+      .raw_data_i     (lnk_raw_data),
+      .raw_ctrl_i     (lnk_raw_ctrl),
+      .lnk_err_valid_i(lnk_err_valid),
+      .lnk_err_links_i(lnk_err_links),
+      .commit_pulse_i (cfg_commit_pulse),
+      .retire_valid_i (ofm_retire_valid),
+      .retire_sent_i  (ofm_retire_sent),
+      .retire_sat_i   (ofm_retire_sat),
+      .tmg_accept_i   (tmg_accept_i),
+      .ofm_data_i     (ofm_data_o),
+      .ofm_valid_i    (ofm_valid_o[0]),
+      .ofm_sof_i      (ofm_sof_o[0]),
+      .cnt_snapshot_o (dbg_snapshot),
+      .s_axi_awid_i   (s_axi_awid_i),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awlen_i  (s_axi_awlen_i),
+      .s_axi_awsize_i (s_axi_awsize_i),
+      .s_axi_awburst_i(s_axi_awburst_i),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_wdata_i  (s_axi_wdata_i),
+      .s_axi_wstrb_i  (s_axi_wstrb_i),
+      .s_axi_wlast_i  (s_axi_wlast_i),
+      .s_axi_wvalid_i (s_axi_wvalid_i),
+      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_bid_o    (s_axi_bid_o),
+      .s_axi_bresp_o  (s_axi_bresp_o),
+      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bready_i (s_axi_bready_i),
+      .s_axi_arid_i   (s_axi_arid_i),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arlen_i  (s_axi_arlen_i),
+      .s_axi_arsize_i (s_axi_arsize_i),
+      .s_axi_arburst_i(s_axi_arburst_i),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_rid_o    (s_axi_rid_o),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .s_axi_rlast_o  (s_axi_rlast_o),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i),
+      .xtrig_req_o    (xtrig_req_o),
+      .xtrig_ack_i    (xtrig_ack_i),
+      .xtrig_req_i    (xtrig_req_i),
+      .xtrig_ack_o    (xtrig_ack_o),
+      .irq_o          (irq_o)
+  );
 
 endmodule

@@ -28,7 +28,7 @@ localparam integer PHASE_W = 7;  // slot phase 0 to SLOT_CYCLES-1
 localparam integer LINK_W = 32;
 localparam integer TOWERS_PER_LINK = 2;
 localparam integer LNK_FRAME_WORDS = NUM_ROWS + 3;
-localparam [7:0] LNK_SOF_CODE = 'hFB;
+localparam [7:0] LNK_SOF_CODE = 8'hFB;
 localparam integer LNK_SOF_CODE_LSB = 24;
 localparam [31:0] LNK_IDLE_WORD = 32'h0707_0707;
 localparam integer LNK_SKEW_MAX = 16;
@@ -103,6 +103,9 @@ localparam integer JCAL_OFS_W = 16;
 localparam integer EG_SLOTS = 36;  // one per pair of columns
 localparam integer EG_ET_BINS = 16;
 localparam integer EG_RINGS_PER_BIN = 4;
+localparam integer EG_SEED_THR_W = 10;
+localparam integer EG_CLUSTER_THR_W = 14;
+localparam integer EG_HAD_MAX_W = 3;
 localparam integer EG_REACH = 1;  // seed rule and cluster
 localparam integer EG_ISO_REACH = 3;  // isolation sum
 localparam integer EG_CLUSTER_W = 22;  // 9 towers, 14 integer and 8 fraction bits
@@ -184,11 +187,12 @@ localparam integer HDR1_ERRORED_LSB = 36;
 // COMMIT CHECK
 localparam integer CFG_SCALAR_WORDS = 9;
 localparam integer CFG_CRC_WORDS = CFG_SCALAR_WORDS + NUM_ROWS * (CAL_SEGMENTS + CAL_MASK_WORDS
-    + 2 * JCAL_SEGMENTS);
+    + 2 * JCAL_SEGMENTS) + EG_ISO_WORDS;
 localparam integer CFG_CHECK_CYCLES = CFG_CRC_WORDS + 8;
 
 // CONFIGURATION BUS
 localparam integer CFGBUS_ADDR_W = 12;  // word address inside a unit
+localparam integer CFGBUS_UNIT_W = 3;
 localparam integer CFGBUS_DATA_W = 32;
 localparam integer CFGBUS_RD_LAT = 2;  // read data exactly two cycles after acceptance
 
@@ -300,7 +304,7 @@ localparam integer SPY_ENTRY_W = 5;
 localparam integer SPY_IN_W = ROW_RAW_W + NUM_LINKS;  // deskewed words, then control flags
 localparam integer SPY_IN_DEPTH = SPY_ENTRIES * NUM_ROWS;
 localparam integer SPY_IN_ROW_WORDS = NUM_LINKS / 2 + 1;  // link pairs, then the flags
-localparam integer SPY_REC_W = EVT_NUM_W + BCID_W + CFG_ID_W + 4 + 2 * NUM_LINKS;
+localparam integer SPY_REC_W = EVT_NUM_W + BCID_W + CFG_ID_W + 3 + 2 * NUM_LINKS;
 localparam integer SPY_REC_WORDS = 3;
 localparam integer SPY_FRAME_W = OFM_LINKS * OFM_W;
 localparam integer SPY_FRAME_STRIDE = 8;  // RAM words per frame spy entry
