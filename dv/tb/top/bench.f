@@ -14,6 +14,8 @@ dv/checkers/amu_pus_chk.sv
 dv/checkers/amu_pus_bind.sv
 dv/checkers/amu_srt_chk.sv
 dv/checkers/amu_srt_bind.sv
+dv/checkers/amu_dbg_access_chk.sv
+dv/checkers/amu_dbg_access_bind.sv
 dv/checkers/amu_dbg_chk.sv
 dv/checkers/amu_dbg_axi_chk.sv
 dv/checkers/amu_dbg_port_chk.sv
