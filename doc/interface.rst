@@ -1523,7 +1523,8 @@ the events it recorded last.
   It is frozen from cycle E + 2 (C + 2) of that event.
 * N is the latest or the one before the latest recorded event, and it has
   closed: the spy stops at once and is frozen from cycle t + 2. An event
-  still open then is abandoned and its entry holds no event.
+  still open then, or opening in cycle t + 1, is abandoned and its entry
+  holds no event.
 * N is older: the spy stops at once on the latest complete event.
 
 A saturation thus stops the input spy on the event of the saturated frame,
