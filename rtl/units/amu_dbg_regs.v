@@ -142,20 +142,13 @@ module amu_dbg_regs (
   end
 
   // SPY CONTROL PULSES
-  reg csr_freeze_input_q;
-  reg csr_freeze_frame_q;
-
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      csr_freeze_input_q <= 1'b0;
-      csr_freeze_frame_q <= 1'b0;
-      rearm_input_o      <= 1'b0;
-      rearm_frame_o      <= 1'b0;
+      rearm_input_o <= 1'b0;
+      rearm_frame_o <= 1'b0;
     end else begin
-      csr_freeze_input_q <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_FREEZE_INPUT];
-      csr_freeze_frame_q <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_FREEZE_FRAME];
-      rearm_input_o      <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_REARM_INPUT];
-      rearm_frame_o      <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_REARM_FRAME];
+      rearm_input_o <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_REARM_INPUT];
+      rearm_frame_o <= ctrl_write & cfgbus_wdata_i[SPY_CTRL_REARM_FRAME];
     end
   end
 
@@ -189,48 +182,68 @@ module amu_dbg_regs (
   wire event_open = evt_valid_i | in_event_q;
   wire [EVT_NUM_W-1:0] open_num = evt_valid_i ? evt_num_i : event_num_q;
 
-  reg [1:0] name_next_q;
-  reg [2*EVT_NUM_W-1:0] name_num_q;
-  reg csr_next_q;
-  reg [EVT_NUM_W-1:0] csr_num_q;
+  wire [1:0] lane_freeze_next;
+  reg [1:0] freeze_q;
+  reg [1:0] freeze_lane_q;
+  reg [1:0] freeze_next_q;
+  reg [2*EVT_NUM_W-1:0] freeze_num_q;
+  reg [EVT_NUM_W-1:0] lane_num[0:1];
+  reg [1:0] lane_next;
   integer spy;
+
+  // The choice between a lane and SPY_CTRL is made before the register, so
+  // that the spies compare numbers straight from flops.
+  always @(*) begin
+    for (spy = 0; spy < 2; spy = spy + 1) begin
+      lane_next[spy] = 1'b0;
+      if (lane_in_i[XTRIG_IN_LINK_ERROR] & route_q[spy][XTRIG_IN_LINK_ERROR]) begin
+        lane_num[spy] = event_num_q;
+      end else if (lane_in_i[XTRIG_IN_COMMIT] & route_q[spy][XTRIG_IN_COMMIT]) begin
+        lane_num[spy] = evt_num_i;
+      end else if (lane_in_i[XTRIG_IN_SATURATION] & route_q[spy][XTRIG_IN_SATURATION]) begin
+        lane_num[spy] = frame_num_q;
+      end else begin
+        lane_num[spy]  = open_num;
+        lane_next[spy] = ~event_open;
+      end
+    end
+  end
+
+  assign lane_freeze_next = {
+    |(lane_in_i & route_q[XTRIG_OUT_FREEZE_FRAME]), |(lane_in_i & route_q[XTRIG_OUT_FREEZE_INPUT])
+  };
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      name_next_q <= 2'b00;
-      name_num_q  <= {(2 * EVT_NUM_W) {1'b0}};
-      csr_next_q  <= 1'b0;
-      csr_num_q   <= {EVT_NUM_W{1'b0}};
+      freeze_q      <= 2'b00;
+      freeze_lane_q <= 2'b00;
+      freeze_next_q <= 2'b00;
+      freeze_num_q  <= {(2 * EVT_NUM_W) {1'b0}};
     end else begin
+      freeze_q <= lane_freeze_next | {ctrl_write & cfgbus_wdata_i[SPY_CTRL_FREEZE_FRAME],
+                                      ctrl_write & cfgbus_wdata_i[SPY_CTRL_FREEZE_INPUT]};
+      freeze_lane_q <= lane_freeze_next;
       for (spy = 0; spy < 2; spy = spy + 1) begin
-        name_next_q[spy] <= 1'b0;
-        if (lane_in_i[XTRIG_IN_LINK_ERROR] & route_q[spy][XTRIG_IN_LINK_ERROR]) begin
-          name_num_q[spy*EVT_NUM_W+:EVT_NUM_W] <= event_num_q;
-        end else if (lane_in_i[XTRIG_IN_COMMIT] & route_q[spy][XTRIG_IN_COMMIT]) begin
-          name_num_q[spy*EVT_NUM_W+:EVT_NUM_W] <= evt_num_i;
-        end else if (lane_in_i[XTRIG_IN_SATURATION] & route_q[spy][XTRIG_IN_SATURATION]) begin
-          name_num_q[spy*EVT_NUM_W+:EVT_NUM_W] <= frame_num_q;
+        if (lane_freeze_next[spy]) begin
+          freeze_next_q[spy] <= lane_next[spy];
+          freeze_num_q[spy*EVT_NUM_W+:EVT_NUM_W] <= lane_num[spy];
         end else begin
-          name_num_q[spy*EVT_NUM_W+:EVT_NUM_W] <= open_num;
-          name_next_q[spy] <= ~event_open;
+          freeze_next_q[spy] <= ~event_open;
+          freeze_num_q[spy*EVT_NUM_W+:EVT_NUM_W] <= open_num;
         end
       end
-      csr_next_q <= ~event_open;
-      csr_num_q  <= open_num;
     end
   end
 
   // A lane and a SPY_CTRL freeze in one cycle name the lane's event.
-  wire [1:0] lane_freeze = {lane_out_o[XTRIG_OUT_FREEZE_FRAME], lane_out_o[XTRIG_OUT_FREEZE_INPUT]};
-
-  assign freeze_input_o = lane_freeze[0] | csr_freeze_input_q;
-  assign freeze_input_lane_o = lane_freeze[0];
-  assign freeze_input_next_o = lane_freeze[0] ? name_next_q[0] : csr_next_q;
-  assign freeze_input_num_o = lane_freeze[0] ? name_num_q[0+:EVT_NUM_W] : csr_num_q;
-  assign freeze_frame_o = lane_freeze[1] | csr_freeze_frame_q;
-  assign freeze_frame_lane_o = lane_freeze[1];
-  assign freeze_frame_next_o = lane_freeze[1] ? name_next_q[1] : csr_next_q;
-  assign freeze_frame_num_o = lane_freeze[1] ? name_num_q[EVT_NUM_W+:EVT_NUM_W] : csr_num_q;
+  assign freeze_input_o = freeze_q[0];
+  assign freeze_input_lane_o = freeze_lane_q[0];
+  assign freeze_input_next_o = freeze_next_q[0];
+  assign freeze_input_num_o = freeze_num_q[0+:EVT_NUM_W];
+  assign freeze_frame_o = freeze_q[1];
+  assign freeze_frame_lane_o = freeze_lane_q[1];
+  assign freeze_frame_next_o = freeze_next_q[1];
+  assign freeze_frame_num_o = freeze_num_q[EVT_NUM_W+:EVT_NUM_W];
 
   // MATRIX
   integer out_lane;

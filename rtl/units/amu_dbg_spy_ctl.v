@@ -117,8 +117,9 @@ module amu_dbg_spy_ctl (
     end
   end
 
-  // An event opening in the cycle the spy stops is not recorded.
-  wire open_record = open_allowed & ~freeze_now;
+  // An event opening in the cycle the spy stops is abandoned like one that
+  // is open, so that the write path does not wait for the decision.
+  wire open_record = open_allowed;
   wire replaces_valid = open_record & valid_q[next_entry_q];
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -196,6 +197,13 @@ module amu_dbg_spy_ctl (
       shown_entry_q <= {SPY_ENTRY_W{1'b0}};
       shown_num_q   <= {EVT_NUM_W{1'b0}};
     end else begin
+      if (freeze_now) begin
+        shown_entry_q <= freeze_previous ? prev_entry_q : entry_q;
+        shown_num_q   <= freeze_previous ? prev_num_q : num_q;
+      end else if (open_record) begin
+        shown_entry_q <= next_entry_q;
+        shown_num_q   <= open_num_i;
+      end
       if (open_record) begin
         seen_q                <= 1'b1;
         entry_q               <= next_entry_q;
@@ -205,11 +213,6 @@ module amu_dbg_spy_ctl (
         prev_num_q            <= num_q;
         next_entry_q          <= next_entry_q + 1'b1;
         valid_q[next_entry_q] <= 1'b0;
-        shown_entry_q         <= next_entry_q;
-        shown_num_q           <= open_num_i;
-      end else if (freeze_now & freeze_previous) begin
-        shown_entry_q <= prev_entry_q;
-        shown_num_q   <= prev_num_q;
       end
       if (closing_o) begin
         valid_q[entry_q] <= 1'b1;
