@@ -1,11 +1,13 @@
   // DEBUG ACCESS TESTS
 
-  // TAP state after reset_dut, which drives TRST with the core reset
-  function automatic void jtag_after_reset();
+  // After reset_dut, which drives TRST with the core reset. TMS is high over
+  // the two edges that release TRST inside the TAP.
+  task automatic jtag_after_reset();
     debugger.state = TAP_RESET;
     debugger.state_known = 1;
+    debugger.reset_tms();
     jtag_instruction = DBG_IR_IDCODE;
-  endfunction
+  endtask
 
   // Stops a scan where it is, with TCK low
   function automatic void jtag_abandon();
@@ -45,7 +47,6 @@
     jtag_after_reset();
     debugger.stop_per_mille = 300;
     debugger.mid_stop_per_mille = 10;
-    debugger.move(1'b0);
     expect_idcode("after reset");
 
     expect_bypass(DBG_IR_BYPASS);
@@ -105,7 +106,6 @@
     bring_up(random_bank());
     jtag_after_reset();
     debugger.stop_per_mille = 200;
-    debugger.move(1'b0);
 
     jtag_read_reg("ID", data);
     expect_value("ID over JTAG", data, amu_regs_offset("ID_VALUE", 0, 0));
@@ -165,7 +165,6 @@
     bring_up(random_bank());
     jtag_after_reset();
     debugger.stop_per_mille = 100;
-    debugger.move(1'b0);
     fault_per_mille = 10;
     wait_slots(10);
     bank_crc_order(order);
@@ -212,7 +211,6 @@
     watchdog_cycles = 1000000;
     bring_up(random_bank());
     jtag_after_reset();
-    debugger.move(1'b0);
     for (int r = 0; r < 4; r++)
       for (int s = 0; s < 4; s++) begin
         host_words.push_back(reg_address("BANK_SHADOW") + reg_address("B_CAL_SEG", r, s));
@@ -278,7 +276,6 @@
     watchdog_cycles = 1500000;
     bring_up(random_bank());
     jtag_after_reset();
-    debugger.move(1'b0);
     for (int round = 0; round < 6; round++) begin
       wait_slots(4);
       // the reset falls somewhere after the write was raised
@@ -337,7 +334,6 @@
     watchdog_cycles = 1500000;
     bring_up(random_bank());
     jtag_after_reset();
-    debugger.move(1'b0);
     for (int round = 0; round < 8; round++) begin
       bit [31:0] value = {16'h5700, 16'(round)};
       wait_slots(2);
@@ -380,7 +376,6 @@
     watchdog_cycles = 1500000;
     bring_up(random_bank());
     jtag_after_reset();
-    debugger.move(1'b0);
     for (int round = 0; round < 10; round++) begin
       bit [31:0] value = {16'h7C00, 16'(round)};
       old_value = model.bank_crc;
@@ -425,7 +420,6 @@
     watchdog_cycles = 1500000;
     bring_up(random_bank());
     jtag_after_reset();
-    debugger.move(1'b0);
 
     dbg_disable <= 1;
     repeat (20) @(posedge clk);

@@ -801,7 +801,6 @@
     wait (frames_checked > 0);
     jtag_after_reset();
     debugger.stop_per_mille = 50;
-    debugger.move(1'b0);
     for (int p = 0; p < XTRIG_PORTS; p++) begin
       pads[p] = new(xtrig, p);
       pads[p].set_mode(p % 2 ? PAD_FOUR_PHASE : PAD_WIRE_OR);
