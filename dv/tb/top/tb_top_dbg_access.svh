@@ -240,17 +240,19 @@
     join
     foreach (jtag_words[i]) axil_read(jtag_words[i], data, status);
 
-    // the same register from both masters
-    for (int i = 0; i < 10; i++) begin
+    // the same register from both masters, the host write placed around the
+    // Update-DR edge of the bridge write, which ends the 57th TCK period of its scan
+    jtag_select(DBG_IR_ACCESS);
+    for (int i = 0; i < 24; i++) begin
       bit [31:0] host_value = {16'hA000, 16'(i)};
       bit [31:0] jtag_value = {16'hB000, 16'(i)};
+      int update_cycles = int'(56.5 * 2.0 * debugger.half_ns / 4.0);
       fork
         begin
-          repeat ($urandom_range(SLOT_CYCLES)) @(posedge clk);
+          repeat (update_cycles + $urandom_range(0, 24) - 8) @(posedge clk);
           write_reg("BANK_CRC", host_value);
         end
         begin
-          repeat ($urandom_range(SLOT_CYCLES)) @(posedge clk);
           jtag_write(reg_address("BANK_CRC"), jtag_value, status, 0);
           expect_value("bridge write status", status, DBG_ST_DONE);
         end
