@@ -197,9 +197,15 @@
       errors += dbg_error_count - dbg_errors_seen;
       dbg_errors_seen = dbg_error_count;
     end
-    $display("bridge accesses %0d, busy passes %0d", jtag_accesses, jtag_busy_retries);
     finish_test(min_frames);
   endtask
+
+  int spy_entries_checked = 0;
+
+  final
+    if (jtag_accesses > 0 || spy_entries_checked > 0)
+      $display("debug plane: %0d bridge accesses, %0d busy passes, %0d spy entries checked",
+               jtag_accesses, jtag_busy_retries, spy_entries_checked);
 
 `include "tb_top_dbg_access.svh"
 `include "tb_top_dbg_xtrig.svh"

@@ -285,6 +285,7 @@
       return;
     end
     expected = spy_inputs[number];
+    spy_entries_checked++;
     for (int r = 0; r < NUM_ROWS; r++) begin
       spy_read(base + 20'(SPY_IN_ROW_BYTES * r), SPY_IN_ROW_WORDS, burst);
       for (int w = 0; w < SPY_IN_ROW_WORDS && w < burst.data.size(); w++) begin
@@ -313,6 +314,7 @@
       return;
     end
     expected = spy_frames[number];
+    spy_entries_checked++;
     spy_read(20'(SPY_FRAME_BASE + SPY_FRAME_ENTRY_BYTES * k), OFM_FRAME_WORDS * 4, burst);
     for (int w = 0; w < OFM_FRAME_WORDS; w++)
       for (int l = 0; l < OFM_LINKS; l++) begin
@@ -798,7 +800,9 @@
     bit [31:0] status;
     bit [DBG_STATUS_W-1:0] jtag_status;
     string names[5] = '{"ID", "BUILD", "LNK_WINDOW", "ACCEPTS", "LNK_LOCKED_LO"};
-    wait (frames_checked > 0);
+    // from the end of the bench reset, so that routes are written while the host fills the bank
+    wait (reset_release > 0);
+    repeat (20) @(posedge clk);
     jtag_after_reset();
     debugger.stop_per_mille = 50;
     for (int p = 0; p < XTRIG_PORTS; p++) begin
