@@ -23,7 +23,7 @@ Benches
    * - top
      - amu_top
      - reference model, zlib through DPI-C
-     - link transmitters with skew, faults and drop-outs, timing receiver, AXI4-Lite host, global-trigger sink, latency, throughput, commits, resync, reset
+     - link transmitters with skew, faults and drop-outs, timing receiver, AXI4-Lite host, global-trigger sink, latency, throughput, commits, resync, reset, and the debug plane (below)
    * - lnk
      - amu_lnk
      - link-state and event-count reference
@@ -70,19 +70,50 @@ Thirty one-line faults were drawn across the units by
 for units without one), and a survivor needs a new test or a proof of
 equivalence (``dv/mutants/prove.sh``).
 
+Debug plane
+-----------
+
+The top bench drives the debug pins with three models of its own, which
+``tb_dbg_models`` first runs against plain behavioural peers.
+
+* A debugger walks the IEEE 1149.1 state diagram and checks TDO and its
+  enable at every TCK edge. TCK runs at up to 50 MHz, scaled by the bench's
+  4 ns core period to keep the chip's 8:1 ratio, with a random phase to the
+  core clock and random stopped gaps before and inside scans.
+* An AXI4 master on the spy port with random AR, AW and W delays and random
+  RREADY and BREADY. It checks every burst: beat count, ID, RLAST, held
+  payloads, and a write response only after all of its data beats.
+* The remote side of each trigger port, in wire-OR or four-phase mode, with
+  a chosen acknowledge delay. It counts the chip's requests and checks the
+  handshake from its side.
+
+Bridge reads are compared with every model state between the issuing pass
+and the pass that reports them. The model takes a bridge write a few cycles
+after its Update-DR, and tests keep host reads of that register away until
+the write has ended. Where the host and the bridge write one register
+together, either order is accepted and the model then follows the value
+read back. Input spy rows are compared with the words the transmitters sent
+for the event, deskewed by the skew each link locked with, and frame spy
+entries with the frames the sink received. Wire-OR ports are predicted to
+the cycle from the accept and saturation lanes. Point-to-point ports are
+checked by counts, because the remote's acknowledge is asynchronous.
+
+The debug tests of ``dv/tb/top/tests`` are the ``jtag_*``, ``spy_*`` and
+``xtrig_*`` tests and ``reconfig_dbg``, which runs the reconfiguration test
+with the debugger, the spy master and the remote ports active beside the
+host. ``make reconfig-long`` runs it with 500 commits.
+
+The debug block's status, interrupt and spy registers are not predicted by
+the reference model. Reads of them pass the host monitor, and the tests that
+drive them check their values.
+
 Cases for parts not built
 -------------------------
 
 These cases are specified and wait for their units.
 
-* JTAG bridge: a core reset while TCK is stopped with a request raised must
-  answer that request with an error and never perform it. A TCK reset alone
-  with a core transaction in flight, and an access in the first cycle after
-  each reset.
 * Energy sums: exactly cancelling vectors report bin 0, and the phase check
   applies from 4 LSB of magnitude.
-* Spy buffers: a freeze by a commit and by a CRC error keeps the triggering
-  event.
 
 Not yet run
 -----------
