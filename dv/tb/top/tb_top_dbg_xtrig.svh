@@ -656,8 +656,29 @@
     read_dbg("XTRIG_LOST", data, 2);
     expect_value("slow port XTRIG_LOST", data, 3);
 
-    // remote requests on every port, routed to the next port and to the interrupt
+    // saturation to every port, one saturated frame a slot
     clear_routes();
+    pads[2].ack_min_ns = 5;
+    pads[2].ack_max_ns = 60;
+    clear_grid();
+    repeat (SLOT_CYCLES * 4) @(posedge clk);
+    foreach (pads[p]) pads[p].clear_counts();
+    for (int p = 0; p < XTRIG_PORTS; p++)
+      write_reg_at("XTRIG_ROUTE", 1 << XTRIG_IN_SATURATION, XTRIG_PORT_LANE0 + p);
+    repeat (8) @(posedge clk);
+    saturated_frames = 0;
+    grid[7][40][8:0] = 511;
+    wait_slots(5);
+    grid[7][40][8:0] = 0;
+    wait_slots(4);
+    if (saturated_frames == 0) fail("no saturated frame");
+    foreach (pads[p])
+      expect_value($sformatf("port %0d requests from saturated frames", p), pads[p].received,
+                   saturated_frames);
+
+    // remote requests on every port, routed to the next port
+    clear_routes();
+    fixed_grid = 0;
     for (int p = 0; p < XTRIG_PORTS; p++)
       write_reg_at("XTRIG_ROUTE", 1 << (XTRIG_PORT_LANE0 + p), XTRIG_PORT_LANE0 + (p + 1) % XTRIG_PORTS);
     foreach (pads[p]) pads[p].clear_counts();
