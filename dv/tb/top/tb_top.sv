@@ -68,7 +68,7 @@ module tb_top;
   wire [31:0] axil_rdata;
   wire [1:0] axil_rresp;
 
-  logic jtag_trst_n = 0;
+  logic jtag_trst_n = 1'b1;
   wire irq;
 
 `include "tb_top_dbg_ports.svh"
