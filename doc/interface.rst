@@ -702,12 +702,12 @@ mask state.
      - Small
      - Limit
    * - from the latest allowed trailer arrival (LATENCY_FIXED)
-     - 46
-     - 44
+     - 47
+     - 45
      - 48
    * - from the actual last word, with every link at the earliest arrival
-     - 62
-     - 60
+     - 63
+     - 61
      - 64
 
 The latest allowed trailer arrival is the cycle of slot s in which the

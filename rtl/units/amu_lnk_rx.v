@@ -190,7 +190,16 @@ module amu_lnk_rx (
   assign loss_o = loss_q;
 
   // DESKEW BUFFER
-  wire [DESKEW_ADDR_W-1:0] read_addr = rd_base_i + {{(DESKEW_ADDR_W - POS_W) {1'b0}}, lock_pos_q};
+  // The pointers wrap at LNK_DESKEW_DEPTH, which need not be a power of two.
+  localparam [DESKEW_ADDR_W:0] DESKEW_SPAN = LNK_DESKEW_DEPTH[DESKEW_ADDR_W:0];
+
+  wire [DESKEW_ADDR_W:0] read_sum = {1'b0, rd_base_i}
+      + {{(DESKEW_ADDR_W + 1 - POS_W) {1'b0}}, lock_pos_q};
+  // The top bit is zero after the wrap.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DESKEW_ADDR_W:0] read_wrapped = (read_sum >= DESKEW_SPAN) ? read_sum - DESKEW_SPAN : read_sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [DESKEW_ADDR_W-1:0] read_addr = read_wrapped[DESKEW_ADDR_W-1:0];
   wire [WORD_W-1:0] frame_word;
   wire [LINK_W-1:0] frame_data = frame_word[LINK_W-1:0];
   wire frame_ctrl = frame_word[LINK_W];
@@ -200,6 +209,7 @@ module amu_lnk_rx (
       .WIDTH(WORD_W)
   ) u_deskew (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .we_i   (1'b1),
       .waddr_i(wptr_i),
       .wdata_i({in_ctrl_q, in_data_q}),
@@ -219,18 +229,42 @@ module amu_lnk_rx (
   // FRAME CHECKS
   reg [31:0] crc_q;
   wire [31:0] crc_next;
+  wire [31:0] crc_of_data;
+  wire [31:0] crc_of_state;
+  wire [31:0] crc_of_init;
   reg frm_tracked_q;
   reg frm_loss_q;
   reg ctrl_err_q;
   reg crc_err_q;
 
+  // The CRC step is linear in the state and the data, so the two parts are
+  // formed apart and the start of frame picks the state part last. This keeps
+  // the word-0 strobe, which fans out to every link, off the XOR trees.
   amu_crc32 #(
       .DATA_W(LINK_W)
-  ) u_crc (
-      .crc_i (frm_word0_i ? CRC_INIT : crc_q),
+  ) u_crc_data (
+      .crc_i (32'h0000_0000),
       .data_i(frame_data),
-      .crc_o (crc_next)
+      .crc_o (crc_of_data)
   );
+
+  amu_crc32 #(
+      .DATA_W(LINK_W)
+  ) u_crc_state (
+      .crc_i (crc_q),
+      .data_i({LINK_W{1'b0}}),
+      .crc_o (crc_of_state)
+  );
+
+  amu_crc32 #(
+      .DATA_W(LINK_W)
+  ) u_crc_init (
+      .crc_i (CRC_INIT),
+      .data_i({LINK_W{1'b0}}),
+      .crc_o (crc_of_init)
+  );
+
+  assign crc_next = crc_of_data ^ (frm_word0_i ? crc_of_init : crc_of_state);
 
   always @(posedge clk_i) begin
     if (frm_crc_i) begin
