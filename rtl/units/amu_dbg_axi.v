@@ -410,10 +410,14 @@ module amu_dbg_axi (
     end
   end
 
+  // The FIFO words are not reset, so the beat fields are held at zero
+  // without rvalid to keep the pins known.
+  wire [FIFO_W-1:0] beat_out = s_axi_rvalid_o ? fifo_head : {FIFO_W{1'b0}};
+
   assign s_axi_rvalid_o = fifo_count_q != {FIFO_CNT_W{1'b0}};
-  assign s_axi_rdata_o  = fifo_head[DATA_W-1:0];
-  assign s_axi_rresp_o  = fifo_head[DATA_W+:2];
-  assign s_axi_rlast_o  = fifo_head[DATA_W+2];
-  assign s_axi_rid_o    = fifo_head[DATA_W+3+:ID_W];
+  assign s_axi_rdata_o  = beat_out[DATA_W-1:0];
+  assign s_axi_rresp_o  = beat_out[DATA_W+:2];
+  assign s_axi_rlast_o  = beat_out[DATA_W+2];
+  assign s_axi_rid_o    = beat_out[DATA_W+3+:ID_W];
 
 endmodule
