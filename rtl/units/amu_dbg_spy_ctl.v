@@ -48,14 +48,26 @@ module amu_dbg_spy_ctl (
   output wire [CFGBUS_DATA_W-1:0] status_o;
   output wire [EVT_NUM_W-1:0] event_o;
 
-  // Serial order of event numbers: a is at or after b
+  // Serial order of event numbers: a is at or after b, the sign of a - b.
+  // The borrow into bit 31 comes from byte compares joined in two levels,
+  // because a subtract chain misses the clock on the freeze decision.
   function automatic at_or_after;
     input [EVT_NUM_W-1:0] a;
     input [EVT_NUM_W-1:0] b;
-    reg [EVT_NUM_W-1:0] distance;
+    reg [3:0] below;
+    reg [3:1] equal;
+    reg borrow;
     begin
-      distance    = a - b;
-      at_or_after = ~distance[EVT_NUM_W-1];
+      below[0] = a[7:0] < b[7:0];
+      below[1] = a[15:8] < b[15:8];
+      below[2] = a[23:16] < b[23:16];
+      below[3] = a[30:24] < b[30:24];
+      equal[1] = a[15:8] == b[15:8];
+      equal[2] = a[23:16] == b[23:16];
+      equal[3] = a[30:24] == b[30:24];
+      borrow = below[3] | (equal[3] & below[2]) | (equal[3] & equal[2] & below[1])
+          | (equal[3] & equal[2] & equal[1] & below[0]);
+      at_or_after = ~(a[EVT_NUM_W-1] ^ b[EVT_NUM_W-1] ^ borrow);
     end
   endfunction
 
