@@ -126,6 +126,7 @@ module amu_dbg_spy_frame (
       .WIDTH(SPY_FRAME_W)
   ) u_frames (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (port_en_q),
       .we_i   (port_we_q),
       .addr_i (port_addr_q),

@@ -153,6 +153,7 @@ module amu_dbg_spy_in (
       .WIDTH(SPY_IN_W)
   ) u_rows (
       .clk_i  (clk_i),
+      .rst_ni (rst_ni),
       .en_i   (port_en_q),
       .we_i   (port_we_q),
       .addr_i (port_addr_q),
@@ -190,6 +191,7 @@ module amu_dbg_spy_in (
       .WIDTH(SPY_REC_W)
   ) u_records (
       .clk_i(clk_i),
+      .rst_ni(rst_ni),
       .we_i(closing),
       .waddr_i(write_entry),
       .wdata_i({
