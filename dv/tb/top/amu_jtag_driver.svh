@@ -58,7 +58,6 @@ class amu_jtag_driver;
   int mid_stop_per_mille = 0;   // TCK stopped inside a shift
   tap_state_e state = TAP_RESET;
   bit state_known = 0;
-  longint edges = 0;
   bit check_oe = 1;
 
   function new(virtual amu_jtag_if vif);
@@ -75,10 +74,6 @@ class amu_jtag_driver;
     #(real'($urandom_range(0, 3999)) / 1000.0);
     if (stop_per_mille > 0 && $urandom_range(999) < stop_per_mille)
       #(real'($urandom_range(0, stop_max_ns)));
-  endtask
-
-  task stop(real ns);
-    #(ns);
   endtask
 
   // One TCK period. TDO and its enable are taken before the rising edge.
@@ -101,7 +96,6 @@ class amu_jtag_driver;
     tdo = (sampled === 1'b1);
     vif.tck = 1'b1;
     if (vif.trst_n === 1'b1) state = tap_next(state, tms);
-    edges++;
     #(half_ns);
     vif.tck = 1'b0;
   endtask

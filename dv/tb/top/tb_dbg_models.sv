@@ -1,4 +1,3 @@
-// Debug-plane bench models against plain behavioural peers, without the chip
 module tb_dbg_models;
 
   import amu_dbg_tb_pkg::*;

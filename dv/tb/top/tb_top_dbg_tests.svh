@@ -58,13 +58,6 @@
 
   // TAP ACCESS
 
-  task automatic jtag_start();
-    jtag_bits_t captured;
-    debugger.trst();
-    debugger.reset_tms();
-    jtag_instruction = DBG_IR_IDCODE;
-  endtask
-
   task automatic jtag_select(bit [DBG_IR_W-1:0] instruction);
     jtag_bits_t captured;
     if (jtag_instruction == instruction) return;
@@ -131,7 +124,6 @@
                             output bit [DBG_STATUS_W-1:0] status, input bit to_model = 1);
     jtag_write_t write;
     bit [31:0] ignored;
-    longint issue_start = cycle;
     jtag_issue(1, address, data);
     if (to_model) begin
       write.at = cycle + JTAG_ACCEPT_GUESS;
