@@ -145,6 +145,20 @@ class amu_jtag_driver;
     move(1'b0);
   endtask
 
+  // A DR shift of the given number of bits left by a TMS reset, which passes
+  // Update-DR on its way
+  task shift_then_reset(jtag_bits_t value, int shifts);
+    bit tdo;
+    start_phase();
+    move(1'b1);
+    move(1'b0);
+    move(1'b0);
+    for (int i = 0; i < shifts - 1; i++) clock(1'b0, value[i], tdo);
+    clock(1'b1, value[shifts-1], tdo);
+    repeat (4) move(1'b1);
+    move(1'b0);
+  endtask
+
   task scan_ir(jtag_bits_t value, int length, output jtag_bits_t captured);
     start_phase();
     scan(1'b1, value, length, captured);

@@ -43,6 +43,9 @@
   task automatic test_jtag_tap();
     jtag_bits_t captured;
     bit [DBG_IR_W-1:0] instruction;
+    bit [31:0] data;
+    bit [DBG_STATUS_W-1:0] status;
+    bit [DBG_ACCESS_W-1:0] shifted;
     bring_up(identity_bank(15'h0D01, 1, 0));
     jtag_after_reset();
     debugger.stop_per_mille = 300;
@@ -94,6 +97,24 @@
     jtag_abandon();
     jtag_trst_and_idle();
     expect_idcode("after TRST in a shift");
+
+    // A TMS reset four shifts into a DBG_ACCESS pass updates it with the
+    // captured fields moved down four bits: address bit 4 of the BUILD read
+    // lands in the operation field as a read, of BUILD bits 3:0 shifted to
+    // address bits 15:12.
+    jtag_read_reg("BUILD", data);
+    shifted = {2'b00, data, 16'h0004, 2'b00} >> 4;
+    expect_value("operation of the cut pass", shifted[DBG_OP_LSB+:DBG_OP_W], DBG_OP_READ);
+    debugger.shift_then_reset('0, 4);
+    jtag_instruction = DBG_IR_IDCODE;
+    expect_idcode("after a TMS reset in a shift");
+    jtag_read_address = shifted[DBG_ADDR_LSB+:DBG_ADDR_W];
+    jtag_seen_data.delete();
+    jtag_seen_care.delete();
+    jtag_read_open = 1;
+    jtag_wait(shifted[DBG_ADDR_LSB+:DBG_ADDR_W], status, data);
+    jtag_read_open = 0;
+    expect_value("status of the cut pass", status, jtag_expected_status(jtag_read_resp));
     wait_slots(4);
     dbg_finish(10);
   endtask
