@@ -27,6 +27,10 @@ rtl/units/amu_dbg_spy_ctl.v
 rtl/units/amu_dbg_spy_frame.v
 rtl/units/amu_dbg_spy_in.v
 rtl/units/amu_dbg_tap.v
+rtl/units/amu_eg.v
+rtl/units/amu_eg_seed.v
+rtl/units/amu_eg_sums.v
+rtl/units/amu_eg_table.v
 rtl/units/amu_jet.v
 rtl/units/amu_jet_pack.v
 rtl/units/amu_jet_seed.v
