@@ -48,14 +48,26 @@ module amu_dbg_spy_ctl (
   output wire [CFGBUS_DATA_W-1:0] status_o;
   output wire [EVT_NUM_W-1:0] event_o;
 
-  // Serial order of event numbers: a is at or after b
+  // Serial order of event numbers: a is at or after b, the sign of a - b.
+  // The borrow into bit 31 comes from byte compares joined in two levels,
+  // because a subtract chain misses the clock on the freeze decision.
   function automatic at_or_after;
     input [EVT_NUM_W-1:0] a;
     input [EVT_NUM_W-1:0] b;
-    reg [EVT_NUM_W-1:0] distance;
+    reg [3:0] below;
+    reg [3:1] equal;
+    reg borrow;
     begin
-      distance    = a - b;
-      at_or_after = ~distance[EVT_NUM_W-1];
+      below[0] = a[7:0] < b[7:0];
+      below[1] = a[15:8] < b[15:8];
+      below[2] = a[23:16] < b[23:16];
+      below[3] = a[30:24] < b[30:24];
+      equal[1] = a[15:8] == b[15:8];
+      equal[2] = a[23:16] == b[23:16];
+      equal[3] = a[30:24] == b[30:24];
+      borrow = below[3] | (equal[3] & below[2]) | (equal[3] & equal[2] & below[1])
+          | (equal[3] & equal[2] & equal[1] & below[0]);
+      at_or_after = ~(a[EVT_NUM_W-1] ^ b[EVT_NUM_W-1] ^ borrow);
     end
   endfunction
 
@@ -117,8 +129,9 @@ module amu_dbg_spy_ctl (
     end
   end
 
-  // An event opening in the cycle the spy stops is not recorded.
-  wire open_record = open_allowed & ~freeze_now;
+  // An event opening in the cycle the spy stops is abandoned like one that
+  // is open, so that the write path does not wait for the decision.
+  wire open_record = open_allowed;
   wire replaces_valid = open_record & valid_q[next_entry_q];
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -196,6 +209,13 @@ module amu_dbg_spy_ctl (
       shown_entry_q <= {SPY_ENTRY_W{1'b0}};
       shown_num_q   <= {EVT_NUM_W{1'b0}};
     end else begin
+      if (freeze_now) begin
+        shown_entry_q <= freeze_previous ? prev_entry_q : entry_q;
+        shown_num_q   <= freeze_previous ? prev_num_q : num_q;
+      end else if (open_record) begin
+        shown_entry_q <= next_entry_q;
+        shown_num_q   <= open_num_i;
+      end
       if (open_record) begin
         seen_q                <= 1'b1;
         entry_q               <= next_entry_q;
@@ -205,11 +225,6 @@ module amu_dbg_spy_ctl (
         prev_num_q            <= num_q;
         next_entry_q          <= next_entry_q + 1'b1;
         valid_q[next_entry_q] <= 1'b0;
-        shown_entry_q         <= next_entry_q;
-        shown_num_q           <= open_num_i;
-      end else if (freeze_now & freeze_previous) begin
-        shown_entry_q <= prev_entry_q;
-        shown_num_q   <= prev_num_q;
       end
       if (closing_o) begin
         valid_q[entry_q] <= 1'b1;
