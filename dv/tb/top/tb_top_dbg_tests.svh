@@ -58,13 +58,6 @@
 
   // TAP ACCESS
 
-  task automatic jtag_start();
-    jtag_bits_t captured;
-    debugger.trst();
-    debugger.reset_tms();
-    jtag_instruction = DBG_IR_IDCODE;
-  endtask
-
   task automatic jtag_select(bit [DBG_IR_W-1:0] instruction);
     jtag_bits_t captured;
     if (jtag_instruction == instruction) return;
@@ -131,7 +124,6 @@
                             output bit [DBG_STATUS_W-1:0] status, input bit to_model = 1);
     jtag_write_t write;
     bit [31:0] ignored;
-    longint issue_start = cycle;
     jtag_issue(1, address, data);
     if (to_model) begin
       write.at = cycle + JTAG_ACCEPT_GUESS;
@@ -197,9 +189,15 @@
       errors += dbg_error_count - dbg_errors_seen;
       dbg_errors_seen = dbg_error_count;
     end
-    $display("bridge accesses %0d, busy passes %0d", jtag_accesses, jtag_busy_retries);
     finish_test(min_frames);
   endtask
+
+  int spy_entries_checked = 0;
+
+  final
+    if (jtag_accesses > 0 || spy_entries_checked > 0)
+      $display("debug plane: %0d bridge accesses, %0d busy passes, %0d spy entries checked",
+               jtag_accesses, jtag_busy_retries, spy_entries_checked);
 
 `include "tb_top_dbg_access.svh"
 `include "tb_top_dbg_xtrig.svh"

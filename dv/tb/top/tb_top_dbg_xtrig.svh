@@ -180,7 +180,7 @@
         port_sent[p]++;
       end
       if (lane_out[XTRIG_PORT_LANE0+p]) begin
-        if (c + 1 > port_busy_to[p]) begin
+        if (c > port_busy_to[p]) begin
           port_high_from[p] = c + 1;
           port_high_to[p] = c + length;
           port_busy_to[p] = c + 2 * length;
@@ -285,6 +285,7 @@
       return;
     end
     expected = spy_inputs[number];
+    spy_entries_checked++;
     for (int r = 0; r < NUM_ROWS; r++) begin
       spy_read(base + 20'(SPY_IN_ROW_BYTES * r), SPY_IN_ROW_WORDS, burst);
       for (int w = 0; w < SPY_IN_ROW_WORDS && w < burst.data.size(); w++) begin
@@ -313,6 +314,7 @@
       return;
     end
     expected = spy_frames[number];
+    spy_entries_checked++;
     spy_read(20'(SPY_FRAME_BASE + SPY_FRAME_ENTRY_BYTES * k), OFM_FRAME_WORDS * 4, burst);
     for (int w = 0; w < OFM_FRAME_WORDS; w++)
       for (int l = 0; l < OFM_LINKS; l++) begin
@@ -332,13 +334,14 @@
         check_input_entry((k - i + SPY_ENTRIES) % SPY_ENTRIES, number - i);
   endtask
 
-  // The frame named by a lane input in cycle t: open then, or the next one
-  function automatic bit [31:0] frame_named_at(longint t);
+  // The event a SPY_CTRL freeze or a timing-only lane names in cycle t: the
+  // input spy event open then, or else the next one tagged
+  function automatic bit [31:0] event_named_at(longint t);
     longint best = -1;
     bit [31:0] number = 0;
-    foreach (spy_frames[n])
-      if (spy_frames[n].closed >= t && (best < 0 || spy_frames[n].opened < best)) begin
-        best = spy_frames[n].opened;
+    foreach (spy_inputs[n])
+      if (spy_inputs[n].closed >= t && (best < 0 || spy_inputs[n].opened < best)) begin
+        best = spy_inputs[n].opened;
         number = n;
       end
     return number;
@@ -410,10 +413,7 @@
       wait_spy_frozen("FSPY_STATUS", status);
       expect_value("frame spy named by lane 1", status[SPY_STATUS_LANE_BIT], 1);
       read_dbg("FSPY_EVENT", data);
-      $display("commit at event 0x%08h froze the frame of event 0x%08h", event_number, data);
-      // the frame open at the tagged record of the switching event, or the next one
-      if (!spy_inputs.exists(event_number)) fail("switching event not recorded");
-      else expect_value("frame spy event", data, frame_named_at(spy_inputs[event_number].opened));
+      expect_value("frame spy stopped on the switching event", data, event_number);
       check_frame_entry(status[12:8], data);
       for (int i = 1; i <= 3; i++)
         check_frame_entry((status[12:8] - i + SPY_ENTRIES) % SPY_ENTRIES, data - i);
@@ -457,7 +457,7 @@
       axil_write_at(dbg_address("SPY_CTRL"), 1 << SPY_CTRL_FREEZE_FRAME, cycle + 2, accepted);
       wait_spy_frozen("FSPY_STATUS", status);
       read_dbg("FSPY_EVENT", data);
-      expect_value("frame spy event", data, frame_named_at(accepted + 4));
+      expect_value("frame spy event", data, event_named_at(accepted + 4));
       check_frame_entry(status[12:8], data);
       write_reg_at("SPY_CTRL", (1 << SPY_CTRL_REARM_INPUT) | (1 << SPY_CTRL_REARM_FRAME));
       ispy_arm_at = last_write_accept + 6;
@@ -575,6 +575,17 @@
     dbg_finish(18);
   endtask
 
+  // A new pulse length while the ports are idle. The length of a trigger held
+  // across a write is not specified, so the bench never does that.
+  task automatic set_stretch_idle(int stretch);
+    accept_per_mille = 0;
+    grid[5][9][8:0] = 0;
+    wait_slots(4);
+    write_reg_at("XTRIG_STRETCH", stretch);
+    repeat (8) @(posedge clk);
+    grid[5][9][8:0] = 511;
+  endtask
+
   // Saturation and accept routed to each port in wire-OR mode, checked to the cycle
   task automatic test_xtrig_wire_or();
     bit [31:0] data;
@@ -582,12 +593,12 @@
     bring_up(random_bank());
     start_pads('0);
     accept_per_mille = 0;
-    write_reg_at("XTRIG_STRETCH", 3);
+    clear_grid();
     for (int p = 0; p < XTRIG_PORTS; p++)
       write_reg_at("XTRIG_ROUTE", (p % 2 == 0) ? (1 << XTRIG_IN_ACCEPT)
                                                : ((1 << XTRIG_IN_ACCEPT) | (1 << XTRIG_IN_SATURATION)),
                    XTRIG_PORT_LANE0 + p);
-    repeat (4) @(posedge clk);
+    set_stretch_idle(3);
     port_check = 1;
     // single accepts, then bursts that fill the held slot and drop the rest
     repeat (6) begin
@@ -596,12 +607,19 @@
     end
     accept_per_mille = 900;
     wait_slots(6);
-    accept_per_mille = 0;
-    write_reg_at("XTRIG_STRETCH", 0);
+    // pulses longer than the strobe spacing, so that triggers are held and dropped
+    set_stretch_idle(7);
+    accept_per_mille = 900;
+    wait_slots(6);
+    set_stretch_idle(20);
+    accept_per_mille = 500;
+    wait_slots(6);
+    set_stretch_idle(0);
     accept_per_mille = 300;
     wait_slots(6);
     accept_per_mille = 0;
-    wait_slots(2);
+    grid[5][9][8:0] = 0;
+    wait_slots(4);
     for (int p = 0; p < XTRIG_PORTS; p++) begin
       $display("port %0d: %0d triggers sent, %0d dropped", p, port_sent[p], port_lost[p]);
       read_dbg("XTRIG_LOST", data, p);
@@ -638,8 +656,29 @@
     read_dbg("XTRIG_LOST", data, 2);
     expect_value("slow port XTRIG_LOST", data, 3);
 
-    // remote requests on every port, routed to the next port and to the interrupt
+    // saturation to every port, one saturated frame a slot
     clear_routes();
+    pads[2].ack_min_ns = 5;
+    pads[2].ack_max_ns = 60;
+    clear_grid();
+    repeat (SLOT_CYCLES * 4) @(posedge clk);
+    foreach (pads[p]) pads[p].clear_counts();
+    for (int p = 0; p < XTRIG_PORTS; p++)
+      write_reg_at("XTRIG_ROUTE", 1 << XTRIG_IN_SATURATION, XTRIG_PORT_LANE0 + p);
+    repeat (8) @(posedge clk);
+    saturated_frames = 0;
+    grid[7][40][8:0] = 511;
+    wait_slots(5);
+    grid[7][40][8:0] = 0;
+    wait_slots(4);
+    if (saturated_frames == 0) fail("no saturated frame");
+    foreach (pads[p])
+      expect_value($sformatf("port %0d requests from saturated frames", p), pads[p].received,
+                   saturated_frames);
+
+    // remote requests on every port, routed to the next port
+    clear_routes();
+    fixed_grid = 0;
     for (int p = 0; p < XTRIG_PORTS; p++)
       write_reg_at("XTRIG_ROUTE", 1 << (XTRIG_PORT_LANE0 + p), XTRIG_PORT_LANE0 + (p + 1) % XTRIG_PORTS);
     foreach (pads[p]) pads[p].clear_counts();
@@ -782,10 +821,11 @@
     bit [31:0] status;
     bit [DBG_STATUS_W-1:0] jtag_status;
     string names[5] = '{"ID", "BUILD", "LNK_WINDOW", "ACCEPTS", "LNK_LOCKED_LO"};
-    wait (frames_checked > 0);
+    // from the end of the bench reset, so that routes are written while the host fills the bank
+    wait (reset_release > 0);
+    repeat (20) @(posedge clk);
     jtag_after_reset();
     debugger.stop_per_mille = 50;
-    debugger.move(1'b0);
     for (int p = 0; p < XTRIG_PORTS; p++) begin
       pads[p] = new(xtrig, p);
       pads[p].set_mode(p % 2 ? PAD_FOUR_PHASE : PAD_WIRE_OR);
