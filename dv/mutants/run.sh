@@ -59,6 +59,12 @@ PY
     dv/mutants/prove.sh "$id" $module | tail -n 1
     return
   fi
+  # A test column of the form bench/name[,name] runs only the named tests.
+  local only=
+  if [[ $bench == */* ]]; then
+    only=${bench#*/}
+    bench=${bench%%/*}
+  fi
   while read -r name _; do
     result=$(tools/run_tests.py -j 1 --timeout 600 --rtl-dir "$folder" --out "$folder/test" \
       --only "$name" --builds large "$bench" || true)
@@ -67,8 +73,12 @@ PY
       FAIL*time-out*) echo "TIMEOUT  $id $bench/$name (wall clock, no kill)"; return ;;
       FAIL*) echo "KILLED   $id by $bench/$name"; return ;;
     esac
-  done < <(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e '/xfail:/d' "dv/tb/$bench/tests" \
-    | awk '$2 != "small"')
+  done < <(if [ -n "$only" ]; then
+    tr ',' '\n' <<<"$only"
+  else
+    sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e '/xfail:/d' "dv/tb/$bench/tests" \
+      | awk '$2 != "small"'
+  fi)
   echo "SURVIVED $id $unit $file:$line"
 }
 export -f run_one
