@@ -109,6 +109,7 @@ module amu_eg_table (
             .WIDTH(EG_ISO_W)
         ) u_ram (
             .clk_i  (clk_i),
+            .rst_ni (rst_ni),
             .en_i   (ram_enable),
             .we_i   (ram_write),
             .addr_i (ram_addr),
