@@ -44,7 +44,9 @@ module amu_eg (
   localparam [ET_BIN_W-1:0] ET_BIN_LAST = ET_BIN_LAST_INT[ET_BIN_W-1:0];
   localparam [CAND_ET_W-1:0] ET_FULL = {CAND_ET_W{1'b1}};
 
-  // Side stage s holds the row s + 1 cycles after the window
+  // Side stage s holds the row s + 1 cycles after the window. The datapath
+  // below has exactly six stages, so EG_DLY must stay 6 unless stages are
+  // added to it.
   localparam integer SIDE_READ = 1;  // table read
   localparam integer SIDE_PICK = FIND_DLY - 1;  // cluster tests and slot choice
   localparam integer SIDE_OUT = EG_DLY - 1;
@@ -154,7 +156,7 @@ module amu_eg (
   end
 
   // ISOLATION TABLE
-  wire [EG_ET_BINS*EG_ISO_W-1:0] limits;  // eta bin of the row in slot stage 1
+  wire [EG_ET_BINS*EG_ISO_W-1:0] limits;  // the row's eta bin, in time for the lookup
 
   amu_eg_table u_table (
       .clk_i          (clk_i),
