@@ -112,9 +112,14 @@ module amu_top (
   input wire s_axil_rready_i;
   output wire [AXIL_DATA_W-1:0] s_axil_rdata_o;
   output wire [1:0] s_axil_rresp_o;
+  input wire jtag_tck_i;
+  input wire jtag_trst_ni;
+  input wire jtag_tms_i;
+  input wire jtag_tdi_i;
+  output wire jtag_tdo_o;
+  output wire jtag_tdo_oe_o;
+  input wire dbg_disable_i;
 
-  // The debug plane is not built yet, so its inputs are not read.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [AXI_ID_W-1:0] s_axi_awid_i;
   input wire [AXI_ADDR_W-1:0] s_axi_awaddr_i;
   input wire [7:0] s_axi_awlen_i;
@@ -144,22 +149,35 @@ module amu_top (
   output wire s_axi_rlast_o;
   output wire s_axi_rvalid_o;
   input wire s_axi_rready_i;
-  input wire jtag_tck_i;
-  input wire jtag_trst_ni;
-  input wire jtag_tms_i;
-  input wire jtag_tdi_i;
-  output wire jtag_tdo_o;
-  output wire jtag_tdo_oe_o;
-  input wire dbg_disable_i;
   output wire [XTRIG_PORTS-1:0] xtrig_req_o;
   input wire [XTRIG_PORTS-1:0] xtrig_ack_i;
   input wire [XTRIG_PORTS-1:0] xtrig_req_i;
   output wire [XTRIG_PORTS-1:0] xtrig_ack_o;
   output wire irq_o;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // RESET
   wire core_rst_n;
+
+  // HOST PORT BEHIND THE DEBUG ARBITER
+  wire cfg_axil_awvalid;
+  wire cfg_axil_awready;
+  wire [AXIL_ADDR_W-1:0] cfg_axil_awaddr;
+  wire [2:0] cfg_axil_awprot;
+  wire cfg_axil_wvalid;
+  wire cfg_axil_wready;
+  wire [AXIL_DATA_W-1:0] cfg_axil_wdata;
+  wire [AXIL_DATA_W/8-1:0] cfg_axil_wstrb;
+  wire cfg_axil_bvalid;
+  wire cfg_axil_bready;
+  wire [1:0] cfg_axil_bresp;
+  wire cfg_axil_arvalid;
+  wire cfg_axil_arready;
+  wire [AXIL_ADDR_W-1:0] cfg_axil_araddr;
+  wire [2:0] cfg_axil_arprot;
+  wire cfg_axil_rvalid;
+  wire cfg_axil_rready;
+  wire [AXIL_DATA_W-1:0] cfg_axil_rdata;
+  wire [1:0] cfg_axil_rresp;
 
   // TIMING
   wire [PHASE_W-1:0] tmg_phase;
@@ -197,17 +215,16 @@ module amu_top (
   wire [2*EG_SEED_THR_W-1:0] cfg_eg_seed_thr;
   wire [2*EG_CLUSTER_THR_W-1:0] cfg_eg_cluster_thr;
   wire [2*EG_HAD_MAX_W-1:0] cfg_eg_had_max;
-  // Parameters of the sums, which are not built yet
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*12-1:0] cfg_sum_eta;
-  wire [2*12-1:0] cfg_ht_eta;
-  wire [2*16-1:0] cfg_ht_thr;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [2*SUM_RANGE_W-1:0] cfg_sum_eta;
+  wire [2*SUM_RANGE_W-1:0] cfg_ht_eta;
+  wire [2*SUM_THR_W-1:0] cfg_ht_thr;
 
-  // The commit pulse waits for the cross-trigger matrix, which is not built.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire cfg_commit_pulse;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire dbg_cfgbus_valid;
+  wire dbg_cfgbus_ready;
+  wire dbg_cfgbus_rvalid;
+  wire [CFGBUS_DATA_W-1:0] dbg_cfgbus_rdata;
+  wire dbg_snapshot;
 
   // LINK RECORD AND ROWS
   wire lnk_evt_valid;
@@ -221,6 +238,8 @@ module amu_top (
   wire lnk_row_last;
   wire [ETA_W-1:0] lnk_row_eta;
   wire [ROW_RAW_W-1:0] lnk_row_data;
+  wire [ROW_RAW_W-1:0] lnk_raw_data;
+  wire [NUM_LINKS-1:0] lnk_raw_ctrl;
   wire lnk_err_valid;
   wire [NUM_LINKS-1:0] lnk_err_links;
 
@@ -266,10 +285,7 @@ module amu_top (
   wire pus_row_valid;
   wire pus_row_first;
   wire pus_row_last;
-  // The candidate words carry their own η, so the sorter ignores the row's.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [ETA_W-1:0] pus_row_eta;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [JET_SLOTS*CAND_W-1:0] pus_row_cand;
   wire jet_list_valid;
   wire [LIST_W-1:0] jet_list;
@@ -286,6 +302,10 @@ module amu_top (
   wire eg_list_valid;
   wire [LIST_W-1:0] eg_list;
 
+  // SUMS
+  wire sum_valid;
+  wire [OFM_SUM_SLOTS*CAND_W-1:0] sum_words;
+
   // FRAMER
   wire ofm_retire_valid;
   wire ofm_retire_bank;
@@ -298,29 +318,80 @@ module amu_top (
       .rst_no(core_rst_n)
   );
 
+  // DEBUG ACCESS PATH
+  amu_dbg_access u_dbg_access (
+      .clk_i           (clk_i),
+      .rst_ni          (core_rst_n),
+      .s_axil_awvalid_i(s_axil_awvalid_i),
+      .s_axil_awready_o(s_axil_awready_o),
+      .s_axil_awaddr_i (s_axil_awaddr_i),
+      .s_axil_awprot_i (s_axil_awprot_i),
+      .s_axil_wvalid_i (s_axil_wvalid_i),
+      .s_axil_wready_o (s_axil_wready_o),
+      .s_axil_wdata_i  (s_axil_wdata_i),
+      .s_axil_wstrb_i  (s_axil_wstrb_i),
+      .s_axil_bvalid_o (s_axil_bvalid_o),
+      .s_axil_bready_i (s_axil_bready_i),
+      .s_axil_bresp_o  (s_axil_bresp_o),
+      .s_axil_arvalid_i(s_axil_arvalid_i),
+      .s_axil_arready_o(s_axil_arready_o),
+      .s_axil_araddr_i (s_axil_araddr_i),
+      .s_axil_arprot_i (s_axil_arprot_i),
+      .s_axil_rvalid_o (s_axil_rvalid_o),
+      .s_axil_rready_i (s_axil_rready_i),
+      .s_axil_rdata_o  (s_axil_rdata_o),
+      .s_axil_rresp_o  (s_axil_rresp_o),
+      .m_axil_awvalid_o(cfg_axil_awvalid),
+      .m_axil_awready_i(cfg_axil_awready),
+      .m_axil_awaddr_o (cfg_axil_awaddr),
+      .m_axil_awprot_o (cfg_axil_awprot),
+      .m_axil_wvalid_o (cfg_axil_wvalid),
+      .m_axil_wready_i (cfg_axil_wready),
+      .m_axil_wdata_o  (cfg_axil_wdata),
+      .m_axil_wstrb_o  (cfg_axil_wstrb),
+      .m_axil_bvalid_i (cfg_axil_bvalid),
+      .m_axil_bready_o (cfg_axil_bready),
+      .m_axil_bresp_i  (cfg_axil_bresp),
+      .m_axil_arvalid_o(cfg_axil_arvalid),
+      .m_axil_arready_i(cfg_axil_arready),
+      .m_axil_araddr_o (cfg_axil_araddr),
+      .m_axil_arprot_o (cfg_axil_arprot),
+      .m_axil_rvalid_i (cfg_axil_rvalid),
+      .m_axil_rready_o (cfg_axil_rready),
+      .m_axil_rdata_i  (cfg_axil_rdata),
+      .m_axil_rresp_i  (cfg_axil_rresp),
+      .jtag_tck_i      (jtag_tck_i),
+      .jtag_trst_ni    (jtag_trst_ni),
+      .jtag_tms_i      (jtag_tms_i),
+      .jtag_tdi_i      (jtag_tdi_i),
+      .jtag_tdo_o      (jtag_tdo_o),
+      .jtag_tdo_oe_o   (jtag_tdo_oe_o),
+      .dbg_disable_i   (dbg_disable_i)
+  );
+
   // CONFIGURATION, TIMING AND COMMIT
   amu_cfg u_cfg (
       .clk_i               (clk_i),
       .rst_ni              (core_rst_n),
-      .s_axil_awvalid_i    (s_axil_awvalid_i),
-      .s_axil_awready_o    (s_axil_awready_o),
-      .s_axil_awaddr_i     (s_axil_awaddr_i),
-      .s_axil_awprot_i     (s_axil_awprot_i),
-      .s_axil_wvalid_i     (s_axil_wvalid_i),
-      .s_axil_wready_o     (s_axil_wready_o),
-      .s_axil_wdata_i      (s_axil_wdata_i),
-      .s_axil_wstrb_i      (s_axil_wstrb_i),
-      .s_axil_bvalid_o     (s_axil_bvalid_o),
-      .s_axil_bready_i     (s_axil_bready_i),
-      .s_axil_bresp_o      (s_axil_bresp_o),
-      .s_axil_arvalid_i    (s_axil_arvalid_i),
-      .s_axil_arready_o    (s_axil_arready_o),
-      .s_axil_araddr_i     (s_axil_araddr_i),
-      .s_axil_arprot_i     (s_axil_arprot_i),
-      .s_axil_rvalid_o     (s_axil_rvalid_o),
-      .s_axil_rready_i     (s_axil_rready_i),
-      .s_axil_rdata_o      (s_axil_rdata_o),
-      .s_axil_rresp_o      (s_axil_rresp_o),
+      .s_axil_awvalid_i    (cfg_axil_awvalid),
+      .s_axil_awready_o    (cfg_axil_awready),
+      .s_axil_awaddr_i     (cfg_axil_awaddr),
+      .s_axil_awprot_i     (cfg_axil_awprot),
+      .s_axil_wvalid_i     (cfg_axil_wvalid),
+      .s_axil_wready_o     (cfg_axil_wready),
+      .s_axil_wdata_i      (cfg_axil_wdata),
+      .s_axil_wstrb_i      (cfg_axil_wstrb),
+      .s_axil_bvalid_o     (cfg_axil_bvalid),
+      .s_axil_bready_i     (cfg_axil_bready),
+      .s_axil_bresp_o      (cfg_axil_bresp),
+      .s_axil_arvalid_i    (cfg_axil_arvalid),
+      .s_axil_arready_o    (cfg_axil_arready),
+      .s_axil_araddr_i     (cfg_axil_araddr),
+      .s_axil_arprot_i     (cfg_axil_arprot),
+      .s_axil_rvalid_o     (cfg_axil_rvalid),
+      .s_axil_rready_i     (cfg_axil_rready),
+      .s_axil_rdata_o      (cfg_axil_rdata),
+      .s_axil_rresp_o      (cfg_axil_rresp),
       .tmg_bc_i            (tmg_bc_i),
       .tmg_orbit_i         (tmg_orbit_i),
       .tmg_accept_i        (tmg_accept_i),
@@ -329,7 +400,7 @@ module amu_top (
       .tmg_bcid_o          (tmg_bcid),
       .tmg_run_o           (tmg_run),
       .tmg_resync_o        (tmg_resync),
-      .cnt_snapshot_i      (1'b0),
+      .cnt_snapshot_i      (dbg_snapshot),
       .cnt_snapshot_o      (cnt_snapshot),
       .lnk_evt_valid_i     (lnk_evt_valid),
       .lnk_evt_num_i       (lnk_evt_num),
@@ -365,6 +436,10 @@ module amu_top (
       .eg_cfgbus_ready_i   (eg_cfgbus_ready),
       .eg_cfgbus_rvalid_i  (eg_cfgbus_rvalid),
       .eg_cfgbus_rdata_i   (eg_cfgbus_rdata),
+      .dbg_cfgbus_valid_o  (dbg_cfgbus_valid),
+      .dbg_cfgbus_ready_i  (dbg_cfgbus_ready),
+      .dbg_cfgbus_rvalid_i (dbg_cfgbus_rvalid),
+      .dbg_cfgbus_rdata_i  (dbg_cfgbus_rdata),
       .cal_clear_done_i    (cal_clear_done),
       .pus_clear_done_i    (pus_clear_done),
       .eg_clear_done_i     (eg_clear_done),
@@ -412,6 +487,8 @@ module amu_top (
       .lnk_row_last_o     (lnk_row_last),
       .lnk_row_eta_o      (lnk_row_eta),
       .lnk_row_data_o     (lnk_row_data),
+      .lnk_raw_data_o     (lnk_raw_data),
+      .lnk_raw_ctrl_o     (lnk_raw_ctrl),
       .lnk_err_valid_o    (lnk_err_valid),
       .lnk_err_links_o    (lnk_err_links)
   );
@@ -578,6 +655,28 @@ module amu_top (
       .list_o      (jet_list)
   );
 
+  // ENERGY SUMS
+  amu_sum u_sum (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .cal_row_valid_i(cal_row_valid),
+      .cal_row_first_i(cal_row_first),
+      .cal_row_last_i (cal_row_last),
+      .cal_row_eta_i  (cal_row_eta),
+      .cal_row_bank_i (cal_row_bank),
+      .cal_row_data_i (cal_row_data),
+      .pus_row_valid_i(pus_row_valid),
+      .pus_row_first_i(pus_row_first),
+      .pus_row_last_i (pus_row_last),
+      .pus_row_eta_i  (pus_row_eta),
+      .pus_row_cand_i (pus_row_cand),
+      .cfg_sum_eta_i  (cfg_sum_eta),
+      .cfg_ht_eta_i   (cfg_ht_eta),
+      .cfg_ht_thr_i   (cfg_ht_thr),
+      .sum_valid_o    (sum_valid),
+      .sum_words_o    (sum_words)
+  );
+
   // OUTPUT FRAMER
   amu_ofm u_ofm (
       .clk_i             (clk_i),
@@ -598,8 +697,8 @@ module amu_top (
       .jet_list_i        (jet_list),
       .eg_list_valid_i   (eg_list_valid),
       .eg_list_i         (eg_list),
-      .sum_valid_i       (1'b0),
-      .sum_words_i       ({OFM_SUM_SLOTS * CAND_W{1'b0}}),
+      .sum_valid_i       (sum_valid),
+      .sum_words_i       (sum_words),
       .tmg_resync_i      (tmg_resync),
       .ofm_data_o        (ofm_data_o),
       .ofm_valid_o       (ofm_valid_o),
@@ -610,22 +709,73 @@ module amu_top (
       .ofm_retire_sat_o  (ofm_retire_sat)
   );
 
-  // DEBUG PLANE IDLE VALUES
-  assign s_axi_awready_o = 1'b0;
-  assign s_axi_wready_o = 1'b0;
-  assign s_axi_bid_o = {AXI_ID_W{1'b0}};
-  assign s_axi_bresp_o = 2'b00;
-  assign s_axi_bvalid_o = 1'b0;
-  assign s_axi_arready_o = 1'b0;
-  assign s_axi_rid_o = {AXI_ID_W{1'b0}};
-  assign s_axi_rdata_o = {AXI_DATA_W{1'b0}};
-  assign s_axi_rresp_o = 2'b00;
-  assign s_axi_rlast_o = 1'b0;
-  assign s_axi_rvalid_o = 1'b0;
-  assign jtag_tdo_o = 1'b0;
-  assign jtag_tdo_oe_o = 1'b0;
-  assign xtrig_req_o = {XTRIG_PORTS{1'b0}};
-  assign xtrig_ack_o = {XTRIG_PORTS{1'b0}};
-  assign irq_o = 1'b0;
+  // CROSS-TRIGGER AND SPY
+  amu_dbg u_dbg (
+      .clk_i          (clk_i),
+      .rst_ni         (core_rst_n),
+      .cfgbus_valid_i (dbg_cfgbus_valid),
+      .cfgbus_ready_o (dbg_cfgbus_ready),
+      .cfgbus_write_i (cfgbus_write),
+      .cfgbus_addr_i  (cfgbus_addr),
+      .cfgbus_wdata_i (cfgbus_wdata),
+      .cfgbus_rvalid_o(dbg_cfgbus_rvalid),
+      .cfgbus_rdata_o (dbg_cfgbus_rdata),
+      .evt_valid_i    (cfg_evt_valid),
+      .evt_num_i      (cfg_evt_num),
+      .evt_bcid_i     (cfg_evt_bcid),
+      .evt_masked_i   (cfg_evt_masked),
+      .evt_predicted_i(cfg_evt_predicted),
+      .evt_restart_i  (cfg_evt_restart),
+      .evt_bank_i     (cfg_evt_bank),
+      .evt_cfgid_i    (cfg_evt_cfgid),
+      .row_valid_i    (lnk_row_valid),
+      .raw_data_i     (lnk_raw_data),
+      .raw_ctrl_i     (lnk_raw_ctrl),
+      .lnk_err_valid_i(lnk_err_valid),
+      .lnk_err_links_i(lnk_err_links),
+      .commit_pulse_i (cfg_commit_pulse),
+      .retire_valid_i (ofm_retire_valid),
+      .retire_sent_i  (ofm_retire_sent),
+      .retire_sat_i   (ofm_retire_sat),
+      .tmg_accept_i   (tmg_accept_i),
+      .ofm_data_i     (ofm_data_o),
+      .ofm_valid_i    (ofm_valid_o[0]),
+      .ofm_sof_i      (ofm_sof_o[0]),
+      .cnt_snapshot_o (dbg_snapshot),
+      .s_axi_awid_i   (s_axi_awid_i),
+      .s_axi_awaddr_i (s_axi_awaddr_i),
+      .s_axi_awlen_i  (s_axi_awlen_i),
+      .s_axi_awsize_i (s_axi_awsize_i),
+      .s_axi_awburst_i(s_axi_awburst_i),
+      .s_axi_awvalid_i(s_axi_awvalid_i),
+      .s_axi_awready_o(s_axi_awready_o),
+      .s_axi_wdata_i  (s_axi_wdata_i),
+      .s_axi_wstrb_i  (s_axi_wstrb_i),
+      .s_axi_wlast_i  (s_axi_wlast_i),
+      .s_axi_wvalid_i (s_axi_wvalid_i),
+      .s_axi_wready_o (s_axi_wready_o),
+      .s_axi_bid_o    (s_axi_bid_o),
+      .s_axi_bresp_o  (s_axi_bresp_o),
+      .s_axi_bvalid_o (s_axi_bvalid_o),
+      .s_axi_bready_i (s_axi_bready_i),
+      .s_axi_arid_i   (s_axi_arid_i),
+      .s_axi_araddr_i (s_axi_araddr_i),
+      .s_axi_arlen_i  (s_axi_arlen_i),
+      .s_axi_arsize_i (s_axi_arsize_i),
+      .s_axi_arburst_i(s_axi_arburst_i),
+      .s_axi_arvalid_i(s_axi_arvalid_i),
+      .s_axi_arready_o(s_axi_arready_o),
+      .s_axi_rid_o    (s_axi_rid_o),
+      .s_axi_rdata_o  (s_axi_rdata_o),
+      .s_axi_rresp_o  (s_axi_rresp_o),
+      .s_axi_rlast_o  (s_axi_rlast_o),
+      .s_axi_rvalid_o (s_axi_rvalid_o),
+      .s_axi_rready_i (s_axi_rready_i),
+      .xtrig_req_o    (xtrig_req_o),
+      .xtrig_ack_i    (xtrig_ack_i),
+      .xtrig_req_i    (xtrig_req_i),
+      .xtrig_ack_o    (xtrig_ack_o),
+      .irq_o          (irq_o)
+  );
 
 endmodule

@@ -4,6 +4,7 @@ module amu_ofm_chk (
     input logic rst_ni,
     input logic evt_valid_i,
     input logic jet_list_valid_i,
+    input logic sum_valid_i,
     input logic tmg_resync_i,
     input logic [255:0] ofm_data_o,
     input logic [3:0] ofm_valid_o,
@@ -53,6 +54,11 @@ module amu_ofm_chk (
   assert property (@(posedge clk_i) disable iff (in_reset)
       ofm_sof_o[0] |=> $past(jet_list_valid_i, OFM_SUM_WAIT))
   else $error("amu_ofm: jet list not %0d cycles before payload word 0", OFM_SUM_WAIT);
+
+  a_sums_in_time :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      ofm_sof_o[0] |-> $past(sum_valid_i))
+  else $error("amu_ofm: sum words not loaded in the cycle before frame word 0");
 
   a_retire_with_crc :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -185,7 +185,8 @@ package amu_model_pkg;
       ht_last = value[13:8];
       ht_thr = bank.get('h20) & 'hFFFF;
       for (int b = 0; b < EG_ETA_BINS; b++)
-        for (int k = 0; k < EG_ET_BINS; k++) eg_iso[b][k] = bank.get(EG_ISO_BASE + 4 * (16 * b + k));
+        for (int k = 0; k < EG_ET_BINS; k++)
+          eg_iso[b][k] = bank.get(EG_ISO_BASE + 4 * (16 * b + k));
       for (int r = 0; r < NUM_ROWS; r++) begin
         for (int s = 0; s < CAL_SEGMENTS; s++) begin
           value = bank.get('h800 + 4 * (8 * r + s));
@@ -356,8 +357,10 @@ package amu_model_pkg;
         row_condition(eta, EG_CLUSTER_HALF, centre);
         for (int phi = 0; phi < NUM_PHI; phi++) begin
           if (!is_seed(eta, phi, centre[phi], cfg.eg_seed_thr, EG_CLUSTER_HALF)) continue;
-          cluster = box(eta - EG_CLUSTER_HALF, eta + EG_CLUSTER_HALF, phi - EG_CLUSTER_HALF, phi + EG_CLUSTER_HALF);
-          item.sat = box_sat(eta - EG_CLUSTER_HALF, eta + EG_CLUSTER_HALF, phi - EG_CLUSTER_HALF, phi + EG_CLUSTER_HALF);
+          cluster = box(eta - EG_CLUSTER_HALF, eta + EG_CLUSTER_HALF, phi - EG_CLUSTER_HALF,
+                        phi + EG_CLUSTER_HALF);
+          item.sat = box_sat(eta - EG_CLUSTER_HALF, eta + EG_CLUSTER_HALF, phi - EG_CLUSTER_HALF,
+                             phi + EG_CLUSTER_HALF);
           if (had[eta][phi] > cfg.eg_had_max) continue;
           if (cluster < longint'(cfg.eg_cluster_thr) * 256 && !item.sat) continue;
           isolation = box(eta - EG_ISO_HALF, eta + EG_ISO_HALF, phi - EG_ISO_HALF,
@@ -641,6 +644,8 @@ package amu_model_pkg;
     ev.built = 1;
   endfunction
 
+`include "amu_dbg_regs.svh"
+
   // CHIP MODEL
 
   class amu_model;
@@ -696,6 +701,7 @@ package amu_model_pkg;
     amu_event flight[$];
     amu_event frames[$];
     amu_event ghosts[$];
+    amu_dbg_regs dbg = new();
     bit verbose;
 
     function new();
@@ -739,6 +745,7 @@ package amu_model_pkg;
       inflight[0] = 0;
       inflight[1] = 0;
       foreach (counter[i]) counter[i] = 0;
+      dbg.reset();
       pending.delete();
       flight.delete();
       frames.delete();
@@ -1087,6 +1094,7 @@ package amu_model_pkg;
                                   bit [3:0] strobe);
       bit [31:0] implemented;
       if (strobe != 4'hF) return RESP_SLVERR;
+      if (address >= 'h1000 && address < 'h2000) return dbg.host_write(address, data);
       if (address >= 'h8000 && address < 'hC000) begin
         if (!bank_word_info(address - 'h8000, implemented)) return RESP_SLVERR;
         if (shadow_locked()) return RESP_SLVERR;
@@ -1139,6 +1147,7 @@ package amu_model_pkg;
       bit [31:0] implemented;
       data = 32'h0;
       care = '1;
+      if (address >= 'h1000 && address < 'h2000) return dbg.host_read(address, data, care);
       if (address >= 'h8000) begin
         if (!bank_word_info(address & 'h3FFF, implemented)) return RESP_SLVERR;
         data = (address >= 'hC000) ? bank[active].get(address - 'hC000)

@@ -108,6 +108,8 @@ module amu_ofm (
   wire [OFM_LINKS*32-1:0] crc_now;
   wire [PAYLOAD_W-1:0] payload_slots;
   wire [OFM_W-1:0] header0_word;
+  wire sum_overflow;
+  wire event_sat;
   reg [OFM_LINKS*OFM_W-1:0] next_word;
   integer link;
   integer word;
@@ -182,10 +184,22 @@ module amu_ofm (
   end
 
   // HEADER AND PAYLOAD
+  genvar sum_word;
+  wire [OFM_SUM_SLOTS-1:0] sum_word_overflow;
+
+  generate
+    for (sum_word = 0; sum_word < OFM_SUM_SLOTS; sum_word = sum_word + 1) begin : g_sum_overflow
+      assign sum_word_overflow[sum_word] = sum_words_i[sum_word*CAND_W+SUM_OVF_BIT];
+    end
+  endgenerate
+
+  assign sum_overflow = |sum_word_overflow;
+  assign event_sat = queue_sat_q[queue_head_q] | sum_overflow;
+
   assign header0_word = {
     queue_restart_q[queue_head_q],
     |queue_errored_q[queue_head_q],
-    queue_sat_q[queue_head_q],
+    event_sat,
     queue_predicted_q[queue_head_q],
     queue_bank_q[queue_head_q],
     queue_cfgid_q[queue_head_q],
@@ -230,13 +244,15 @@ module amu_ofm (
   end
 
   // LINK CRC
+  // The accumulator is loaded with the initial value when the frame starts,
+  // so no select lies between it and the CRC tree.
   genvar crc_link;
   generate
     for (crc_link = 0; crc_link < OFM_LINKS; crc_link = crc_link + 1) begin : g_crc
       amu_crc32 #(
           .DATA_W(OFM_W)
       ) u_crc (
-          .crc_i (frame_word_q[0] ? CRC_INIT : crc_acc_q[crc_link*32+:32]),
+          .crc_i (crc_acc_q[crc_link*32+:32]),
           .data_i(out_data_q[crc_link*OFM_W+:OFM_W]),
           .crc_o (crc_now[crc_link*32+:32])
       );
@@ -244,7 +260,7 @@ module amu_ofm (
   endgenerate
 
   always @(posedge clk_i) begin
-    crc_acc_q <= crc_now;
+    crc_acc_q <= frame_pop ? {OFM_LINKS{CRC_INIT}} : crc_now;
   end
 
   // SEQUENCE
@@ -268,7 +284,7 @@ module amu_ofm (
       if (frame_pop) begin
         frame_sent_q <= !pop_dropped;
         frame_bank_q <= queue_bank_q[queue_head_q];
-        frame_sat_q  <= queue_sat_q[queue_head_q];
+        frame_sat_q  <= event_sat;
       end
     end
   end

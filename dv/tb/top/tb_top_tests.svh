@@ -104,9 +104,20 @@
   endtask
 
   task automatic test_latency();
+    // figures of the latency table in interface.rst
+`ifdef AMU_BUILD_LARGE
+    int table_fixed = 47;
+    int table_actual = 63;
+`else
+    int table_fixed = 45;
+    int table_actual = 61;
+`endif
     bring_up(identity_bank(15'h0042, 1, 0), LNK_SKEW_MAX);
     wait_slots(22);
     $display("LATENCY fixed=%0d actual=%0d", latency_fixed, latency_actual);
+    expect_value("fixed latency against the latency table", latency_fixed, table_fixed);
+    expect_value("latency at the earliest arrival against the latency table", latency_actual,
+                 table_actual);
     if (latency_fixed > LATENCY_FIXED_MAX)
       fail($sformatf("fixed latency %0d above %0d", latency_fixed, LATENCY_FIXED_MAX));
     if (latency_actual > LATENCY_MAX)
@@ -721,6 +732,7 @@
     line = "jets";
     foreach (last_jets[i]) line = $sformatf("%s %08h", line, last_jets[i]);
     $fdisplay(dump_file, "%s", line);
+    dump_sums(ev);
     $fdisplay(dump_file, "end");
     dumped_events++;
   endfunction
@@ -794,9 +806,6 @@
       "accuracy": test_accuracy();
       "resync_high_number": test_resync_high_number();
       "resync_in_frame": test_resync_in_frame();
-      default: begin
-        $display("ERROR: unknown test %s", name);
-        $fatal(1, "unknown test");
-      end
+      default: run_dbg_test(name);
     endcase
   endtask
