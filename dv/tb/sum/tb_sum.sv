@@ -653,8 +653,7 @@ module tb_sum;
                          ));
       end
       events_checked++;
-      for (int index = 0; index < SUM_WORDS; index++)
-        words_held[index*CAND_W+:CAND_W] = due_event.words[index];
+      words_held = sum_words;
       words_known = 1'b1;
     end else if (words_known && sum_words !== words_held) begin
       report_error("sum words changed between events");
