@@ -40,6 +40,10 @@ Benches
      - amu_srt at 18 and 36 slots
      - plain sort of all candidates
      - ties, empty and full rows, ET 0 dropped, 14-cycle gaps, reset in an event
+   * - sum
+     - amu_sum
+     - sum functions of the reference model
+     - both sides of every phase-bin edge, axes, tiny and full-scale vectors, each overflow flag and its boundary, all towers and jets at the maximum, ring ranges and HT threshold at their limits, bank switch at 14-cycle gaps, random events
    * - model
      - the reference model alone
      - worked examples from the specification
