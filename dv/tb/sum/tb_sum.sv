@@ -74,6 +74,7 @@ module tb_sum;
     bit                    bank;
     params_t               params;
     int                    gap;  // empty cycles before row 0
+    int                    boundary;  // phase-bin edge aimed at, or -1
     bit      [CTW_W-1:0]   tower                [NUM_ROWS][NUM_PHI];
     bit      [CAND_W-1:0]  cand                 [NUM_ROWS][JET_SLOTS];
     bit      [CAND_W-1:0]  words                [SUM_WORDS];
@@ -84,6 +85,7 @@ module tb_sum;
       this.name = name;
       bank = 1'b0;
       gap = -1;
+      boundary = -1;
       params = '{sum_first: 0, sum_last: NUM_ROWS - 1, ht_first: 0, ht_last: NUM_ROWS - 1,
                  ht_thr: 0};
       foreach (tower[eta, phi]) tower[eta][phi] = '0;
@@ -130,6 +132,8 @@ module tb_sum;
   longint cos_table[NUM_PHI];
   longint sin_table[NUM_PHI];
   int quadrant_hits[2][6];  // per vector: quadrants 0 to 3, axis, zero
+  int lsb_hits[2];  // x and y both within one LSB, not zero
+  int edge_sides[2][3];  // bin above the edge, below it, neither
   int overflow_hits[SUM_WORDS];
 
   function automatic int quadrant_of(longint x, longint y);
@@ -217,11 +221,21 @@ module tb_sum;
     vector_reduce(x, y, magnitude, phase);
     ev.words[2] = sum_word(magnitude, phase, overflow[2]);
     quadrant_hits[0][quadrant_of(x, y)]++;
+    if ((x != 0 || y != 0) && x >= -1 && x <= 1 && y >= -1 && y <= 1) lsb_hits[0]++;
     mht_vector(ev, x, y, ht);
     ev.words[1] = sum_word(ht, 0, overflow[1]);
     vector_reduce(x, y, magnitude, phase);
     ev.words[3] = sum_word(magnitude, phase, overflow[3]);
     quadrant_hits[1][quadrant_of(x, y)]++;
+    if ((x != 0 || y != 0) && x >= -1 && x <= 1 && y >= -1 && y <= 1) lsb_hits[1]++;
+    if (ev.boundary >= 0)
+      for (int vector = 0; vector < 2; vector++) begin
+        int phase_seen = int'(ev.words[2+vector][SUM_PHASE_LSB+:SUM_PHASE_W]);
+        if (phase_seen == ev.boundary) edge_sides[vector][0]++;
+        else if (phase_seen == (ev.boundary + SUM_PHASE_BINS - 1) % SUM_PHASE_BINS)
+          edge_sides[vector][1]++;
+        else edge_sides[vector][2]++;
+      end
     foreach (overflow[word]) if (overflow[word]) overflow_hits[word]++;
   endfunction
 
@@ -366,6 +380,7 @@ module tb_sum;
       foreach (offsets[side]) begin
         real angle = boundary * 2.5 + offsets[side];
         ev = new($sformatf("boundary %0d offset %0.3f", boundary, offsets[side]));
+        ev.boundary = boundary;
         jets_at_angle(ev, angle, 30000.0 + ($urandom % 30000), 1 + $urandom % (NUM_ROWS - 2));
         towers_at_angle(ev, angle, 100000.0 + ($urandom % 150000), $urandom % NUM_ROWS);
         add(ev);
@@ -380,6 +395,53 @@ module tb_sum;
         ev.place_jet($urandom % NUM_ROWS, $urandom % NUM_PHI, 1 + $urandom % 2);
       end
       add(ev);
+    end
+
+    // Three equal entries 120 degrees apart cancel up to the table rounding,
+    // which leaves vectors of a few LSB in either sign.
+    for (int phi = 0; phi < NUM_PHI / 3; phi++) begin
+      int weights[3] = '{1, 997, 21845};
+      foreach (weights[index]) begin
+        ev = new($sformatf("cancelling triple phi %0d weight %0d", phi, weights[index]));
+        for (int part = 0; part < 3; part++) begin
+          void'(ev.add_jet(part, phi + part * NUM_PHI / 3, weights[index]));
+          ev.set_tower(part, phi + part * NUM_PHI / 3, weights[index] * 12);
+        end
+        add(ev);
+      end
+    end
+
+    // Jets of three columns whose sum misses zero by at most one LSB in x and
+    // y. The search keeps the first few of each (x, y).
+    begin
+      int columns[4][3] = '{'{0, 25, 47}, '{3, 30, 50}, '{10, 33, 61}, '{5, 29, 53}};
+      int found[3][3];
+      foreach (found[i, j]) found[i][j] = 0;
+      foreach (columns[set]) begin
+        int a = columns[set][0];
+        int b = columns[set][1];
+        int c = columns[set][2];
+        real det = real'(cos_table[a]) * sin_table[b] - real'(cos_table[b]) * sin_table[a];
+        for (int third = 1; third <= JET_MAX; third++) begin
+          real rhs_x = -real'(cos_table[c]) * third;
+          real rhs_y = -real'(sin_table[c]) * third;
+          longint first = longint'((rhs_x * sin_table[b] - rhs_y * cos_table[b]) / det);
+          longint second = longint'((real'(cos_table[a]) * rhs_y - real'(sin_table[a]) * rhs_x) / det);
+          longint x;
+          longint y;
+          if (first < 1 || first > JET_MAX || second < 1 || second > JET_MAX) continue;
+          x = -(first * cos_table[a] + second * cos_table[b] + third * cos_table[c]) >>> 16;
+          y = -(first * sin_table[a] + second * sin_table[b] + third * sin_table[c]) >>> 16;
+          if (x < -1 || x > 1 || y < -1 || y > 1 || (x == 0 && y == 0)) continue;
+          if (found[x+1][y+1] >= 3) continue;
+          found[x+1][y+1]++;
+          ev = new($sformatf("one-LSB jets %0d %0d %0d", first, second, third));
+          void'(ev.add_jet(0, a, int'(first)));
+          void'(ev.add_jet(1, b, int'(second)));
+          void'(ev.add_jet(2, c, third));
+          add(ev);
+        end
+      end
     end
 
     // full scale: every tower or jet of one half ring at its maximum
@@ -811,6 +873,10 @@ module tb_sum;
                vector == 0 ? "missing ET" : "missing HT", quadrant_hits[vector][0],
                quadrant_hits[vector][1], quadrant_hits[vector][2], quadrant_hits[vector][3],
                quadrant_hits[vector][4], quadrant_hits[vector][5]);
+    for (int vector = 0; vector < 2; vector++)
+      $display("sum: %s, %0d within one LSB, bin edges %0d above %0d below %0d elsewhere",
+               vector == 0 ? "missing ET" : "missing HT", lsb_hits[vector],
+               edge_sides[vector][0], edge_sides[vector][1], edge_sides[vector][2]);
     if (events_checked != plan.size()) report_error("not every event checked");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
