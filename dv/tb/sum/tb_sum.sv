@@ -679,6 +679,9 @@ module tb_sum;
   longint   last_row_end = -100;
   bit       armed = 1'b0;
   int       plan_index = 0;
+  int       gap = -1;  // empty cycles before the next event, drawn once
+  int       delayed = 0;  // events held back for a busy bank
+  int       overlap_cycles = 0;  // jet row of one event beside a tower row of the next
   sum_event in_flight[$];  // launched, jet rows or sum words still to come
   sum_event tower_event;
 
@@ -738,8 +741,10 @@ module tb_sum;
     bit [ROW_CAL_W-1:0] data;
     bit [JET_SLOTS*CAND_W-1:0] cands;
     sum_event jet_event;
+    sum_event tower_now;
 
     // tower rows
+    tower_now = tower_event;
     cal_valid <= 1'b0;
     cal_first <= 1'b0;
     cal_last <= 1'b0;
@@ -774,6 +779,7 @@ module tb_sum;
     jet_cand <= '0;
     if (jet_event != null) begin
       int eta = int'(row_cycle - jet_event.start - SUM_JET_LAG);
+      if (tower_now != null && tower_now != jet_event) overlap_cycles++;
       for (int slot = 0; slot < JET_SLOTS; slot++) cands[slot*CAND_W+:CAND_W] = jet_event.cand[eta][slot];
       jet_valid <= 1'b1;
       jet_first <= eta == 0;
@@ -793,9 +799,8 @@ module tb_sum;
       // launch: parameters of the next event's bank first, then its rows
       if (tower_event == null && plan_index < plan.size()) begin
         sum_event ev;
-        int gap;
         ev = plan[plan_index];
-        gap = ev.gap >= 0 ? ev.gap : gap_fixed >= 0 ? gap_fixed : GAP_MIN + $urandom % 26;
+        if (!armed && gap < 0) gap = ev.gap >= 0 ? ev.gap : gap_fixed >= 0 ? gap_fixed : GAP_MIN + $urandom % 26;
         if (!armed && bank_free(ev, cycle)) begin
           set_bank(ev.bank, ev.params);
           armed = 1'b1;
@@ -803,12 +808,14 @@ module tb_sum;
           if (next_start < row_cycle + 1) next_start = row_cycle + 1;
         end
         if (armed && row_cycle >= next_start) begin
+          if (row_cycle > last_row_end + gap + 1 && plan_index != 0) delayed++;
           ev.start = row_cycle;
           ev.due = row_cycle + SUM_LATENCY;
           bank_busy_until[ev.bank] = ev.due;
           in_flight.push_back(ev);
           tower_event = ev;
           armed = 1'b0;
+          gap = -1;
           plan_index++;
         end
       end
@@ -877,6 +884,8 @@ module tb_sum;
       $display("sum: %s, %0d within one LSB, bin edges %0d above %0d below %0d elsewhere",
                vector == 0 ? "missing ET" : "missing HT", lsb_hits[vector],
                edge_sides[vector][0], edge_sides[vector][1], edge_sides[vector][2]);
+    $display("sum: %0d events delayed for a busy bank, %0d cycles of jet and tower rows of two events",
+             delayed, overlap_cycles);
     if (events_checked != plan.size()) report_error("not every event checked");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
