@@ -18,24 +18,24 @@ module tb_sum;
   localparam real DEGREE = 3.14159265358979323846 / 180.0;
 
   // DUT
-  logic                          clk = 1'b0;
-  logic                          rst_n = 1'b0;
-  logic                          cal_valid = 1'b0;
-  logic                          cal_first = 1'b0;
-  logic                          cal_last = 1'b0;
-  logic [             ETA_W-1:0] cal_eta = '0;
-  logic                          cal_bank = 1'b0;
-  logic [         ROW_CAL_W-1:0] cal_data = '0;
-  logic                          jet_valid = 1'b0;
-  logic                          jet_first = 1'b0;
-  logic                          jet_last = 1'b0;
-  logic [             ETA_W-1:0] jet_eta = '0;
-  logic [  JET_SLOTS*CAND_W-1:0] jet_cand = '0;
-  logic [     2*SUM_RANGE_W-1:0] sum_eta = '0;
-  logic [     2*SUM_RANGE_W-1:0] ht_eta = '0;
-  logic [       2*SUM_THR_W-1:0] ht_thr = '0;
-  logic                          sum_valid;
-  logic [SUM_WORDS*CAND_W-1:0]   sum_words;
+  logic                        clk = 1'b0;
+  logic                        rst_n = 1'b0;
+  logic                        cal_valid = 1'b0;
+  logic                        cal_first = 1'b0;
+  logic                        cal_last = 1'b0;
+  logic [           ETA_W-1:0] cal_eta = '0;
+  logic                        cal_bank = 1'b0;
+  logic [       ROW_CAL_W-1:0] cal_data = '0;
+  logic                        jet_valid = 1'b0;
+  logic                        jet_first = 1'b0;
+  logic                        jet_last = 1'b0;
+  logic [           ETA_W-1:0] jet_eta = '0;
+  logic [JET_SLOTS*CAND_W-1:0] jet_cand = '0;
+  logic [   2*SUM_RANGE_W-1:0] sum_eta = '0;
+  logic [   2*SUM_RANGE_W-1:0] ht_eta = '0;
+  logic [     2*SUM_THR_W-1:0] ht_thr = '0;
+  logic                        sum_valid;
+  logic [SUM_WORDS*CAND_W-1:0] sum_words;
 
   always #1.25 clk = ~clk;
 
@@ -70,24 +70,29 @@ module tb_sum;
   } params_t;
 
   class sum_event;
-    string                 name;
-    bit                    bank;
-    params_t               params;
-    int                    gap;  // empty cycles before row 0
-    int                    boundary;  // phase-bin edge aimed at, or -1
-    bit      [CTW_W-1:0]   tower                [NUM_ROWS][NUM_PHI];
-    bit      [CAND_W-1:0]  cand                 [NUM_ROWS][JET_SLOTS];
-    bit      [CAND_W-1:0]  words                [SUM_WORDS];
-    longint                start;
-    longint                due;
+    string                name;
+    bit                   bank;
+    params_t              params;
+    int                   gap;  // empty cycles before row 0
+    int                   boundary;  // phase-bin edge aimed at, or -1
+    bit      [ CTW_W-1:0] tower[NUM_ROWS][NUM_PHI];
+    bit      [CAND_W-1:0] cand [NUM_ROWS][JET_SLOTS];
+    bit      [CAND_W-1:0] words[SUM_WORDS];
+    longint               start;
+    longint               due;
 
     function new(string name);
       this.name = name;
       bank = 1'b0;
       gap = -1;
       boundary = -1;
-      params = '{sum_first: 0, sum_last: NUM_ROWS - 1, ht_first: 0, ht_last: NUM_ROWS - 1,
-                 ht_thr: 0};
+      params = '{
+          sum_first: 0,
+          sum_last: NUM_ROWS - 1,
+          ht_first: 0,
+          ht_last: NUM_ROWS - 1,
+          ht_thr: 0
+      };
       foreach (tower[eta, phi]) tower[eta][phi] = '0;
       foreach (cand[eta, slot]) cand[eta][slot] = '0;
     endfunction
@@ -124,7 +129,7 @@ module tb_sum;
     // Places a jet in the first row from eta0 on whose slot is free
     function void place_jet(int eta0, int phi, int et);
       for (int step = 0; step < NUM_ROWS; step++)
-        if (add_jet((eta0 + step) % NUM_ROWS, phi, et)) return;
+      if (add_jet((eta0 + step) % NUM_ROWS, phi, et)) return;
     endfunction
   endclass
 
@@ -154,11 +159,11 @@ module tb_sum;
     total = 0;
     foreach (column[phi]) column[phi] = 0;
     for (int eta = 0; eta < NUM_ROWS; eta++)
-      if (in_range(eta, ev.params.sum_first, ev.params.sum_last))
-        for (int phi = 0; phi < NUM_PHI; phi++) begin
-          column[phi] += ev.tower_et(eta, phi);
-          total += ev.tower_et(eta, phi);
-        end
+    if (in_range(eta, ev.params.sum_first, ev.params.sum_last))
+      for (int phi = 0; phi < NUM_PHI; phi++) begin
+        column[phi] += ev.tower_et(eta, phi);
+        total += ev.tower_et(eta, phi);
+      end
     x_sum = 0;
     y_sum = 0;
     for (int phi = 0; phi < NUM_PHI; phi++) begin
@@ -178,20 +183,21 @@ module tb_sum;
     x_sum = 0;
     y_sum = 0;
     for (int eta = 0; eta < NUM_ROWS; eta++)
-      for (int slot = 0; slot < JET_SLOTS; slot++) begin
-        bit [CAND_W-1:0] word;
-        longint et;
-        int phi;
-        word = ev.cand[eta][slot];
-        et = longint'(word[CAND_ET_LSB+:CAND_ET_W]);
-        phi = int'(word[CAND_PHI_LSB+:PHI_W]);
-        if (word != 0 && et >= ev.params.ht_thr &&
-            in_range(eta, ev.params.ht_first, ev.params.ht_last)) begin
-          ht += et;
-          x_sum -= et * cos_table[phi];
-          y_sum -= et * sin_table[phi];
-        end
+    for (int slot = 0; slot < JET_SLOTS; slot++) begin
+      bit [CAND_W-1:0] word;
+      longint et;
+      int phi;
+      word = ev.cand[eta][slot];
+      et   = longint'(word[CAND_ET_LSB+:CAND_ET_W]);
+      phi  = int'(word[CAND_PHI_LSB+:PHI_W]);
+      if (word != 0 && et >= ev.params.ht_thr && in_range(
+              eta, ev.params.ht_first, ev.params.ht_last
+          )) begin
+        ht += et;
+        x_sum -= et * cos_table[phi];
+        y_sum -= et * sin_table[phi];
       end
+    end
     x = x_sum >>> 16;
     y = y_sum >>> 16;
   endfunction
@@ -240,14 +246,21 @@ module tb_sum;
   endfunction
 
   // STIMULUS
-  sum_event plan[$];
-  params_t  bank_params[2];
+  sum_event plan                [$];
+  params_t  bank_params         [2];
   bit       random_banks = 1'b1;
   int       gap_fixed = -1;
 
   function automatic params_t full_range(int thr = 0);
-    return '{sum_first: 0, sum_last: NUM_ROWS - 1, ht_first: 0, ht_last: NUM_ROWS - 1,
-             ht_thr: 16'(thr)};
+    return
+    '{
+        sum_first: 0,
+        sum_last: NUM_ROWS - 1,
+        ht_first: 0,
+        ht_last: NUM_ROWS - 1,
+        ht_thr: 16'(thr)
+    }
+    ;
   endfunction
 
   function automatic bit [5:0] random_ring();
@@ -262,9 +275,9 @@ module tb_sum;
   function automatic params_t random_params();
     params_t params;
     params.sum_first = random_ring();
-    params.sum_last = random_ring();
-    params.ht_first = random_ring();
-    params.ht_last = random_ring();
+    params.sum_last  = random_ring();
+    params.ht_first  = random_ring();
+    params.ht_last   = random_ring();
     if ($urandom % 3 != 0) begin
       if (params.sum_first > params.sum_last) params.sum_first = params.sum_last;
       if (params.ht_first > params.ht_last) params.ht_first = params.ht_last;
@@ -305,10 +318,11 @@ module tb_sum;
 
   // Jets are a quarter as dense as towers
   function automatic void fill_random(sum_event ev, int density);
-    foreach (ev.tower[eta, phi]) if ($urandom % 100 < density) ev.set_tower(eta, phi, random_tower_et());
+    foreach (ev.tower[eta, phi])
+    if ($urandom % 100 < density) ev.set_tower(eta, phi, random_tower_et());
     foreach (ev.cand[eta, slot])
-    if ($urandom % 400 < density) void'(ev.add_jet(eta, slot * SLOT_PHI + $urandom % SLOT_PHI,
-                                                   random_jet_et()));
+    if ($urandom % 400 < density)
+      void'(ev.add_jet(eta, slot * SLOT_PHI + $urandom % SLOT_PHI, random_jet_et()));
   endfunction
 
   // Two jets in the columns either side of the direction opposite to the wanted
@@ -318,8 +332,8 @@ module tb_sum;
     real below;
     real weight_a;
     real weight_b;
-    int phi_a;
-    int phi_b;
+    int  phi_a;
+    int  phi_b;
     direction = angle_deg + 180.0;
     while (direction >= 360.0) direction -= 360.0;
     while (direction < 0.0) direction += 360.0;
@@ -338,7 +352,7 @@ module tb_sum;
   function automatic void towers_at_angle(sum_event ev, real angle_deg, real magnitude, int eta);
     real direction;
     real below;
-    int phi_a;
+    int  phi_a;
     direction = angle_deg + 180.0;
     while (direction >= 360.0) direction -= 360.0;
     while (direction < 0.0) direction += 360.0;
@@ -347,8 +361,8 @@ module tb_sum;
     below = direction - ((phi_a + 0.5) * 5.0);
     if (below < 0.0) below += 360.0;
     ev.set_tower(eta, phi_a, int'(magnitude * $sin((5.0 - below) * DEGREE) / $sin(5.0 * DEGREE)));
-    ev.set_tower(eta, (phi_a + 1) % NUM_PHI,
-                 int'(magnitude * $sin(below * DEGREE) / $sin(5.0 * DEGREE)));
+    ev.set_tower(eta, (phi_a + 1) % NUM_PHI, int'(magnitude * $sin(below * DEGREE) / $sin(
+                 5.0 * DEGREE)));
   endfunction
 
   // CORDIC: axes, every bin boundary from both sides, small and full-scale vectors
@@ -415,12 +429,12 @@ module tb_sum;
     // y. The search keeps the first few of each (x, y).
     begin
       int columns[4][3] = '{'{0, 25, 47}, '{3, 30, 50}, '{10, 33, 61}, '{5, 29, 53}};
-      int found[3][3];
+      int found  [3][3];
       foreach (found[i, j]) found[i][j] = 0;
       foreach (columns[set]) begin
-        int a = columns[set][0];
-        int b = columns[set][1];
-        int c = columns[set][2];
+        int  a = columns[set][0];
+        int  b = columns[set][1];
+        int  c = columns[set][2];
         real det = real'(cos_table[a]) * sin_table[b] - real'(cos_table[b]) * sin_table[a];
         for (int third = 1; third <= JET_MAX; third++) begin
           real rhs_x = -real'(cos_table[c]) * third;
@@ -470,12 +484,12 @@ module tb_sum;
     end
   endfunction
 
-  // Smallest tower value in the columns around phi 0 that gives missing ET above 0xFFFF
+  // Every row of the six columns around phi 0 at one tower value
   function automatic sum_event met_column_event(int value);
     sum_event ev;
     ev = new($sformatf("missing ET columns of %0d", value));
     for (int eta = 0; eta < NUM_ROWS; eta++)
-      for (int phi = NUM_PHI - 3; phi < NUM_PHI + 3; phi++) ev.set_tower(eta, phi % NUM_PHI, value);
+    for (int phi = NUM_PHI - 3; phi < NUM_PHI + 3; phi++) ev.set_tower(eta, phi % NUM_PHI, value);
     return ev;
   endfunction
 
@@ -512,7 +526,7 @@ module tb_sum;
 
     // Missing ET over 0xFFFF needs ET over it too, so the search finds the
     // magnitude boundary with ET already overflowing.
-    low = 0;
+    low  = 0;
     high = ET_MAX;
     if (met_magnitude(met_column_event(high)) > JET_MAX) begin
       while (high - low > 1) begin
@@ -526,7 +540,7 @@ module tb_sum;
       $display("NOTE: no missing ET overflow reachable from six columns");
     end
 
-    low = 0;
+    low  = 0;
     high = JET_MAX;
     while (high - low > 1) begin
       int middle = (low + high) / 2;
@@ -546,7 +560,8 @@ module tb_sum;
     // no wrap: every tower and every jet slot at its maximum
     ev = new("all at the maximum");
     foreach (ev.tower[eta, phi]) ev.set_tower(eta, phi, ET_MAX);
-    foreach (ev.cand[eta, slot]) void'(ev.add_jet(eta, slot * SLOT_PHI + (eta + slot) % SLOT_PHI, JET_MAX));
+    foreach (ev.cand[eta, slot])
+    void'(ev.add_jet(eta, slot * SLOT_PHI + (eta + slot) % SLOT_PHI, JET_MAX));
     add(ev);
     ev = new("all at the maximum, balanced jets");
     foreach (ev.tower[eta, phi]) ev.set_tower(eta, phi, ET_MAX);
@@ -594,11 +609,16 @@ module tb_sum;
             ev.set_tower(eta, $urandom % NUM_PHI, 1 + $urandom % ET_MAX);
           end
         end
-        edges = '{ev.params.ht_first - 1, ev.params.ht_first, ev.params.ht_last,
-                  ev.params.ht_last + 1};
+        edges = '{
+            ev.params.ht_first - 1,
+            ev.params.ht_first,
+            ev.params.ht_last,
+            ev.params.ht_last + 1
+        };
         foreach (edges[edge_index]) begin
           int eta = edges[edge_index];
-          if (eta >= 0 && eta < NUM_ROWS) ev.place_jet(eta, $urandom % NUM_PHI, 1 + $urandom % 3000);
+          if (eta >= 0 && eta < NUM_ROWS)
+            ev.place_jet(eta, $urandom % NUM_PHI, 1 + $urandom % 3000);
         end
         add(ev);
       end
@@ -617,9 +637,9 @@ module tb_sum;
       ev = new($sformatf("threshold %0d", thr));
       ev.params.ht_thr = 16'(thr);
       for (int delta = -1; delta <= 1; delta++)
-        for (int count = 0; count < 2; count++)
-          if (thr + delta > 0 && thr + delta <= JET_MAX)
-            ev.place_jet($urandom % NUM_ROWS, $urandom % NUM_PHI, thr + delta);
+      for (int count = 0; count < 2; count++)
+      if (thr + delta > 0 && thr + delta <= JET_MAX)
+        ev.place_jet($urandom % NUM_ROWS, $urandom % NUM_PHI, thr + delta);
       fill_random(ev, 1);
       add(ev);
     end
@@ -636,8 +656,9 @@ module tb_sum;
       if (index % 8 == 0) ev.params = index % 16 == 0 ? full_range(0) : '{0, 0, 1, 0, 16'hFFFF};
       fill_random(ev, 2 + $urandom % 10);
       for (int eta = 0; eta < NUM_ROWS; eta++)
-        ev.place_jet(eta, $urandom % NUM_PHI, (ev.params.ht_thr + $urandom % 3) > JET_MAX ?
-                                                   JET_MAX : ev.params.ht_thr + $urandom % 3);
+      ev.place_jet(
+          eta, $urandom % NUM_PHI,
+          (ev.params.ht_thr + $urandom % 3) > JET_MAX ? JET_MAX : ev.params.ht_thr + $urandom % 3);
       add(ev);
     end
     random_banks = 1'b1;
@@ -645,7 +666,7 @@ module tb_sum;
 
   function automatic void plan_random(int events);
     sum_event ev;
-    params_t params[2];
+    params_t  params[2];
     params[0] = random_params();
     params[1] = random_params();
     for (int index = 0; index < events; index++) begin
@@ -667,21 +688,21 @@ module tb_sum;
   // One process drives and checks. Outputs are read at the clock edge before
   // the DUT updates them, and inputs set here are sampled at the next edge,
   // so a row set in cycle c is the DUT's row of cycle c + 1.
-  longint   cycle = 0;
-  int       errors = 0;
-  int       events_checked = 0;
-  bit       running = 1'b0;
-  bit       finished = 1'b0;
-  bit       words_known = 1'b0;
+  longint cycle = 0;
+  int errors = 0;
+  int events_checked = 0;
+  bit running = 1'b0;
+  bit finished = 1'b0;
+  bit words_known = 1'b0;
   bit [SUM_WORDS*CAND_W-1:0] words_held;
-  longint   bank_busy_until[2] = '{-1, -1};
-  longint   next_start = 0;
-  longint   last_row_end = -100;
-  bit       armed = 1'b0;
-  int       plan_index = 0;
-  int       gap = -1;  // empty cycles before the next event, drawn once
-  int       delayed = 0;  // events held back for a busy bank
-  int       overlap_cycles = 0;  // jet row of one event beside a tower row of the next
+  longint bank_busy_until[2] = '{-1, -1};
+  longint next_start = 0;
+  longint last_row_end = -100;
+  bit armed = 1'b0;
+  int plan_index = 0;
+  int gap = -1;  // empty cycles before the next event, drawn once
+  int delayed = 0;  // events held back for a busy bank
+  int overlap_cycles = 0;  // jet row of one event beside a tower row of the next
   sum_event in_flight[$];  // launched, jet rows or sum words still to come
   sum_event tower_event;
 
@@ -691,8 +712,13 @@ module tb_sum;
   endfunction
 
   function automatic string word_text(bit [CAND_W-1:0] word);
-    return $sformatf("%08h (value %0d phase %0d overflow %b)", word, word[SUM_VAL_LSB+:SUM_VAL_W],
-                     word[SUM_PHASE_LSB+:SUM_PHASE_W], word[SUM_OVF_BIT]);
+    return $sformatf(
+        "%08h (value %0d phase %0d overflow %b)",
+        word,
+        word[SUM_VAL_LSB+:SUM_VAL_W],
+        word[SUM_PHASE_LSB+:SUM_PHASE_W],
+        word[SUM_OVF_BIT]
+    );
   endfunction
 
   task automatic check_outputs();
@@ -707,18 +733,22 @@ module tb_sum;
       end else begin
         string names[SUM_WORDS] = '{"ET", "HT", "missing ET", "missing HT"};
         for (int word = 0; word < SUM_WORDS; word++)
-          if (sum_words[word*CAND_W+:CAND_W] !== due_event.words[word])
-            report_error($sformatf(
-                         "event '%s' bank %0d: %s word %s, expected %s",
-                         due_event.name,
-                         due_event.bank,
-                         names[word],
-                         word_text(sum_words[word*CAND_W+:CAND_W]),
-                         word_text(due_event.words[word])
-                         ));
+        if (sum_words[word*CAND_W+:CAND_W] !== due_event.words[word])
+          report_error($sformatf(
+                       "event '%s' bank %0d: %s word %s, expected %s",
+                       due_event.name,
+                       due_event.bank,
+                       names[word],
+                       word_text(
+                           sum_words[word*CAND_W+:CAND_W]
+                       ),
+                       word_text(
+                           due_event.words[word]
+                       )
+                       ));
       end
       events_checked++;
-      words_held = sum_words;
+      words_held  = sum_words;
       words_known = 1'b1;
     end else if (words_known && sum_words !== words_held) begin
       report_error("sum words changed between events");
@@ -747,22 +777,22 @@ module tb_sum;
     tower_now = tower_event;
     cal_valid <= 1'b0;
     cal_first <= 1'b0;
-    cal_last <= 1'b0;
-    cal_eta <= ETA_W'($urandom);
-    cal_bank <= 1'($urandom);
-    cal_data <= '0;
+    cal_last  <= 1'b0;
+    cal_eta   <= ETA_W'($urandom);
+    cal_bank  <= 1'($urandom);
+    cal_data  <= '0;
     if (tower_event != null) begin
       int eta = int'(row_cycle - tower_event.start);
       for (int phi = 0; phi < NUM_PHI; phi++) data[phi*CTW_W+:CTW_W] = tower_event.tower[eta][phi];
       cal_valid <= 1'b1;
       cal_first <= eta == 0;
-      cal_last <= eta == NUM_ROWS - 1;
-      cal_eta <= ETA_W'(eta);
-      cal_bank <= tower_event.bank;
-      cal_data <= data;
+      cal_last  <= eta == NUM_ROWS - 1;
+      cal_eta   <= ETA_W'(eta);
+      cal_bank  <= tower_event.bank;
+      cal_data  <= data;
       if (eta == NUM_ROWS - 1) begin
         last_row_end = row_cycle;
-        tower_event = null;
+        tower_event  = null;
       end
     end
 
@@ -774,18 +804,19 @@ module tb_sum;
         jet_event = in_flight[index];
     jet_valid <= 1'b0;
     jet_first <= 1'b0;
-    jet_last <= 1'b0;
-    jet_eta <= ETA_W'($urandom);
-    jet_cand <= '0;
+    jet_last  <= 1'b0;
+    jet_eta   <= ETA_W'($urandom);
+    jet_cand  <= '0;
     if (jet_event != null) begin
       int eta = int'(row_cycle - jet_event.start - SUM_JET_LAG);
       if (tower_now != null && tower_now != jet_event) overlap_cycles++;
-      for (int slot = 0; slot < JET_SLOTS; slot++) cands[slot*CAND_W+:CAND_W] = jet_event.cand[eta][slot];
+      for (int slot = 0; slot < JET_SLOTS; slot++)
+      cands[slot*CAND_W+:CAND_W] = jet_event.cand[eta][slot];
       jet_valid <= 1'b1;
       jet_first <= eta == 0;
-      jet_last <= eta == NUM_ROWS - 1;
-      jet_eta <= ETA_W'(eta);
-      jet_cand <= cands;
+      jet_last  <= eta == NUM_ROWS - 1;
+      jet_eta   <= ETA_W'(eta);
+      jet_cand  <= cands;
     end
   endtask
 
@@ -800,7 +831,8 @@ module tb_sum;
       if (tower_event == null && plan_index < plan.size()) begin
         sum_event ev;
         ev = plan[plan_index];
-        if (!armed && gap < 0) gap = ev.gap >= 0 ? ev.gap : gap_fixed >= 0 ? gap_fixed : GAP_MIN + $urandom % 26;
+        if (!armed && gap < 0)
+          gap = ev.gap >= 0 ? ev.gap : gap_fixed >= 0 ? gap_fixed : GAP_MIN + $urandom % 26;
         if (!armed && bank_free(ev, cycle)) begin
           set_bank(ev.bank, ev.params);
           armed = 1'b1;
@@ -820,7 +852,8 @@ module tb_sum;
         end
       end
       drive_rows(row_cycle);
-      if (plan_index == plan.size() && tower_event == null && in_flight.size() == 0) finished <= 1'b1;
+      if (plan_index == plan.size() && tower_event == null && in_flight.size() == 0)
+        finished <= 1'b1;
     end else if (rst_n && !sum_valid) begin
       drive_rows(cycle + 1);
     end else if (rst_n) begin
@@ -876,16 +909,28 @@ module tb_sum;
              events_checked, overflow_hits[0], overflow_hits[1], overflow_hits[2],
              overflow_hits[3]);
     for (int vector = 0; vector < 2; vector++)
-      $display("sum: %s vectors, quadrants %0d %0d %0d %0d, axis %0d, zero %0d",
-               vector == 0 ? "missing ET" : "missing HT", quadrant_hits[vector][0],
-               quadrant_hits[vector][1], quadrant_hits[vector][2], quadrant_hits[vector][3],
-               quadrant_hits[vector][4], quadrant_hits[vector][5]);
+    $display(
+        "sum: %s vectors, quadrants %0d %0d %0d %0d, axis %0d, zero %0d",
+        vector == 0 ? "missing ET" : "missing HT",
+        quadrant_hits[vector][0],
+        quadrant_hits[vector][1],
+        quadrant_hits[vector][2],
+        quadrant_hits[vector][3],
+        quadrant_hits[vector][4],
+        quadrant_hits[vector][5]
+    );
     for (int vector = 0; vector < 2; vector++)
-      $display("sum: %s, %0d within one LSB, bin edges %0d above %0d below %0d elsewhere",
-               vector == 0 ? "missing ET" : "missing HT", lsb_hits[vector],
-               edge_sides[vector][0], edge_sides[vector][1], edge_sides[vector][2]);
-    $display("sum: %0d events delayed for a busy bank, %0d cycles of jet and tower rows of two events",
-             delayed, overlap_cycles);
+    $display(
+        "sum: %s, %0d within one LSB, bin edges %0d above %0d below %0d elsewhere",
+        vector == 0 ? "missing ET" : "missing HT",
+        lsb_hits[vector],
+        edge_sides[vector][0],
+        edge_sides[vector][1],
+        edge_sides[vector][2]
+    );
+    $display(
+        "sum: %0d events delayed for a busy bank, %0d cycles of jet and tower rows of two events",
+        delayed, overlap_cycles);
     if (events_checked != plan.size()) report_error("not every event checked");
     if (errors != 0) $fatal(1, "%0d errors", errors);
     $display("TEST PASSED");
