@@ -33,10 +33,6 @@ package amu_model_pkg;
   localparam integer OUTCOME_TOO_LATE = 6;
   localparam integer OUTCOME_CRC_MISMATCH = 7;
 
-  // Cleared to predict zero e/γ or sum slots against an RTL without those units
-  bit eg_built = 1;
-  bit sums_built = 1;
-
   localparam integer EG_ISO_BASE = 'h3000;
   localparam integer EG_CLUSTER_HALF = 1;
   localparam integer EG_ISO_HALF = 3;
@@ -92,8 +88,7 @@ package amu_model_pkg;
       implemented = (((offset - 'h2000) >> 2) % 2 == 0) ? 32'h1FFF_FFFF : 32'h0000_FFFF;
       return 1'b1;
     end
-    if (eg_built && offset >= EG_ISO_BASE && offset < EG_ISO_BASE + 4 * EG_ETA_BINS * EG_ET_BINS)
-    begin
+    if (offset >= EG_ISO_BASE && offset < EG_ISO_BASE + 4 * EG_ETA_BINS * EG_ET_BINS) begin
       implemented = 32'h0000_FFFF;
       return 1'b1;
     end
@@ -108,8 +103,7 @@ package amu_model_pkg;
     for (int r = 0; r < NUM_ROWS; r++)
       for (int w = 0; w < CAL_MASK_WORDS; w++) order.push_back('h1000 + 4 * (4 * r + w));
     for (int i = 0; i < NUM_ROWS * 2 * JCAL_SEGMENTS; i++) order.push_back('h2000 + 4 * i);
-    if (eg_built)
-      for (int i = 0; i < EG_ETA_BINS * EG_ET_BINS; i++) order.push_back(EG_ISO_BASE + 4 * i);
+    for (int i = 0; i < EG_ETA_BINS * EG_ET_BINS; i++) order.push_back(EG_ISO_BASE + 4 * i);
   endfunction
 
   // BANK CONTENT
@@ -633,12 +627,7 @@ package amu_model_pkg;
     jet_list(ev.jets, ev.jet_words);
     finder.find_eg(ev.cfg, clusters);
     jet_list(clusters, ev.eg_words);
-    if (!eg_built) foreach (ev.eg_words[i]) ev.eg_words[i] = 32'h0;
     energy_sums(ev);
-    if (!sums_built) begin
-      foreach (ev.sum_words[i]) ev.sum_words[i] = 32'h0;
-      ev.sum_overflow = 0;
-    end
     if (ev.sum_overflow) ev.saturated = 1;
     build_frame(ev);
     ev.built = 1;

@@ -946,8 +946,6 @@ module tb_top;
     all_links(1, 0);
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     model.verbose = $test$plusargs("verbose");
-    if ($test$plusargs("no_eg")) eg_built = 0;
-    if ($test$plusargs("no_sums")) sums_built = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     bc_phase = 3;
     // a falling edge, so that the asynchronous reset acts before the first clock edge
