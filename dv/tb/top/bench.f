@@ -18,7 +18,18 @@ dv/checkers/amu_srt_chk.sv
 dv/checkers/amu_srt_bind.sv
 dv/checkers/amu_sum_chk.sv
 dv/checkers/amu_sum_bind.sv
+dv/checkers/amu_dbg_access_chk.sv
+dv/checkers/amu_dbg_access_bind.sv
+dv/checkers/amu_dbg_chk.sv
+dv/checkers/amu_dbg_axi_chk.sv
+dv/checkers/amu_dbg_port_chk.sv
+dv/checkers/amu_dbg_spy_chk.sv
+dv/checkers/amu_dbg_bind.sv
 +incdir+dv/tb/top
++incdir+dv/model
 dv/model/amu_model_pkg.sv
 dv/tb/top/amu_regs_dpi.c
+dv/tb/top/amu_dbg_if.sv
+dv/tb/top/amu_dbg_tb_pkg.sv
+dv/tb/top/tb_dbg_models.sv
 dv/tb/top/tb_top.sv
