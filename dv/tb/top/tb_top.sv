@@ -931,8 +931,6 @@ module tb_top;
     all_links(1, 0);
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     model.verbose = $test$plusargs("verbose");
-    if ($test$plusargs("no_eg")) eg_built = 0;
-    if ($test$plusargs("no_sums")) sums_built = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     bc_phase = 3;
     // A falling edge on the TAP reset, so that it acts while TCK is still stopped
