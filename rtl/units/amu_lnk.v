@@ -73,6 +73,8 @@ module amu_lnk (
   localparam [WINDOW_W-1:0] WIN_SPAN = LNK_SKEW_MAX[WINDOW_W-1:0];
   localparam integer LAST_SLOT_START = ORBIT_CROSSINGS - SLOT_CROSSINGS;
   localparam [BCID_W-1:0] LAST_SLOT_BCID = LAST_SLOT_START[BCID_W-1:0];
+  localparam integer PHASE_LAST_VALUE = SLOT_CYCLES - 1;
+  localparam [PHASE_W-1:0] PHASE_LAST = PHASE_LAST_VALUE[PHASE_W-1:0];
 
   input wire clk_i;
   input wire rst_ni;
@@ -132,12 +134,19 @@ module amu_lnk (
   // so a WINDOW write in mid-slot cannot open a second frame for the slot.
   // The run state at each slot start is kept so that an event starts only
   // when run was high at the start of its own slot.
+  // A marker that moves the phase starts its slot two IDs on and clears the
+  // run state of the ID skipped, because a window opened on the old phase
+  // may already hold that ID and must not start an event.
   reg [SLOT_ID_W-1:0] slot_id_q;
   reg [SLOT_ID_W-1:0] win_slot_q;
   reg win_slot_valid_q;
   reg [SLOT_IDS-1:0] slot_run_q;
+  reg [PHASE_W-1:0] phase_prev_q;
   wire slot_start = tmg_phase_i == {PHASE_W{1'b0}};
-  wire [SLOT_ID_W-1:0] slot_id_now = slot_start ? slot_id_q + 1'b1 : slot_id_q;
+  wire phase_jump = slot_start & (phase_prev_q != PHASE_LAST);
+  wire [SLOT_ID_W-1:0] slot_id_skipped = slot_id_q + 1'b1;
+  wire [SLOT_ID_W-1:0] slot_id_next = phase_jump ? slot_id_q + 2'd2 : slot_id_skipped;
+  wire [SLOT_ID_W-1:0] slot_id_now = slot_start ? slot_id_next : slot_id_q;
   wire [SLOT_ID_W-1:0] win_target = win_in_slot_q ? slot_id_now : slot_id_now + 1'b1;
   wire win_phase_hit = tmg_phase_i == win_open_phase_q;
   wire win_open_pin = win_phase_hit & ~(win_slot_valid_q & (win_target == win_slot_q));
@@ -148,8 +157,13 @@ module amu_lnk (
       win_slot_q       <= {SLOT_ID_W{1'b0}};
       win_slot_valid_q <= 1'b0;
       slot_run_q       <= {SLOT_IDS{1'b0}};
+      phase_prev_q     <= PHASE_LAST;
     end else begin
-      slot_id_q <= slot_id_now;
+      slot_id_q    <= slot_id_now;
+      phase_prev_q <= tmg_phase_i;
+      if (phase_jump) begin
+        slot_run_q[slot_id_skipped] <= 1'b0;
+      end
       if (slot_start) begin
         slot_run_q[slot_id_now] <= tmg_run_i;
       end
@@ -304,6 +318,22 @@ module amu_lnk (
     end
   endgenerate
 
+  // VOTE OF THE OPEN WINDOW
+  // A window that a newer one cuts short, as after a marker that moves the
+  // phase, may have its vote under way. Its record is then dropped, because
+  // the run state seen at the record belongs to the newer window's slot.
+  reg vote_live_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vote_live_q <= 1'b0;
+    end else if (win_open_pin) begin
+      vote_live_q <= 1'b0;
+    end else if (vote_start) begin
+      vote_live_q <= 1'b1;
+    end
+  end
+
   // EVENT COUNT AND LINK RECORD
   wire count_loaded;
   wire [EVT_NUM_W-1:0] last_event;
@@ -319,7 +349,7 @@ module amu_lnk (
       .loss_i         (loss),
       .masked_i       (link_masked),
       .exp_bcid_i     (exp_bcid_q),
-      .tmg_run_i      (tmg_run_i & slot_run),
+      .tmg_run_i      (tmg_run_i & slot_run & vote_live_q),
       .tmg_resync_i   (tmg_resync_i),
       .evt_valid_o    (lnk_evt_valid_o),
       .evt_num_o      (lnk_evt_num_o),
