@@ -186,6 +186,8 @@ first crossing.
   exactly 3,564 crossing strobes after the previous marker. A marker that
   breaks either rule, other than the first after the sweep or after a
   resync, increments ORBIT_ERRORS. Every marker realigns the slot phase.
+  A marker that moves the phase ends every arrival window opened on the old
+  phase, and none of those windows starts an event.
 * Each accept strobe increments ACCEPTS.
 * A resync strobe is described under Resync.
 
