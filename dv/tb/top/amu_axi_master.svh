@@ -126,7 +126,9 @@ class amu_axi_master;
     cycle++;
     if (vif.rst_n !== 1'b1) begin
       if (reads.size() + writes.size() + ar_queue.size() + aw_queue.size() > 0) reset();
-      if (vif.arready === 1'b1 || vif.awready === 1'b1 || vif.wready === 1'b1)
+      // A reset asserted from time zero gives no edge, so the flops are reset
+      // only at the first clock edge. The readies are checked from the second.
+      if (cycle > 1 && (vif.arready === 1'b1 || vif.awready === 1'b1 || vif.wready === 1'b1))
         dbg_fail("axi: ready during core reset");
       return;
     end
