@@ -62,6 +62,7 @@ fi
 estimate=$(grep -m1 '\[FLOW-040\]' "$out/gatesyn.log" || true)
 [ -n "$estimate" ] || fail "no FLOW-040 note in $out/gatesyn.log"
 reach=$(grep -m1 '\[FLOW-042\]' "$out/gatesyn.log" || true)
+latest=$(grep -m1 '\[FLOW-046\]' "$out/gatesyn.log" || true)
 
 summary=$out/summary.txt
 {
@@ -84,6 +85,7 @@ summary=$out/summary.txt
   echo "hold not timed by synthesis"
   echo "layout_estimate ${estimate#*] }"
   [ -z "$reach" ] || echo "clock_out_of_reach ${reach#*] }"
+  [ -z "$latest" ] || echo "layout_estimate_path ${latest#*] }"
   echo "cpu_wall_s $elapsed"
   echo "units (instance, register input bits, worst setup slack in ps)"
   sed 's/^/  /' "$out/units.txt"
