@@ -7,7 +7,9 @@ create_clock -name jtag_tck_i -period $tck_period [get_ports jtag_tck_i]
 
 # TCK and the core clock have no phase relation. Every crossing between them
 # goes through a synchronizer or a handshake that is held stable across the
-# transfer, so no path between the two clocks is timed.
+# transfer, so no path between the two clocks is timed. The handshake payload
+# is then untimed too, and its delay must be checked after layout against two
+# core cycles.
 set_clock_groups -name core_tck -asynchronous \
   -group [get_clocks clk_i] \
   -group [get_clocks jtag_tck_i]
@@ -64,8 +66,8 @@ set_false_path -from $async_inputs
 
 # Both resets are asserted asynchronously and reach the register reset pins
 # through nets that are buffered only in layout. Before placement those nets
-# have no buffers, so only data pins are timed. Layout sets AMU_TIME_RESETS
-# to time recovery and removal on the buffered nets.
+# have no buffers, so only data pins are timed. Set AMU_TIME_RESETS once the
+# reset nets are buffered to time recovery and removal.
 if {![info exists ::env(AMU_TIME_RESETS)]} {
   set_false_path -to [all_registers -async_pins]
 }
