@@ -24,8 +24,10 @@ module amu_pus_jcal (
   localparam integer SEG_OFS_LSB = JCAL_BP_W + JCAL_SLOPE_W;
   localparam integer RING_W = JCAL_SEGMENTS * SEG_W;
   localparam integer INT_W = JET_SUM_W - CAL_FRAC_W;  // integer part of J'
-  localparam integer SPLIT = 13;  // low part of the multiplier operand
-  localparam integer HIGH_W = JET_SUM_W - SPLIT;
+  localparam integer PART_W = 8;  // middle and high parts of the multiplier operand
+  localparam integer LOW_W = JET_SUM_W - 2 * PART_W;
+  localparam integer MID_LSB = LOW_W;
+  localparam integer HIGH_LSB = LOW_W + PART_W;
   localparam integer ROUND_LSB = JCAL_SLOPE_FRAC + CAL_FRAC_W;  // y is in units of 2^-18
   localparam integer Y_W = ROUND_LSB + CAND_ET_W + 4;  // y + 2^17 stays below 2^38
   localparam [CAND_ET_W-1:0] ET_MAX = {CAND_ET_W{1'b1}};
@@ -186,14 +188,17 @@ module amu_pus_jcal (
   end
 
   // STAGE 5: SPLIT PRODUCT
-  // The 12 by 25 product is formed as two narrower products, split at bit
-  // SPLIT of X - bp*256, and recombined in the final add to fit the cycle.
-  wire [JCAL_SLOPE_W+HIGH_W-1:0] product_high = slope4_q * over4_q[JET_SUM_W-1:SPLIT];
-  wire [JCAL_SLOPE_W+SPLIT-1:0] product_low = slope4_q * over4_q[SPLIT-1:0];
+  // The 12 by 25 product is formed as three narrower products, on the low,
+  // middle and high parts of X - bp*256, and recombined in the final add to
+  // fit the cycle.
+  wire [JCAL_SLOPE_W+PART_W-1:0] product_high = slope4_q * over4_q[HIGH_LSB+:PART_W];
+  wire [JCAL_SLOPE_W+PART_W-1:0] product_mid = slope4_q * over4_q[MID_LSB+:PART_W];
+  wire [JCAL_SLOPE_W+LOW_W-1:0] product_low = slope4_q * over4_q[LOW_W-1:0];
 
   reg valid5_q;
-  reg [JCAL_SLOPE_W+HIGH_W-1:0] product_high5_q;
-  reg [JCAL_SLOPE_W+SPLIT-1:0] product_low5_q;
+  reg [JCAL_SLOPE_W+PART_W-1:0] product_high5_q;
+  reg [JCAL_SLOPE_W+PART_W-1:0] product_mid5_q;
+  reg [JCAL_SLOPE_W+LOW_W-1:0] product_low5_q;
   reg [JCAL_OFS_W-1:0] offset5_q;
   reg calibrate5_q;
   reg sat5_q;
@@ -201,6 +206,7 @@ module amu_pus_jcal (
 
   always @(posedge clk_i) begin
     product_high5_q <= product_high;
+    product_mid5_q  <= product_mid;
     product_low5_q  <= product_low;
     offset5_q       <= offset4_q;
     calibrate5_q    <= calibrate4_q;
@@ -228,8 +234,9 @@ module amu_pus_jcal (
   // The rounding constant 2^17 sits in the bit below the offset. The bits
   // under 2^18 are the fraction that the floor drops.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [Y_W-1:0] y_round = {{(Y_W - JCAL_SLOPE_W - JET_SUM_W) {1'b0}}, product_high5_q, {SPLIT{1'b0}}}
-      + {{(Y_W - JCAL_SLOPE_W - SPLIT) {1'b0}}, product_low5_q}
+  wire [Y_W-1:0] y_round = {{(Y_W - JCAL_SLOPE_W - JET_SUM_W) {1'b0}}, product_high5_q, {HIGH_LSB{1'b0}}}
+      + {{(Y_W - JCAL_SLOPE_W - HIGH_LSB) {1'b0}}, product_mid5_q, {MID_LSB{1'b0}}}
+      + {{(Y_W - JCAL_SLOPE_W - LOW_W) {1'b0}}, product_low5_q}
       + {{(Y_W - JCAL_OFS_W - ROUND_LSB) {1'b0}}, offset5_q, 1'b1, {(ROUND_LSB - 1) {1'b0}}};
   /* verilator lint_on UNUSEDSIGNAL */
   wire over_limit = |y_round[Y_W-1:ROUND_LSB+CAND_ET_W];
