@@ -20,7 +20,7 @@ WRAPPER_SHAPES := \
 	amu_ram_1r1w:64:100 \
 	amu_ram_1r1w:200:64
 
-.PHONY: all lint test test-verilator elab synth-unit reconfig-long accuracy mutants formal clean
+.PHONY: all lint test test-verilator elab synth synth-unit reconfig-long accuracy mutants formal clean
 
 all: lint test elab
 
@@ -42,11 +42,12 @@ test-verilator:
 reconfig-long:
 	$(TEST_RUNNER) -j $(JOBS) --tests-file tests_long top
 
-# calibrated jet ET against a double-precision model, both builds
+# jet ET, ET, HT, missing ET and missing HT against a double-precision model, both builds
+ACCURACY_DUMPS := $(foreach build,large small,$(foreach test,accuracy sum_accuracy,build/test/top/$(build)/$(test).dump))
+
 accuracy:
-	$(TEST_RUNNER) -j $(JOBS) --only accuracy top
-	python3 dv/scripts/accuracy.py build/test/top/large/accuracy.dump
-	python3 dv/scripts/accuracy.py build/test/top/small/accuracy.dump
+	$(TEST_RUNNER) -j $(JOBS) --only accuracy,sum_accuracy top
+	@status=0; for dump in $(ACCURACY_DUMPS); do python3 dv/scripts/accuracy.py $$dump || status=1; done; exit $$status
 
 # every planted fault of dv/mutants/mutants.tsv
 mutants:
@@ -67,6 +68,10 @@ formal:
 
 elab:
 	$(ELAB_RUNNER) "$(WRAPPER_SHAPES)"
+
+# The whole of amu_top under syn/amu_top.sdc
+synth:
+	$(SYNTH_TOP_RUNNER) $(BUILD)
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [BUILD=large|small] [PARAMS='NAME=VALUE ...']"; exit 2; }
