@@ -57,7 +57,7 @@ module amu_dbg_axi_chk (
   else $error("amu_dbg: spy port ready or valid in reset");
 
   a_quiet_after_reset :
-  assert property (@(posedge clk_i) $rose(rst_ni) |-> !(s_axi_arready_o || s_axi_awready_o))
+  assert property (@(posedge clk_i) !rst_ni ##1 rst_ni |-> !(s_axi_arready_o || s_axi_awready_o))
   else $error("amu_dbg: spy port ready in the first cycle after reset");
 
   // HANDSHAKE STABILITY

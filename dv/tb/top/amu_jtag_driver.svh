@@ -76,6 +76,8 @@ class amu_jtag_driver;
       #(real'($urandom_range(0, stop_max_ns)));
   endtask
 
+  bit tck_fell = 1'b0;
+
   // One TCK period. TDO and its enable are taken before the rising edge.
   task clock(bit tms, bit tdi, output bit tdo);
     logic sampled;
@@ -86,7 +88,9 @@ class amu_jtag_driver;
     if (vif.trst_n !== 1'b1) state = TAP_RESET;
     sampled = vif.tdo;
     enabled = vif.tdo_oe;
-    if (state_known && check_oe) begin
+    // A reset asserted from time zero gives the TCK flops no edge until TCK
+    // runs, so TDO and its enable are checked from the first falling edge on.
+    if (state_known && check_oe && tck_fell) begin
       bit shifting = (state == TAP_SHIFT_DR || state == TAP_SHIFT_IR);
       if (enabled !== shifting)
         dbg_fail($sformatf("jtag: TDO enable %b in state %s", enabled, state.name()));
@@ -98,6 +102,7 @@ class amu_jtag_driver;
     if (vif.trst_n === 1'b1) state = tap_next(state, tms);
     #(half_ns);
     vif.tck = 1'b0;
+    tck_fell = 1'b1;
   endtask
 
   task move(bit tms);
