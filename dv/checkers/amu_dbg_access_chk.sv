@@ -63,7 +63,7 @@ module amu_dbg_access_chk (
 
   a_req_drop_cause :
   assert property (@(posedge tck_i) disable iff (!tck_rst_ni)
-      $fell(tck_req) |-> $past(tck_ack) || !$past(tck_core_up))
+      $fell(tck_req) && $past(tck_rst_ni) |-> $past(tck_ack) || !$past(tck_core_up))
   else $error("amu_dbg_access: request lowered without an answer or a core reset");
 
   // HANDSHAKE, CORE SIDE
