@@ -74,7 +74,7 @@ PY
   mutated=${new#*$'\t'}
   unit=$(basename "$file" .v | sed -E 's/^amu_([a-z]+).*/\1/')
   case $unit in
-    srt | jet | lnk | cfg) test="$unit" ;;
+    srt | jet | lnk | cfg | sum) test="$unit" ;;
     *) test="top" ;;
   esac
   printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$class" \
