@@ -482,7 +482,9 @@ module amu_cfg_chk (
   always_comb begin
     banked_queued = 1'b0;
     for (int entry = 0; entry <= QUEUE_DEPTH; entry++) begin
-      if (entry < int'(queue_count_q) && queue_model_q[entry][ENTRY_W-1-:CFGBUS_UNIT_W] != UNIT_LNK) begin
+      if (entry < int'(queue_count_q)
+          && queue_model_q[entry][ENTRY_W-1-:CFGBUS_UNIT_W] != UNIT_LNK
+          && int'(queue_model_q[entry][ENTRY_W-1-:CFGBUS_UNIT_W]) <= BANKED_LAST) begin
         banked_queued = 1'b1;
       end
     end
