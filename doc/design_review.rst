@@ -34,7 +34,7 @@ First review
    * - The missing-ET phase of an exactly cancelling vector was arbitrary in double precision, so the phase check could not pass.
      - serious
      - A zero vector reports bin 0, and the phase target applies from 4 LSB of magnitude.
-     - not built (energy sums)
+     - top/sum_accuracy with ``make accuracy``, sum/sum_cordic, model/model
    * - Latency counted from the latest allowed arrival left no margin when links lead by 16 cycles.
      - serious
      - Budget of 48 cycles from the fixed point, 39 used in the large build.
@@ -50,7 +50,7 @@ First review
    * - A toggle handshake across TCK and core replayed a JTAG write after a core reset.
      - serious
      - Four-phase handshake with each domain's reset state seen by the other.
-     - not built (debug plane)
+     - top/jtag_core_reset, top/jtag_tck_reset, top/jtag_stopped_reset
    * - A plateau round the whole φ ring gave no seed under a relative tie rule.
      - serious
      - Tie rule by row order and, in the centre row, by the following towers, with the closing plateau seeded at its highest φ.
@@ -58,7 +58,7 @@ First review
    * - A spy freeze stopped before the triggering event was written.
      - minor
      - A freeze names its event and each spy stops after that event.
-     - not built (spy buffers)
+     - top/spy_commit, top/spy_link_error, top/spy_freeze_between
    * - The sorter's running merge could not close a one- or two-cycle loop at 2.5 ns.
      - serious
      - Rank merge into two running lists for alternate rows.
@@ -70,7 +70,7 @@ First review
    * - Missing HT computed after the last row did not fit the budget.
      - minor
      - Products accumulated row by row.
-     - not built (energy sums)
+     - top/latency, top/sum_bank_switch
 
 Second review
 -------------
@@ -105,5 +105,5 @@ Second review
      - top/resync_in_frame
    * - A core reset while TCK was stopped let a raised JTAG request be performed again after reset.
      - serious
-     - The core answers a request found raised after its reset with an error, and takes a new one only after seeing the request line low. The rule is in the specification.
-     - not built (debug plane)
+     - The core answers a request found raised after its reset with an error, and takes a new one only after seeing the request line low.
+     - top/jtag_stopped_reset
