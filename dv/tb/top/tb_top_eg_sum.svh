@@ -114,6 +114,18 @@
     finish_test(20);
   endtask
 
+  // A plateau round the whole ring gives one cluster, at its highest φ
+  task automatic test_eg_plateau_ring();
+    amu_bank image = eg_bank(15'h1003, 1, 0, 7, 0);
+    clear_grid();
+    for (int phi = 0; phi < NUM_PHI; phi++) put_tower(10, phi, 7);
+    bring_up(image);
+    wait_slots(22);
+    expect_value("clusters", eg_count(latest()), 1);
+    expect_eg(latest(), 0, candidate(21, 10, 71, 0, 0));
+    finish_test(20);
+  endtask
+
   // Seed hadronic code at EG_HAD_MAX kept, one above dropped; other towers' codes ignored
   task automatic test_eg_had_max();
     amu_bank image = eg_bank(15'h1001, 1, 0, 3, 100);
@@ -604,7 +616,7 @@
 
   function automatic bit eg_sum_test(string name);
     case (name)
-      "eg_plateau_wrap", "eg_had_max", "eg_thresholds", "eg_et_bins", "eg_eta_edges",
+      "eg_plateau_wrap", "eg_plateau_ring", "eg_had_max", "eg_thresholds", "eg_et_bins", "eg_eta_edges",
           "eg_saturated_masked", "eg_bank_switch", "sum_saturated", "sum_overflow", "sum_ranges",
           "sum_ht_threshold", "sum_bank_switch", "sum_accuracy":
       return 1;
@@ -615,6 +627,7 @@
   task automatic run_eg_sum_test(string name);
     case (name)
       "eg_plateau_wrap": test_eg_plateau_wrap();
+      "eg_plateau_ring": test_eg_plateau_ring();
       "eg_had_max": test_eg_had_max();
       "eg_thresholds": test_eg_thresholds();
       "eg_et_bins": test_eg_et_bins();
