@@ -1174,7 +1174,8 @@ module tb_cfg;
       "slverr": begin
         automatic int unsigned bad[$] = '{
             'h024, 'h03C, 'h070, 'h0BC, 'h0F0, 'h3FC, 'h41C, 'h7FC, 'h80C + 16 * NUM_LINKS,
-            'hC0C, 'hC00 + 16 * NUM_LINKS, 'hFFC, 'h1058, 'h1FFC, 'h2000, 'h7FFC, 'h8024, 'h87FC
+            'hC0C, 'hC00 + 16 * NUM_LINKS, 'hFFC, 'h1058, 'h1FFC, 'h2000, 'h7FFC, 'h8024, 'h87FC,
+            'hB800, 'hBFFC, 'hF800, 'hFFFC
         };
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_cal_seg(NUM_ROWS, 0));
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tower_mask(0, 3));
