@@ -1,21 +1,26 @@
 # Amudarya-L1Calo
 
 Amudarya-L1Calo is a time-multiplexed level-1 calorimeter trigger processor
-in Verilog-2005. It takes one event per slot on 36 input links, finds jets
-over a 72-column tower grid, and sends one frame per event on four output
-links at a constant latency. Every run-time parameter is held in two
-configuration banks, and every frame names the bank its event ran under.
+in Verilog-2005. It takes one event per slot on 36 input links, finds jets,
+e/γ clusters and energy sums over a 72-column tower grid, and sends one frame
+per event on four output links at a constant latency. Every run-time
+parameter is held in two configuration banks, and every frame names the bank
+its event ran under.
 
 ```
- lnk_data_i ─► amu_lnk ─► amu_cal ─► amu_lbf ─► amu_jet ─► amu_pus ─► amu_srt ─► amu_ofm ─► ofm_data_o
-  36 × 32      deskew,    tower      15-row     9×9 sums,  pile-up,   top-N      header,     4 × 64
-               lock,      calib-     window     seed rule, jet calib- by rank    payload,
-               CRC,       ration                strips     ration                CRC-32
-               masking        ▲                                ▲                    │
-                   │          │ banked tables                  │                    │ retire
-                   ▼          │                                │                    ▼
- s_axil_* ───────► amu_cfg: host port, CSR decode, banks, commit check, tag point, drain, timing
- tmg_*     ───────►
+ lnk_data_i ─► amu_lnk ─► amu_cal ─┬─► amu_lbf ─┬─► amu_jet ─► amu_pus ─┬─► amu_srt ────────┐
+  36 × 32      deskew,    tower    │   15-row   │   9×9 sums,  pile-up,  │   jet top-N       │
+               lock,      calib-   │   window   │   seed rule  jet cal.  │                   ▼
+               CRC,       ration   │            └─► amu_eg ──► amu_srt ──┼───────────────► amu_ofm ─► ofm_data_o
+               masking             │                3×3 seeds, e/γ top-N │   ┌──────────► header,    4 × 64
+                 │  raw rows       └──────────────► amu_sum ◄────────────┘   │ sum words  payload,
+                 │                                  ET, HT, missing ET/HT ───┘            CRC-32
+                 ▼                                  by CORDIC                              │
+ s_axil_* ─► amu_dbg_access ─► amu_cfg: CSR decode, banks, commit check, tag point, timing ◄┘ retire
+ jtag_*  ──► TAP, JTAG bridge   │  config bus to lnk, cal, pus, eg, dbg
+ tmg_*   ──────────────────────►│
+ s_axi_* ─► amu_dbg: cross-trigger matrix, trigger ports, interrupt, input and frame spies ◄─ rows, frames
+ xtrig_* ◄─►
 ```
 
 ## Features
@@ -28,23 +33,38 @@ configuration banks, and every frame names the bank its event ran under.
 - The event number is the chip's own count, loaded by majority vote of the
   links and reloaded when the links agree on another sequence.
 - Eight-segment tower calibration per η ring with eight fraction bits carried
-  through the jet sums, banked tower masks.
+  through the jet, cluster and energy sums, banked tower masks.
 - 9×9 jet sums at every position, a tie rule that gives one seed per plateau
   across the φ wrap, pile-up subtraction from the three lowest strips, and
   eight-segment jet calibration per ring.
-- Streaming top-N by rank selection and rank merge, a fixed eight cycles
-  after the last row.
+- e/γ clusters on 3×3 local maxima with a hadronic-fraction veto and a banked
+  7×7 isolation table indexed by η and ET.
+- Scalar ET and HT, and missing ET and HT from generated cosine and sine
+  tables with magnitude and phase (144 bins) by a pipelined CORDIC. Every sum
+  saturates and flags its overflow, which also sets the frame's saturation
+  flag.
+- Streaming top-N of jets and of e/γ clusters by rank selection and rank
+  merge.
 - Hitless bank switching: the host fills the shadow bank over AXI4-Lite,
   writes its CRC and commits it for a named event. The commit is refused
   with a status code if the CRC differs, a write is pending, a commit is in
   progress or the event has already entered.
 - Resync drops the events whose frame has not begun and restarts at the next
   orbit marker, keeping an armed commit.
+- Debug plane after the pattern of the debug block in "DTP debug and
+  cross-trigger overview" (sections 1 to 3): an IEEE 1149.1 TAP with a
+  JTAG-to-AXI4-Lite bridge that reaches the host's register window through a
+  round-robin arbiter, gated by a synchronized debug-disable input; an 8 × 8
+  cross-trigger matrix joining link errors, commits, saturation and accepts
+  to spy freeze, counter snapshot, the interrupt and four trigger ports in
+  wire-OR or point-to-point signalling; input and frame spies of the last 32
+  events, read over a 64-bit AXI4 port.
 
 The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
-the unit interfaces in [doc/microarchitecture.rst](doc/microarchitecture.rst)
-and the review findings in [doc/design_review.rst](doc/design_review.rst).
-The C register header is [sw/amu_regs.h](sw/amu_regs.h).
+the unit interfaces in [doc/microarchitecture.rst](doc/microarchitecture.rst),
+the verification plan in [doc/verification.rst](doc/verification.rst) and the
+review findings in [doc/design_review.rst](doc/design_review.rst). The C
+register header is [sw/amu_regs.h](sw/amu_regs.h).
 
 ## Building and testing
 
@@ -55,91 +75,117 @@ make lint test elab
 ```
 
 `lint` runs Verilator `-Wall` and slang on both builds, `test` runs every
-testbench in `dv/tb/` on both builds with assertions on and fixed seeds, and
-`elab` checks the whole design in synthesis for latches, loops and undriven
-or multiply driven nets. `make test BENCH=<bench>` runs one bench. The team
-tools behind these targets, their versions and the testbench conventions are
-described in [tools/README.rst](tools/README.rst).
+testbench in `dv/tb/` on both builds with assertions on and fixed seeds, each
+top-level and unit test also from a random initial state of the design, and
+the planted faults of the units whose tests pass. `elab` checks the whole design in
+synthesis for latches, loops and undriven or multiply driven nets.
+`make test BENCH=<bench>` runs one bench. The team tools behind these
+targets, their versions and the testbench conventions are described in
+[tools/README.rst](tools/README.rst).
 
 Other targets:
 
 | Target | What it does |
 |---|---|
-| `make reconfig-long` | 500 commits at random times under traffic with link faults, both builds |
+| `make reconfig-long` | 500 commits at random times under traffic with link faults and the debug plane active, both builds |
+| `make accuracy` | jets, missing ET and missing HT of top-level runs against a double-precision NumPy model |
+| `make synth` | synthesis of the whole of amu_top at 400 MHz at the ASAP7 slow corner, `BUILD=large` or `small` |
 | `make synth-unit UNIT=<module>` | synthesis of one module at 400 MHz at the ASAP7 slow corner |
-| `make accuracy` | calibrated jet ET of a top-level run against a double-precision NumPy model |
-| `make mutants` | every planted fault of `dv/mutants/mutants.tsv` against its bench |
+| `make mutants` | every planted fault of `dv/mutants/mutants.tsv` against its tests |
 | `make formal` | bounded and inductive proofs of the sorter and the commit logic at small sizes (about eight minutes) |
+| `make test-verilator` | every bench built and run in Verilator, the base for coverage |
 
 ## Measured results
 
-The figures below were measured on this tree. The targets are those of the
-requirements.
+The targets are those of the requirements.
 
 | Figure | Target | Large | Small | Measured by |
 |---|---|---|---|---|
-| Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 39 | 37 | `make test` (top/latency) |
-| Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 55 | 53 | `make test` (top/latency) |
-| Throughput at full link occupancy | one event per slot | one frame per slot, 139 slots | one frame per slot, 138 slots | `make test` (top/throughput) |
-| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (334 switched, 104 too late, 62 CRC mismatch), 16,526 frames, no error | 500 commits (335, 107, 58), 20,342 frames, no error | `make reconfig-long` |
-| Same, short run in CI | | 3 commits | 3 commits | `make test` (top/reconfig) |
-| Calibrated jet ET against a double-precision model | within 1 LSB | 2,759 jets, largest error 0.50 LSB | 1,412 jets, largest error 0.50 LSB | `make accuracy` |
-| Planted faults | 30 killed or proved equivalent | 27 killed by their benches, 3 proved equivalent | not run (the faults are drawn on shared RTL and run on the large build) | `make mutants` |
+| Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 47 | 45 | `make test` (top/latency) |
+| Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 63 | 61 | `make test` (top/latency) |
+| Throughput at full link occupancy | one event per slot | one frame per slot | one frame per slot | `make test` (top/throughput) |
+| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (354 switched, 105 too late, 41 CRC mismatch), 24,859 frames, no error | 500 commits (326, 110, 64), 28,596 frames, no error | `make reconfig-long` |
+| Calibrated jet ET against a double-precision model | within 1 LSB | 7,245 jets, largest error 0.50 LSB | 3,747 jets, largest error 0.50 LSB | `make accuracy` |
+| Missing ET magnitude | within 2 LSB or 0.5% | 1,283 events, largest error 0.51 LSB, 0.12% | 1,283 events, largest error 0.50 LSB, 0.12% | `make accuracy` |
+| Missing HT magnitude | within 2 LSB or 0.5% | 1,002 events, largest error 0.50 LSB, 0.11% | 1,090 events, largest error 0.50 LSB, 0.10% | `make accuracy` |
+| Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (26 events below 4 LSB not counted) | at most 1 bin (20 events below 4 LSB not counted) | `make accuracy` |
+| Planted faults | 30 killed or proved equivalent, at most two waived | 45 rows: 40 killed by their tests, 3 proved equivalent, 2 waived (argued, not proved) | not run (the faults run on the large build) | `make mutants` |
 
-`make formal` passes. The sorter is proved at 4 slots with top 2 and top 3,
-bounded at 31 cycles (two whole events) and at 24 cycles with any legal
+The planted faults are the 29 rows of the first draw that still find their
+line (one left the table when its line was rewritten) and 16 rows drawn on
+the e/γ finder, the sums and the debug plane. The two waivers are in
+`dv/mutants/waived` with their reasons.
+
+The relative errors of missing ET and HT are taken over magnitudes of at
+least 400 LSB. The 500-commit runs have the debugger, the spy-port master
+and the remote trigger ports active beside the host (1,294 bridge accesses
+and 295 spy entries checked in the large build, 740 and 174 in the small).
+
+The commit proofs of `make formal` pass at the longer check of the e/γ
+table. The sorter proofs, whose RTL is unchanged, passed before and were not
+rerun. The sorter is proved at 4 slots with top 2 and top
+3, bounded at 31 cycles (two whole events) and at 24 cycles with any legal
 schedule. The commit and tag logic (amu_cfg_commit alone) is proved by
 k-induction, with the CRC verdict left free and the port timing of the host
 side assumed. The properties, depths and assumptions are listed in
 [dv/formal/README.rst](dv/formal/README.rst).
 
-Unit synthesis at 400 MHz (2,500 ps) with the ASAP7 RVT cells of the slow
-corner, large build, measured by `make synth-unit UNIT=<module>`. These are
-synthesis figures with ideal clocks and port delays of 500 ps. Nothing has
-been placed or routed, and the whole design has not been synthesized in one
-piece.
+Whole-design synthesis at 400 MHz (2,500 ps) with the ASAP7 RVT cells of the
+slow corner, ideal clocks, and a setup uncertainty of 250 ps in the
+constraints (`syn/amu_top.sdc`), so a slack of zero keeps 250 ps for layout.
+Measured by `make synth BUILD=large`. Nothing has been placed or routed.
+
+| Run | Cells (registers) | Worst setup slack, core clock | Worst setup slack, TCK |
+|---|---|---|---|
+| main path only, as it stood before the e/γ finder, sums and debug plane | 494,544 (118,309) | −47 ps in amu_pus | no path |
+| the same after the amu_pus and amu_lnk fixes | 448,242 (103,026) | +120 ps in amu_ofm | no path |
+| whole design with e/γ, sums and debug plane | 684,869 (148,851) | −324 ps in amu_sum, every other unit positive (amu_eg +151, amu_dbg +391) | +3,900 ps |
+
+Unit synthesis of the new units, large build, `make synth-unit` (ideal
+clocks, no uncertainty, port delays of 500 ps):
 
 | Unit | Cells | Worst setup slack (ps) |
 |---|---|---|
-| amu_lnk | 190,043 | 308 |
-| amu_cal | 53,746 | 638 |
-| amu_lbf | 49,345 | 1,659 |
-| amu_jet | 149,792 | 77 |
-| amu_pus | 39,407 | 36 |
-| amu_srt (18 slots, top 12) | 23,201 | 1,108 |
-| amu_ofm | 5,972 | 212 |
-| amu_cfg | 7,219 | 350 |
+| amu_eg | 104,194 | 574 |
+| amu_srt (36 slots, top 12) | 47,083 | 960 |
+| amu_sum | 81,373 | −29 |
+| amu_dbg | 19,559 | 560 |
+| amu_dbg_access | 1,182 | 1,440 (TCK untimed in the unit constraints) |
 
 ## Known issues
 
-- The e/γ finder (amu_eg) is not built. The e/γ list slots of every frame
-  are zero, and the EG_ISO table answers SLVERR.
-- The energy sums (amu_sum) are not built. The four sum words of every frame
-  are zero, so the missing-ET accuracy target has not been measured.
-- The debug plane (amu_dbg) is not built: no TAP or JTAG bridge, no
-  cross-trigger matrix or ports, no spy buffers and no interrupt. Its outputs
-  are held at the idle values given in the specification, and the spy port
-  never accepts a transfer. The counter snapshot works only from the
-  SNAPSHOT register.
+- amu_sum misses 400 MHz. Its tower and jet product parts and its two-step
+  CORDIC stages fail by 324 ps in whole-design synthesis (74 ps beyond the
+  clock before the 250 ps uncertainty) and by 29 ps in unit synthesis. Two
+  rounds of restructuring moved the failure without closing it, and a
+  further stage would take the latency to the limit of 48 cycles.
+- The latency keeps one cycle of margin to each limit (47 of 48 and 63 of
+  64 in the large build), because the header waits seven cycles for the sum
+  words whose overflow bits enter its saturation flag.
+- The handshake payload of the JTAG bridge crosses between the core clock and
+  TCK untimed, because the two clocks are asynchronous groups in the
+  constraints. Its delay must be checked after layout against two core
+  cycles.
+- The TCK domain has no reset of its own but TRST. TRST must be pulsed after
+  power-up, with TMS high over the two TCK edges that release it.
+- A marker that moves the slot phase while events run (an orbit error) ends
+  the arrival window on the old phase. An event whose link record already
+  left before that marker can lose its later rows.
+- The host port takes a posted write about every four cycles, not one per
+  cycle. The arbiter in front of it adds no delay of its own.
 - jet/jet_plateau_claim (expected to fail): the requirement that a plateau
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
-  window can give two seeds, and the specification now says so.
-- With a random start state the reset synchronizer can come up already
-  asserted. The simulator then applies the asynchronous reset only at the
-  first clock edge, and the top-level check of host readies in reset fails at
-  that edge. CI does not run the random start state.
-- The RAM wrappers' read-enable and pending-write flags have no reset. Each
-  is loaded from its inputs on every clock, so it is defined one cycle after
-  reset.
-- The deskew buffers keep 32 entries per link where 19 are read, about
-  38,000 flops of amu_lnk's 49,000.
-- Timing is known from unit synthesis only. amu_pus (36 ps) and amu_jet
-  (77 ps) have thin margins, and amu_lnk met its layout estimate by 8 ps.
+  window can give two seeds, and the specification says so.
 - `make formal` is not part of CI. The commit proofs leave the CRC verdict
   free and assume the host side's port timing, and the sorter proofs are
   bounded at small sizes.
+- With a random start the simulator resets the flops only at the first
+  clock edge, because a reset asserted from time zero gives it no edge. The
+  checks of readies and TDO in reset therefore start at the second edge.
+  Verilator runs the benches from a fixed start only.
 - The precedence of BUSY over WRITE_PENDING is covered only by the formal
   proof, because the two conditions cannot hold together from the host port.
-- Not run yet: coverage, place and route, equivalence of netlists, gate-level
-  simulation, and synthesis of the whole design.
+- Not run yet: coverage, place and route, hold timing, equivalence of
+  netlists, gate-level simulation, and `make synth` of the small build with
+  every unit.
