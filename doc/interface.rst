@@ -531,7 +531,7 @@ of 90° into the quadrant x₀ > 0, y₀ ≥ 0:
      - −y
      - x
 
-Then, with z₀ = 0, twelve vectoring steps i = 0 to 11 are taken. Each shift
+Then, with z₀ = 0, ten vectoring steps i = 0 to 9 are taken. Each shift
 ``>>`` is arithmetic, that is ⌊v / 2^i⌋.
 
 * If yᵢ ≥ 0: xᵢ₊₁ = xᵢ + (yᵢ >> i), yᵢ₊₁ = yᵢ − (xᵢ >> i), zᵢ₊₁ = zᵢ + Aᵢ.
@@ -553,8 +553,6 @@ Aᵢ is atan(2^−i) in units of 2.5° / 4096, rounded to the nearest integer.
      - 7
      - 8
      - 9
-     - 10
-     - 11
    * - Aᵢ
      - 73728
      - 43524
@@ -566,13 +564,12 @@ Aᵢ is atan(2^−i) in units of 2.5° / 4096, rounded to the nearest integer.
      - 733
      - 367
      - 183
-     - 92
-     - 46
 
-The magnitude is M = ⌊(x₁₂ × 636751 + 2^27) / 2^28⌋, where 636751 is
-2^20 divided by the gain of the twelve steps (1.6467602), rounded. The phase
-bin is 36q + ⌊z′ / 4096⌋ with z′ = min(max(z₁₂, 0), 147455), so the bin never
-leaves the quadrant.
+The magnitude is M = ⌊(x₁₀ × 636751 + 2^27) / 2^28⌋, where 636751 is
+2^20 divided by the gain of the ten steps (1.6467592), rounded. The phase
+bin is 36q + ⌊z′ / 4096⌋ with z′ = min(max(z₁₀, 0), 147455), so the bin never
+leaves the quadrant. After ten steps the angle left over is below 0.12°, far
+inside a phase bin of 2.5°.
 
 Sum words and overflow
 ^^^^^^^^^^^^^^^^^^^^^^
