@@ -470,9 +470,9 @@ package amu_model_pkg;
 
   // ENERGY SUMS
 
-  localparam integer VECTOR_STEPS = 12;
+  localparam integer VECTOR_STEPS = 10;
   localparam longint ATAN_STEP[VECTOR_STEPS] = '{
-      73728, 43524, 22997, 11674, 5859, 2933, 1467, 733, 367, 183, 92, 46
+      73728, 43524, 22997, 11674, 5859, 2933, 1467, 733, 367, 183
   };
   localparam longint GAIN_INVERSE = 636751;
   localparam longint PHASE_CLAMP = 147455;
