@@ -5,15 +5,6 @@ set tck_period 20000  ;# ps, 50 MHz
 create_clock -name clk_i -period $core_period [get_ports clk_i]
 create_clock -name jtag_tck_i -period $tck_period [get_ports jtag_tck_i]
 
-# TCK and the core clock have no phase relation. Every crossing between them
-# goes through a synchronizer or a handshake that is held stable across the
-# transfer, so no path between the two clocks is timed. The handshake payload
-# is then untimed too, and its delay must be checked after layout against two
-# core cycles.
-set_clock_groups -name core_tck -asynchronous \
-  -group [get_clocks clk_i] \
-  -group [get_clocks jtag_tck_i]
-
 # Room for clock skew, jitter and wires that layout adds, a tenth of each
 # period. Synthesis builds every path to meet the clock with this margin.
 set_clock_uncertainty -setup [expr {$core_period / 10}] [get_clocks clk_i]
@@ -63,6 +54,26 @@ set_input_delay -min $core_in_min -clock clk_i $async_inputs
 # The debug disable and the cross-trigger inputs come from pads with no
 # relation to either clock, and each enters through a two-flop synchronizer.
 set_false_path -from $async_inputs
+
+# TCK and the core clock have no phase relation. The request, the answer and
+# each side's reset state cross between them through two-flop synchronizers,
+# whose first stage may go metastable by design, so paths into it are false.
+set crossing_syncs [get_cells {u_dbg_access.u_cdc.*.chain_q[0]*}]
+set_false_path -to $crossing_syncs
+
+# The bridge payload (address, data, operation one way, answer the other) is
+# held stable from before its request or answer toggles until the other side
+# has taken it, at least two synchronizer cycles later. It is timed against
+# one core period, with clock latency ignored because the two trees have no
+# relation. The tools here take -ignore_clock_latency where other tools spell
+# the same bound -datapath_only. Hold between unrelated clocks is not a
+# meaningful check, since the handshake keeps the payload still.
+set_max_delay $core_period -ignore_clock_latency \
+  -from [get_clocks jtag_tck_i] -to [get_clocks clk_i]
+set_max_delay $core_period -ignore_clock_latency \
+  -from [get_clocks clk_i] -to [get_clocks jtag_tck_i]
+set_false_path -hold -from [get_clocks jtag_tck_i] -to [get_clocks clk_i]
+set_false_path -hold -from [get_clocks clk_i] -to [get_clocks jtag_tck_i]
 
 # Both resets are asserted asynchronously and reach the register reset pins
 # through nets that are buffered only in layout. Before placement those nets
