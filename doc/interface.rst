@@ -186,10 +186,50 @@ first crossing.
   exactly 3,564 crossing strobes after the previous marker. A marker that
   breaks either rule, other than the first after the sweep or after a
   resync, increments ORBIT_ERRORS. Every marker realigns the slot phase.
-  A marker that moves the phase ends every arrival window opened on the old
-  phase, and none of those windows starts an event.
+  A marker that moves the phase has the effects given under Orbit markers
+  that move the phase.
 * Each accept strobe increments ACCEPTS.
 * A resync strobe is described under Resync.
+
+Orbit markers that move the phase
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A marker sampled in cycle m moves the phase when the phase would not have
+wrapped to 0 in cycle m + 1 anyway. Below, the latest allowed arrivals of
+an event's words are those of its own slot (Arrival window), with the
+WINDOW value in force at the event's tag cycle.
+
+* **Cut.** An event whose tag cycle is at or before cycle m and whose
+  trailer's latest allowed arrival is after cycle m is cut. Its rows whose
+  latest allowed arrival is after cycle m read as zero towers on every
+  link, and its trailer CRC is not checked. The rows still pass on the
+  event's own schedule, so its frame is sent at its usual time with a
+  correct CRC and the rows cut flag (header word 1 bit 45). A marker in the
+  tag cycle therefore cuts rows 4 onwards, and a marker in the cycle of the
+  last row cuts the event with no row zeroed.
+* The cut makes no link errored and changes no mask. The event's error
+  record keeps its usual cycle and holds the errors found before the
+  marker. For every link the cut frame is not a good frame, so it restarts
+  the recovery count of a masked link.
+* A window opened on the old phase whose tag cycle would come after cycle
+  m starts no event. It takes no vote and leaves the reload pair of the
+  event count alone.
+* **Slot 0 starts no event.** The slot that begins in cycle m + 1 starts
+  no event, so that at least 14 empty cycles separate the rows of two
+  events for every WINDOW. It still uses up one event number. Its frames
+  take the number vote and the count advances by one as for an event, and
+  the vote counts in the reload rule, but no link is masked or errored by
+  its number check. The number is never tagged, so it is never entered,
+  and a commit named for it switches at the next event. EVENTS does not
+  count the slot.
+* The first marker after the bank-clear sweep is exempt from the rule
+  above, and the first event starts in the slot that begins at it. The
+  marker that restarts events after a resync is not exempt. When it moves
+  the phase, the restart comes in the slot after it.
+* A resync decides first. With a resync and a marker in the same cycle, or
+  a resync that drops a cut event later, the Resync rules apply. The cut
+  stands where it was made: the dropped frame counts in DROPPED and not in
+  ROWS_CUT, and the input spy keeps the cut flag.
 
 Input links
 -----------
@@ -576,10 +616,10 @@ Sum words and overflow
 
 The value of each sum word is the sum (ET, HT) or the magnitude M, limited
 to 0xFFFF. The overflow bit is set when the unlimited value exceeds 0xFFFF.
-An overflow is part of the event's saturation state: the header saturation
-flag, SATURATIONS and the cross-trigger saturation lane count an event in
-which some calibrated tower is saturated or some sum word has its overflow
-bit set.
+An overflow is part of the event's saturation state, which the CRC word of
+the frame carries (Output frames). SATURATIONS and the cross-trigger
+saturation lane count an event in which some calibrated tower is saturated
+or some sum word has its overflow bit set.
 
 Lists
 -----
@@ -640,10 +680,17 @@ with ``ofm_valid_o`` high. ``ofm_sof_o`` is high with word 0. Outside frames
    * - 2 to 1 + P
      - payload, P = 4 (large) or 2 (small)
    * - 2 + P
-     - CRC-32 of words 0 to 1 + P in bits 31:0, zero in bits 63:32
+     - CRC-32 of words 0 to 1 + P in bits 31:0, saturation in bit 32, zero in bits 63:33
 
 The CRC is the zlib CRC-32 of the frame's words taken as bytes, least
 significant byte first.
+
+The saturation bit of the CRC word is set when header word 0 bit 61 is set
+or some sum word of the event has its overflow bit set, and it is the same
+on all four links. The CRC does not cover it. A sink can check it against
+bit 61 and the overflow bits on the links that carry the sum words. The
+header does not wait for the sums, which are needed only for the last
+payload word.
 
 .. list-table:: Header word 0 (the same on every link)
    :header-rows: 1
@@ -661,7 +708,7 @@ significant byte first.
    * - 60
      - predicted: the event count was not loaded
    * - 61
-     - saturation: some calibrated tower of the event is saturated, or some sum word has its overflow bit set
+     - tower saturation: some calibrated tower of the event is saturated
    * - 62
      - link error: some input link is errored in this event
    * - 63
@@ -676,7 +723,9 @@ significant byte first.
      - masked input links of this event
    * - 44:36
      - errored bits of input links 9k to 9k + 8 (bit 36 + j is link 9k + j)
-   * - 63:45
+   * - 45
+     - rows cut: an orbit marker cut the event's rows (the same on every link)
+   * - 63:46
      - zero
 
 The payload is a sequence of 32-bit slots. Payload word p of output link k
@@ -815,12 +864,12 @@ Configuration and commit block
      - WO
      - 0
      - 0 write 1 to copy every counter into its snapshot (reads 0)
-   * - 0x040 to 0x06C
+   * - 0x040 to 0x070
      - counters, live
      - RO
      - 0
      - see below
-   * - 0x0C0 to 0x0EC
+   * - 0x0C0 to 0x0F0
      - counters, snapshot
      - RO
      - 0
@@ -864,10 +913,13 @@ Configuration and commit block
      - orbit markers out of place
    * - 0x28
      - SATURATIONS
-     - frames sent with the saturation flag
+     - frames sent with the saturation bit of the CRC word set
    * - 0x2C
      - DROPPED
      - events dropped by a resync
+   * - 0x30
+     - ROWS_CUT
+     - frames sent with the rows cut flag, counted at the CRC word
 
 Link block
 ~~~~~~~~~~
@@ -1107,7 +1159,9 @@ Resync
 A resync strobe sampled in cycle t has these effects:
 
 * No event is started from cycle t + 1 on until the slot that begins at the
-  next orbit marker.
+  next orbit marker, or the slot after it when that marker moves the phase
+  (Orbit markers that move the phase), because the rows of dropped events
+  still pass through the datapath.
 * Every event whose frame would begin after cycle t + 1 is dropped. Its
   frame is not sent, it counts in DROPPED, and it leaves the in-flight count
   at the time its CRC word would have been sent. A frame already begun is
@@ -1388,7 +1442,7 @@ one-cycle pulses.
      - commit: a bank switch (the tagged record of the switching event)
      - frame spy freeze
    * - 2
-     - saturation: the CRC word of a sent frame with the saturation flag
+     - saturation: the CRC word of a sent frame with its saturation bit set
      - counter snapshot, as a write of 1 to SNAPSHOT
    * - 3
      - accept: ``tmg_accept_i`` sampled high
@@ -1656,7 +1710,7 @@ A + 8i modulo 2^20, where A is ``araddr`` with bits 2:0 cleared.
    * - 0x00000 + 0x4000k + 0x3F08
      - record word 1: bits 35:0 masked links, bits 63:36 zero
    * - 0x00000 + 0x4000k + 0x3F10
-     - record word 2: bits 35:0 errored links, bits 63:36 zero
+     - record word 2: bits 35:0 errored links, bit 36 rows cut, bits 63:37 zero
    * - 0x80000 + 0x100k + 32w + 8l
      - frame spy entry k: frame word w (0 to OFM_FRAME_WORDS − 1) of output link l
 
