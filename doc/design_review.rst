@@ -107,3 +107,56 @@ Second review
      - serious
      - The core answers a request found raised after its reset with an error, and takes a new one only after seeing the request line low.
      - top/jtag_stopped_reset
+
+Review of the frame and orbit change
+------------------------------------
+
+The frame change (saturation state out of the header, so that the header no
+longer waits for the sums) and the rule for orbit markers that move the
+phase were reviewed before their RTL, on the specification and the proposed
+change alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - With the count loaded, a marker that moved the phase and a slot 0 that started no event left the count one behind the links. In the next slot every link failed the number check and was masked, and that frame carried the crossing ID of another slot.
+     - serious
+     - Slot 0 after such a marker uses up one event number. Its frames take the vote and the count advances, but its number check masks and errors no link, and the number is never entered.
+     - top/orbit_move_numbering, top/orbit_cut
+   * - The first marker after the bank-clear sweep almost always moves the phase, so the first event would have moved to slot 1, depending on when reset was released.
+     - serious
+     - The first marker after the sweep is exempt, and the first event starts in the slot that begins at it.
+     - top/sweep_first_marker
+   * - A resync dropped event D, and a marker that moved the phase four cycles later restarted events in slot 0, whose rows overlapped D's rows, which still pass through the datapath.
+     - serious
+     - The restart marker after a resync is not exempt. When it moves the phase the restart comes one slot later.
+     - top/resync_then_phase_marker
+   * - The saturation bit in the CRC word was said to be derivable from each frame, but the sum words sit on two of the four links only, and the bit was not said to be the same on every link.
+     - minor
+     - The bit is the same on all four links, and a sink checks it against header bit 61 and the overflow bits on the links that carry the sums.
+     - top/sum_overflow_crc_flag
+   * - The proposal expected a latency of about 40 cycles. The sums are still needed for the last payload word, so the frame can start at most five cycles earlier (three in the small build).
+     - minor
+     - The latency table gives the figures measured by the latency test, both builds, against the unchanged limits.
+     - top/latency
+   * - The proposed timing exception used an option that the timing tools here do not take.
+     - minor
+     - The payload is bounded by a maximum delay of one core period with clock latency ignored, and hold between the unrelated clocks is a false path.
+     - ``make synth`` (the run fails when a constraint is not read)
+   * - The input spy record had no bit for the cut flag, and its first word is written before a later marker is seen.
+     - minor
+     - Record word 2 bit 36 holds the flag, written with the error record.
+     - top/ispy_cut_record
+   * - A resync that dropped an already cut event left it open whether it counted as cut or dropped.
+     - minor
+     - The cut stands where it was made. The frame counts in DROPPED and not in ROWS_CUT, and the spy keeps the flag.
+     - top/cut_then_resync
+   * - A marker exactly in an event's tag cycle was both "a window of the old phase" that starts no event and an event tagged before the cut.
+     - minor
+     - A window of the old phase starts no event only when its tag cycle would come after the marker. A marker in the tag cycle tags the event and cuts rows 4 onwards.
+     - top/marker_in_tag_cycle
