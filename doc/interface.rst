@@ -1580,8 +1580,8 @@ the events it recorded last.
   It is frozen from cycle E + 2 (C + 2) of that event.
 * N is the latest or the one before the latest recorded event, and it has
   closed: the spy stops at once and is frozen from cycle t + 2. An event
-  still open then, or opening in cycle t + 1, is abandoned and its entry
-  holds no event.
+  still open then, or opening or closing in cycle t + 1, is abandoned and
+  its entry holds no event.
 * N is older: the spy stops at once on the latest complete event.
 
 A saturation thus stops the input spy on the event of the saturated frame,
@@ -1592,7 +1592,8 @@ later. A freeze request to a spy that is freezing or frozen is ignored.
 
 A SPY_CTRL re-arm bit in a write taken in cycle w makes the spy armed from
 cycle w + 2. Its entries are kept, writing goes on at the entry after the
-frozen one, and an event that opened before cycle w + 2 is not recorded. A
+last one opened (an abandoned entry counts as opened), and an event that
+opened before cycle w + 2 is not recorded. A
 beat read from cycle w + 1 on answers SLVERR.
 
 The status registers give the state, the entry of the event the spy
