@@ -149,13 +149,12 @@ localparam integer SUM_MET_ACC_W = SUM_COL_W + TRIG_W + PHI_W;  // X and Y of mi
 localparam integer SUM_MHT_ACC_W = CAND_ET_W + TRIG_W + ETA_W + 5;  // X and Y of missing HT
 localparam integer VEC_FRAC = 8;  // x and y in units of 1/256
 localparam integer VEC_W = 37;  // x and y of the vectoring steps
-localparam integer CORDIC_STEPS = 12;
-localparam integer CORDIC_STEPS_PER_STAGE = 2;
+localparam integer SUM_VECTOR_STEPS = 10;
 localparam integer ANGLE_FRAC = 12;  // z in units of 2.5 degrees / 4096
 localparam integer ANGLE_W = 19;
 localparam integer QUADRANT_BINS = SUM_PHASE_BINS / 4;
 localparam integer GAIN_FRAC = 20;
-localparam [GAIN_FRAC-1:0] CORDIC_GAIN_INV = 20'd636751;  // 2^20 / 1.6467602
+localparam [GAIN_FRAC-1:0] CORDIC_GAIN_INV = 20'd636751;  // 2^20 / 1.6467592
 
 // BANK TAG AND EVENT RECORD
 localparam integer CFG_ID_W = 15;
@@ -211,7 +210,7 @@ localparam integer SRT_DLY = 8;
 localparam integer OFM_PAYLOAD_LAG = 1;  // list valid to payload word 0 on the pins
 localparam integer PIPE_LIST_DLY = CAL_DLY + LBF_DLY + JET_DLY + PUS_DLY + SRT_DLY;
 localparam integer SUM_JET_LAG = LBF_DLY + JET_DLY + PUS_DLY;  // amu_cal row to amu_pus row
-localparam integer SUM_DLY = 13;  // last amu_pus row to the sum words
+localparam integer SUM_DLY = 16;  // last amu_pus row to the sum words
 
 // The header waits for the sum words, whose overflow bits enter its
 // saturation flag, so the frame starts this much later than the jet list allows.

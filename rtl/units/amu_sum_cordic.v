@@ -15,11 +15,19 @@ module amu_sum_cordic (
 
   `include "amu_defs.vh"
 
-  localparam integer STAGES = CORDIC_STEPS / CORDIC_STEPS_PER_STAGE;
-  localparam integer MAG_W = VEC_W - 1;  // x stays positive
-  localparam integer PRODUCT_W = MAG_W + GAIN_FRAC;
+  localparam integer LAST = SUM_VECTOR_STEPS - 1;
+  localparam integer PIPE = SUM_VECTOR_STEPS + 1;  // quadrant and steps, then the gain stage
+  localparam integer TURNS = 4;  // copies of the sign of y
+  localparam integer LOW_HALF = VEC_W / 2;
+  localparam integer GAIN_LOW_W = 13;
+  localparam integer GAIN_HIGH_W = 12;
+  localparam integer GAIN_IN_W = GAIN_LOW_W + GAIN_HIGH_W;  // a longer x always overflows
+  localparam integer LOW_PRODUCT_W = GAIN_LOW_W + GAIN_FRAC;
+  localparam integer HIGH_PRODUCT_W = GAIN_HIGH_W + GAIN_FRAC;
   localparam integer ROUND_SHIFT = GAIN_FRAC + VEC_FRAC;
-  localparam [PRODUCT_W-1:0] ROUND_HALF = 1 << (ROUND_SHIFT - 1);
+  localparam integer UPPER_SHIFT = ROUND_SHIFT - GAIN_LOW_W;
+  localparam integer MAGNITUDE_W = HIGH_PRODUCT_W - UPPER_SHIFT;
+  localparam [LOW_PRODUCT_W-1:0] ROUND_HALF = 1 << (ROUND_SHIFT - 1);
   localparam integer QUADRANT_ANGLE = QUADRANT_BINS << ANGLE_FRAC;
   localparam integer ANGLE_TOP_VALUE = QUADRANT_ANGLE - 1;
   localparam [ANGLE_W-1:0] ANGLE_TOP = ANGLE_TOP_VALUE[ANGLE_W-1:0];
@@ -27,9 +35,7 @@ module amu_sum_cordic (
   localparam [SUM_PHASE_W-1:0] BINS_PER_QUADRANT = QUADRANT_BINS[SUM_PHASE_W-1:0];
 
   // atan(2^-i) in units of 2.5 degrees / 4096, step 0 in the lowest bits
-  localparam [CORDIC_STEPS*ANGLE_W-1:0] ATAN_TABLE = {
-    19'd46,
-    19'd92,
+  localparam [SUM_VECTOR_STEPS*ANGLE_W-1:0] ATAN_TABLE = {
     19'd183,
     19'd367,
     19'd733,
@@ -54,163 +60,179 @@ module amu_sum_cordic (
   output wire [SUM_PHASE_W-1:0] out_phase_o;
   output wire out_overflow_o;
 
-  // QUADRANT
-  // The vector is turned by a multiple of 90 degrees so that x > 0 and y >= 0.
+  // QUADRANT AND STEP 0
+  // The turned vector has y >= 0, so step 0 always adds y to x. Its results
+  // are sums and differences of the input x and y, which are all formed at
+  // once and picked by the quadrant, so that one adder lies on each path.
   wire signed [VEC_W-1:0] x_in = in_x_i;
   wire signed [VEC_W-1:0] y_in = in_y_i;
-  wire signed [VEC_W-1:0] x_neg = -x_in;
-  wire signed [VEC_W-1:0] y_neg = -y_in;
+  wire signed [VEC_W-1:0] sum_xy = x_in + y_in;
+  wire signed [VEC_W-1:0] sum_neg = -x_in - y_in;
+  wire signed [VEC_W-1:0] diff_xy = x_in - y_in;
+  wire signed [VEC_W-1:0] diff_neg = y_in - x_in;
   wire x_below = x_in[VEC_W-1];
   wire y_below = y_in[VEC_W-1];
   wire x_zero = x_in == {VEC_W{1'b0}};
   wire y_zero = y_in == {VEC_W{1'b0}};
   reg [1:0] quadrant;
-  reg signed [VEC_W-1:0] x_start;
-  reg signed [VEC_W-1:0] y_start;
+  reg signed [VEC_W-1:0] x_first;
+  reg signed [VEC_W-1:0] y_first;
 
   always @(*) begin
     if ((x_below || x_zero) && !y_below && !y_zero) begin
       quadrant = 2'd1;
-      x_start  = y_in;
-      y_start  = x_neg;
+      x_first  = diff_neg;
+      y_first  = sum_neg;
     end else if (x_below && (y_below || y_zero)) begin
       quadrant = 2'd2;
-      x_start  = x_neg;
-      y_start  = y_neg;
+      x_first  = sum_neg;
+      y_first  = diff_xy;
     end else if (!x_below && y_below) begin
       quadrant = 2'd3;
-      x_start  = y_neg;
-      y_start  = x_in;
+      x_first  = diff_xy;
+      y_first  = sum_xy;
     end else begin
       quadrant = 2'd0;
-      x_start  = x_in;
-      y_start  = y_in;
+      x_first  = sum_xy;
+      y_first  = diff_neg;
     end
   end
 
-  // VECTORING STAGES
-  // Slice 0 is the quadrant register, slice s + 1 the output of stage s.
-  // The last stage's y and the sign of x (never set) are not read.
+  // VECTORING STEPS 1 TO 9
+  // Slice i holds the vector after step i. The last slice's y and turns and
+  // the sign of x (never set) are not read. The sign of y is also held in
+  // TURNS registers, each of which picks one quarter of the next step's
+  // results. This keeps the load of each low, and it keeps the two turns as
+  // separate adders with the choice after them.
   /* verilator lint_off UNUSEDSIGNAL */
-  reg [(STAGES+1)*VEC_W-1:0] stage_x_q;
-  reg [(STAGES+1)*VEC_W-1:0] stage_y_q;
+  reg [  SUM_VECTOR_STEPS*VEC_W-1:0] stage_x_q;
+  reg [  SUM_VECTOR_STEPS*VEC_W-1:0] stage_y_q;
+  reg [  SUM_VECTOR_STEPS*TURNS-1:0] stage_turn_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [(STAGES+1)*ANGLE_W-1:0] stage_z_q;
-  reg [STAGES+1:0] stage_valid_q;
-  reg [STAGES+1:0] stage_tag_q;
-  reg [STAGES+1:0] stage_zero_q;
-  reg [2*(STAGES+1)-1:0] stage_quadrant_q;
-  wire [CORDIC_STEPS*VEC_W-1:0] step_x;  // slice i after step i
-  wire [CORDIC_STEPS*VEC_W-1:0] step_y;
-  wire [CORDIC_STEPS*ANGLE_W-1:0] step_z;
-  integer stage;
+  reg [SUM_VECTOR_STEPS*ANGLE_W-1:0] stage_z_q;
+
+  always @(posedge clk_i) begin
+    stage_x_q[0+:VEC_W] <= x_first;
+    stage_y_q[0+:VEC_W] <= y_first;
+    stage_turn_q[0+:TURNS] <= {TURNS{y_first[VEC_W-1]}};
+    stage_z_q[0+:ANGLE_W] <= ATAN_TABLE[0+:ANGLE_W];
+  end
 
   genvar step;
   generate
-    for (step = 0; step < CORDIC_STEPS; step = step + 1) begin : g_step
-      localparam integer STAGE = step / CORDIC_STEPS_PER_STAGE;
-      wire signed [  VEC_W-1:0] x_now;
-      wire signed [  VEC_W-1:0] y_now;
-      wire signed [ANGLE_W-1:0] z_now;
-
-      if (step % CORDIC_STEPS_PER_STAGE == 0) begin : g_registered
-        assign x_now = stage_x_q[STAGE*VEC_W+:VEC_W];
-        assign y_now = stage_y_q[STAGE*VEC_W+:VEC_W];
-        assign z_now = stage_z_q[STAGE*ANGLE_W+:ANGLE_W];
-      end else begin : g_chained
-        assign x_now = step_x[(step-1)*VEC_W+:VEC_W];
-        assign y_now = step_y[(step-1)*VEC_W+:VEC_W];
-        assign z_now = step_z[(step-1)*ANGLE_W+:ANGLE_W];
-      end
-
+    for (step = 1; step < SUM_VECTOR_STEPS; step = step + 1) begin : g_step
+      wire signed [VEC_W-1:0] x_now = stage_x_q[(step-1)*VEC_W+:VEC_W];
+      wire signed [VEC_W-1:0] y_now = stage_y_q[(step-1)*VEC_W+:VEC_W];
+      wire signed [ANGLE_W-1:0] z_now = stage_z_q[(step-1)*ANGLE_W+:ANGLE_W];
+      wire [TURNS-1:0] turn_up = stage_turn_q[(step-1)*TURNS+:TURNS];
       wire signed [VEC_W-1:0] x_shifted = x_now >>> step;
       wire signed [VEC_W-1:0] y_shifted = y_now >>> step;
       wire signed [ANGLE_W-1:0] angle = ATAN_TABLE[step*ANGLE_W+:ANGLE_W];
-      wire turn_up = y_now[VEC_W-1];
 
-      // Both turns are formed and one is picked by the sign, which comes last.
       wire signed [VEC_W-1:0] x_up = x_now - y_shifted;
       wire signed [VEC_W-1:0] x_down = x_now + y_shifted;
       wire signed [VEC_W-1:0] y_up = y_now + x_shifted;
       wire signed [VEC_W-1:0] y_down = y_now - x_shifted;
       wire signed [ANGLE_W-1:0] z_up = z_now - angle;
       wire signed [ANGLE_W-1:0] z_down = z_now + angle;
+      wire [VEC_W-1:0] x_next;
+      wire [VEC_W-1:0] y_next;
 
-      assign step_x[step*VEC_W+:VEC_W] = turn_up ? x_up : x_down;
-      assign step_y[step*VEC_W+:VEC_W] = turn_up ? y_up : y_down;
-      assign step_z[step*ANGLE_W+:ANGLE_W] = turn_up ? z_up : z_down;
+      assign x_next[LOW_HALF-1:0] = turn_up[0] ? x_up[LOW_HALF-1:0] : x_down[LOW_HALF-1:0];
+      assign x_next[VEC_W-1:LOW_HALF] = turn_up[1] ? x_up[VEC_W-1:LOW_HALF]
+          : x_down[VEC_W-1:LOW_HALF];
+      assign y_next[LOW_HALF-1:0] = turn_up[2] ? y_up[LOW_HALF-1:0] : y_down[LOW_HALF-1:0];
+      assign y_next[VEC_W-1:LOW_HALF] = turn_up[3] ? y_up[VEC_W-1:LOW_HALF]
+          : y_down[VEC_W-1:LOW_HALF];
+
+      always @(posedge clk_i) begin
+        stage_x_q[step*VEC_W+:VEC_W] <= x_next;
+        stage_y_q[step*VEC_W+:VEC_W] <= y_next;
+        stage_turn_q[step*TURNS+:TURNS] <= {TURNS{y_next[VEC_W-1]}};
+        stage_z_q[step*ANGLE_W+:ANGLE_W] <= turn_up[3] ? z_up : z_down;
+      end
     end
   endgenerate
 
-  always @(posedge clk_i) begin
-    stage_x_q[0+:VEC_W]   <= x_start;
-    stage_y_q[0+:VEC_W]   <= y_start;
-    stage_z_q[0+:ANGLE_W] <= {ANGLE_W{1'b0}};
-    for (stage = 1; stage <= STAGES; stage = stage + 1) begin
-      stage_x_q[stage*VEC_W+:VEC_W] <= step_x[(stage*CORDIC_STEPS_PER_STAGE-1)*VEC_W+:VEC_W];
-      stage_y_q[stage*VEC_W+:VEC_W] <= step_y[(stage*CORDIC_STEPS_PER_STAGE-1)*VEC_W+:VEC_W];
-      stage_z_q[stage*ANGLE_W+:ANGLE_W] <= step_z[(stage*CORDIC_STEPS_PER_STAGE-1)*ANGLE_W+:ANGLE_W];
+  // PIPELINE CONTROL
+  // Bit i of each pipe goes with the vector after step i, the last bit with
+  // the gain stage.
+  reg [  PIPE-1:0] stage_valid_q;
+  reg [  PIPE-1:0] stage_tag_q;
+  reg [  PIPE-1:0] stage_zero_q;
+  reg [2*PIPE-1:0] stage_quadrant_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= {PIPE{1'b0}};
+      stage_tag_q <= {PIPE{1'b0}};
+      stage_zero_q <= {PIPE{1'b0}};
+      stage_quadrant_q <= {(2 * PIPE) {1'b0}};
+    end else begin
+      stage_valid_q <= {stage_valid_q[PIPE-2:0], in_valid_i};
+      stage_tag_q <= {stage_tag_q[PIPE-2:0], in_tag_i};
+      stage_zero_q <= {stage_zero_q[PIPE-2:0], x_zero && y_zero};
+      stage_quadrant_q <= {stage_quadrant_q[2*PIPE-3:0], quadrant};
     end
   end
 
-  // GAIN AND PHASE BIN
-  wire [MAG_W-1:0] x_final = stage_x_q[STAGES*VEC_W+:MAG_W];
-  wire signed [ANGLE_W-1:0] z_final = stage_z_q[STAGES*ANGLE_W+:ANGLE_W];
-  wire [1:0] final_quadrant = stage_quadrant_q[2*STAGES+:2];
-  // The limit keeps z' positive and below the quadrant's top, and the rounding
-  // drops the product's fraction bits.
+  // GAIN PRODUCTS AND PHASE LIMIT
+  // The gain is applied to the low and high parts of x apart, with the
+  // rounding half in the low product. An x longer than GAIN_IN_W bits gives a
+  // magnitude above 0xFFFF whatever its low bits. Only the bin bits of the
+  // limited angle are kept.
   /* verilator lint_off UNUSEDSIGNAL */
+  wire [VEC_W-1:0] x_last = stage_x_q[LAST*VEC_W+:VEC_W];
   reg [ANGLE_W-1:0] z_limited;
-  reg [PRODUCT_W-1:0] gain_product_q;
+  reg [LOW_PRODUCT_W-1:0] low_product_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [SUM_PHASE_W-1:0] gain_phase_q;
+  wire signed [ANGLE_W-1:0] z_last = stage_z_q[LAST*ANGLE_W+:ANGLE_W];
+  wire [GAIN_LOW_W-1:0] x_low = x_last[GAIN_LOW_W-1:0];
+  wire [GAIN_HIGH_W-1:0] x_high = x_last[GAIN_IN_W-1:GAIN_LOW_W];
+  wire x_long = |x_last[VEC_W-2:GAIN_IN_W];
+  reg [HIGH_PRODUCT_W-1:0] high_product_q;
+  reg x_long_q;
+  reg [BIN_W-1:0] bin_q;
 
   always @(*) begin
-    if (z_final[ANGLE_W-1]) begin
+    if (z_last[ANGLE_W-1]) begin
       z_limited = {ANGLE_W{1'b0}};
-    end else if (z_final > $signed(ANGLE_TOP)) begin
+    end else if (z_last > $signed(ANGLE_TOP)) begin
       z_limited = ANGLE_TOP;
     end else begin
-      z_limited = z_final;
+      z_limited = z_last;
     end
   end
 
-  wire [BIN_W-1:0] quadrant_bin = z_limited[ANGLE_FRAC+:BIN_W];
-  wire [SUM_PHASE_W-1:0] phase_bin = {{(SUM_PHASE_W - 2) {1'b0}}, final_quadrant} * BINS_PER_QUADRANT
-      + {{(SUM_PHASE_W - BIN_W) {1'b0}}, quadrant_bin};
-
   always @(posedge clk_i) begin
-    gain_product_q <= x_final * CORDIC_GAIN_INV + ROUND_HALF;
-    gain_phase_q   <= phase_bin;
+    low_product_q  <= x_low * CORDIC_GAIN_INV + ROUND_HALF;
+    high_product_q <= x_high * CORDIC_GAIN_INV;
+    x_long_q       <= x_long;
+    bin_q          <= z_limited[ANGLE_FRAC+:BIN_W];
   end
 
-  // ROUNDED MAGNITUDE
+  // ROUNDED MAGNITUDE AND PHASE BIN
   // The result is left unregistered, because the caller loads it into the
-  // register of its own sum.
-  wire [PRODUCT_W-ROUND_SHIFT-1:0] magnitude = gain_product_q[PRODUCT_W-1:ROUND_SHIFT];
-  wire magnitude_over = |magnitude[PRODUCT_W-ROUND_SHIFT-1:SUM_VAL_W];
-  wire result_zero = stage_zero_q[STAGES+1];
+  // register of its own sum. The low bits of the sum carry nothing out.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [HIGH_PRODUCT_W-1:0] upper = high_product_q
+      + {{(HIGH_PRODUCT_W - LOW_PRODUCT_W + GAIN_LOW_W) {1'b0}},
+         low_product_q[LOW_PRODUCT_W-1:GAIN_LOW_W]};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MAGNITUDE_W-1:0] magnitude = upper[HIGH_PRODUCT_W-1:UPPER_SHIFT];
+  wire magnitude_over = x_long_q || magnitude[MAGNITUDE_W-1];
+  wire [SUM_PHASE_W-1:0] last_quadrant = {
+    {(SUM_PHASE_W - 2) {1'b0}}, stage_quadrant_q[2*PIPE-1-:2]
+  };
+  wire [SUM_PHASE_W-1:0] quadrant_base = last_quadrant * BINS_PER_QUADRANT;
+  wire [SUM_PHASE_W-1:0] phase_bin = quadrant_base + {{(SUM_PHASE_W - BIN_W) {1'b0}}, bin_q};
+  wire result_zero = stage_zero_q[PIPE-1];
 
-  assign out_valid_o = stage_valid_q[STAGES+1];
-  assign out_tag_o = stage_tag_q[STAGES+1];
+  assign out_valid_o = stage_valid_q[PIPE-1];
+  assign out_tag_o = stage_tag_q[PIPE-1];
   assign out_overflow_o = magnitude_over && !result_zero;
   assign out_value_o = result_zero ? {SUM_VAL_W{1'b0}}
       : magnitude_over ? SUM_VAL_MAX : magnitude[SUM_VAL_W-1:0];
-  assign out_phase_o = result_zero ? {SUM_PHASE_W{1'b0}} : gain_phase_q;
-
-  // PIPELINE CONTROL
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_valid_q <= {(STAGES + 2) {1'b0}};
-      stage_tag_q <= {(STAGES + 2) {1'b0}};
-      stage_zero_q <= {(STAGES + 2) {1'b0}};
-      stage_quadrant_q <= {(2 * (STAGES + 1)) {1'b0}};
-    end else begin
-      stage_valid_q <= {stage_valid_q[STAGES:0], in_valid_i};
-      stage_tag_q <= {stage_tag_q[STAGES:0], in_tag_i};
-      stage_zero_q <= {stage_zero_q[STAGES:0], x_zero && y_zero};
-      stage_quadrant_q <= {stage_quadrant_q[2*STAGES-1:0], quadrant};
-    end
-  end
+  assign out_phase_o = result_zero ? {SUM_PHASE_W{1'b0}} : phase_bin;
 
 endmodule
