@@ -22,7 +22,7 @@ module amu_sum_chk (
 
   localparam int POLAR_DLY = SUM_VECTOR_STEPS + 1;  // vector in to magnitude and phase out
   localparam int TOWER_VEC_DLY = 14;  // last calibrated row to the missing-ET vector
-  localparam int JET_VEC_DLY = 4;  // last jet row to the missing-HT vector
+  localparam int JET_VEC_DLY = 6;  // last jet row to the missing-HT vector
   localparam int MET_TO_SUM = SUM_JET_LAG + JET_VEC_DLY + 1 - TOWER_VEC_DLY;
 
   logic in_reset;

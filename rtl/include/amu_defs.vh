@@ -210,7 +210,7 @@ localparam integer SRT_DLY = 8;
 localparam integer OFM_PAYLOAD_LAG = 1;  // list valid to payload word 0 on the pins
 localparam integer PIPE_LIST_DLY = CAL_DLY + LBF_DLY + JET_DLY + PUS_DLY + SRT_DLY;
 localparam integer SUM_JET_LAG = LBF_DLY + JET_DLY + PUS_DLY;  // amu_cal row to amu_pus row
-localparam integer SUM_DLY = 16;  // last amu_pus row to the sum words
+localparam integer SUM_DLY = 18;  // last amu_pus row to the sum words
 
 // The header waits for the sum words, whose overflow bits enter its
 // saturation flag, so the frame starts this much later than the jet list allows.
