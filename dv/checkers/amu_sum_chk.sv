@@ -12,6 +12,10 @@ module amu_sum_chk (
     input logic [5:0] pus_row_eta_i,
     input logic met_valid,
     input logic mht_valid,
+    input logic [36:0] met_x,
+    input logic [36:0] met_y,
+    input logic [36:0] mht_x,
+    input logic [36:0] mht_y,
     input logic polar_valid,
     input logic polar_is_mht,
     input logic sum_valid_o,
@@ -21,7 +25,7 @@ module amu_sum_chk (
   `include "amu_defs.vh"
 
   localparam int POLAR_DLY = SUM_VECTOR_STEPS + 1;  // vector in to magnitude and phase out
-  localparam int TOWER_VEC_DLY = 14;  // last calibrated row to the missing-ET vector
+  localparam int TOWER_VEC_DLY = 16;  // last calibrated row to the missing-ET vector
   localparam int JET_VEC_DLY = 6;  // last jet row to the missing-HT vector
   localparam int MET_TO_SUM = SUM_JET_LAG + JET_VEC_DLY + 1 - TOWER_VEC_DLY;
 
@@ -59,6 +63,17 @@ module amu_sum_chk (
   a_one_vector :
   assert property (@(posedge clk_i) disable iff (in_reset) !(met_valid && mht_valid))
   else $error("amu_sum: both missing vectors in one cycle");
+
+  // The two vectors are merged by an OR, so each is zero outside its cycle.
+  a_met_idle_zero :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      !met_valid |-> met_x == '0 && met_y == '0)
+  else $error("amu_sum: missing-ET vector not zero outside its cycle");
+
+  a_mht_idle_zero :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      !mht_valid |-> mht_x == '0 && mht_y == '0)
+  else $error("amu_sum: missing-HT vector not zero outside its cycle");
 
   a_polar_delay :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -109,7 +109,8 @@ module amu_sum (
   );
 
   // MAGNITUDE AND PHASE
-  // Missing ET and missing HT of one event never enter in the same cycle.
+  // Missing ET and missing HT of one event never enter in the same cycle, and
+  // each vector is zero outside its valid cycle, so an OR picks the one.
   wire polar_valid;
   wire polar_is_mht;
   wire [SUM_VAL_W-1:0] polar_value;
@@ -121,8 +122,8 @@ module amu_sum (
       .rst_ni        (rst_ni),
       .in_valid_i    (met_valid | mht_valid),
       .in_tag_i      (mht_valid),
-      .in_x_i        (mht_valid ? mht_x : met_x),
-      .in_y_i        (mht_valid ? mht_y : met_y),
+      .in_x_i        (met_x | mht_x),
+      .in_y_i        (met_y | mht_y),
       .out_valid_o   (polar_valid),
       .out_tag_o     (polar_is_mht),
       .out_value_o   (polar_value),

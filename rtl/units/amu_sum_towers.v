@@ -26,8 +26,16 @@ module amu_sum_towers (
   localparam integer MET_VEC_W = SUM_MET_ACC_W - MET_SHIFT;
   localparam integer PART_W = 8;
   localparam integer PARTS = SUM_COL_W / PART_W;
-  localparam integer PRODUCT_W = PART_W + TRIG_W;  // part of a column by a coefficient
-  localparam integer PART_SUM_W = PRODUCT_W + GROUP_SHIFT;
+  localparam integer COEF_LOW_W = 13;
+  localparam integer COEF_HIGH_W = TRIG_W - COEF_LOW_W;
+  localparam integer KINDS = 2;  // low and high part of the coefficient
+  localparam integer PRODUCT_W = PART_W + COEF_LOW_W + 1;
+  localparam integer HALVES = 2;
+  localparam integer HALF_MEMBERS = SUM_COL_GROUP / HALVES;
+  localparam integer HALF_SHIFT = GROUP_SHIFT - 1;  // bits added by the members of a half
+  localparam integer HALF_SUM_W = PRODUCT_W + HALF_SHIFT;
+  localparam integer HALF_COL_W = SUM_COL_W + HALF_SHIFT;
+  localparam integer PART_SUM_W = PART_W + TRIG_W + GROUP_SHIFT;
   localparam integer GROUP_PRODUCT_W = SUM_COL_W + TRIG_W + GROUP_SHIFT;
   localparam integer PART_TO_GROUP = GROUP_PRODUCT_W - PART_SUM_W;
   localparam integer GROUP_COL_W = SUM_COL_W + GROUP_SHIFT;
@@ -56,20 +64,46 @@ module amu_sum_towers (
   wire [ETA_W-1:0] range_last = range[SUM_RANGE_W-1:ETA_W];
   wire row_taken = row_valid_i && row_eta_i >= range_first && row_eta_i <= range_last;
 
-  // COLUMN SUMS
-  // After the last row the columns move down by one group a cycle, so the
-  // products always read columns 0 to SUM_COL_GROUP - 1.
-  reg [SUM_COL_W-1:0] column_q[0:NUM_PHI-1];
-  reg read_busy_q;
-  reg [STEP_W-1:0] read_step_q;
+  // ROW REGISTER
+  // The towers of a row out of range are zeroed here, so that the column
+  // sums see no range logic.
+  reg row_valid_q;
+  reg row_first_q;
+  reg row_last_q;
+  reg [CAL_ET_W-1:0] row_et_q[0:NUM_PHI-1];
   integer phi;
 
   always @(posedge clk_i) begin
     for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin
-      if (row_valid_i) begin
-        column_q[phi] <= (row_first_i ? {SUM_COL_W{1'b0}} : column_q[phi])
-            + (row_taken ? {{ETA_W{1'b0}}, row_data_i[phi*CTW_W+CTW_ET_LSB+:CAL_ET_W]}
-            : {SUM_COL_W{1'b0}});
+      row_et_q[phi] <= row_taken ? row_data_i[phi*CTW_W+CTW_ET_LSB+:CAL_ET_W] : {CAL_ET_W{1'b0}};
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_valid_q <= 1'b0;
+      row_first_q <= 1'b0;
+      row_last_q  <= 1'b0;
+    end else begin
+      row_valid_q <= row_valid_i;
+      row_first_q <= row_valid_i && row_first_i;
+      row_last_q  <= row_valid_i && row_last_i;
+    end
+  end
+
+  // COLUMN SUMS
+  // After the last row the columns move down by one group a cycle, so the
+  // products always read columns 0 to SUM_COL_GROUP - 1. The first row is
+  // chosen after the adder, which keeps its wide select off the carry chain.
+  reg [SUM_COL_W-1:0] column_q[0:NUM_PHI-1];
+  reg read_busy_q;
+  reg [STEP_W-1:0] read_step_q;
+
+  always @(posedge clk_i) begin
+    for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin
+      if (row_valid_q) begin
+        column_q[phi] <= row_first_q ? {{ETA_W{1'b0}}, row_et_q[phi]}
+            : column_q[phi] + {{ETA_W{1'b0}}, row_et_q[phi]};
       end else if (read_busy_q && phi < NUM_PHI - SUM_COL_GROUP) begin
         column_q[phi] <= column_q[phi+SUM_COL_GROUP];
       end
@@ -80,7 +114,7 @@ module amu_sum_towers (
     if (!rst_ni) begin
       read_busy_q <= 1'b0;
       read_step_q <= {STEP_W{1'b0}};
-    end else if (row_valid_i && row_last_i) begin
+    end else if (row_last_q) begin
       read_busy_q <= 1'b1;
       read_step_q <= {STEP_W{1'b0}};
     end else if (read_busy_q) begin
@@ -98,11 +132,12 @@ module amu_sum_towers (
   reg [TRIG_W-1:0] coef_sin_q[0:SUM_COL_GROUP-1];
 
   // STAGE 1: PART PRODUCTS
-  // Each column sum is cut into PARTS parts of PART_W bits, and each part is
-  // multiplied on its own to fit the cycle. The parts are added back in
-  // stage 3.
-  reg signed [PRODUCT_W-1:0] part_cos_q[0:SUM_COL_GROUP*PARTS-1];
-  reg signed [PRODUCT_W-1:0] part_sin_q[0:SUM_COL_GROUP*PARTS-1];
+  // Each column sum is cut into PARTS parts of PART_W bits and each
+  // coefficient into a low and a high part, and every pair is multiplied on
+  // its own to keep the carry chains short. Entry (m * PARTS + p) * KINDS + k
+  // holds part p of member m by coefficient part k.
+  reg signed [PRODUCT_W-1:0] part_cos_q[0:SUM_COL_GROUP*PARTS*KINDS-1];
+  reg signed [PRODUCT_W-1:0] part_sin_q[0:SUM_COL_GROUP*PARTS*KINDS-1];
   reg [SUM_COL_W-1:0] product_col_q[0:SUM_COL_GROUP-1];
 
   genvar member;
@@ -112,6 +147,16 @@ module amu_sum_towers (
       localparam [PHI_W-1:0] OFFSET = member;
       wire [TRIG_W-1:0] cos_value;
       wire [TRIG_W-1:0] sin_value;
+      wire signed [COEF_LOW_W:0] cos_low = {1'b0, coef_cos_q[member][COEF_LOW_W-1:0]};
+      wire signed [COEF_LOW_W:0] sin_low = {1'b0, coef_sin_q[member][COEF_LOW_W-1:0]};
+      wire signed [COEF_LOW_W:0] cos_high = {
+        {(COEF_LOW_W + 1 - COEF_HIGH_W) {coef_cos_q[member][TRIG_W-1]}},
+        coef_cos_q[member][TRIG_W-1:COEF_LOW_W]
+      };
+      wire signed [COEF_LOW_W:0] sin_high = {
+        {(COEF_LOW_W + 1 - COEF_HIGH_W) {coef_sin_q[member][TRIG_W-1]}},
+        coef_sin_q[member][TRIG_W-1:COEF_LOW_W]
+      };
 
       amu_sum_trig u_trig (
           .phi_i(next_base | OFFSET),
@@ -126,57 +171,108 @@ module amu_sum_towers (
       end
 
       for (part = 0; part < PARTS; part = part + 1) begin : g_part
+        localparam integer LOW = (member * PARTS + part) * KINDS;
         wire signed [PART_W:0] piece = {1'b0, column_q[member][part*PART_W+:PART_W]};
 
         always @(posedge clk_i) begin
-          part_cos_q[member*PARTS+part] <= piece * $signed(coef_cos_q[member]);
-          part_sin_q[member*PARTS+part] <= piece * $signed(coef_sin_q[member]);
+          part_cos_q[LOW]   <= piece * cos_low;
+          part_cos_q[LOW+1] <= piece * cos_high;
+          part_sin_q[LOW]   <= piece * sin_low;
+          part_sin_q[LOW+1] <= piece * sin_high;
         end
       end
     end
   endgenerate
 
-  // STAGE 2: SUMS OF EACH PART OVER THE GROUP
-  reg signed [PART_SUM_W-1:0] part_sum_cos_q[0:PARTS-1];
-  reg signed [PART_SUM_W-1:0] part_sum_sin_q[0:PARTS-1];
-  reg [GROUP_COL_W-1:0] part_col_q;
-  reg [PART_SUM_W-1:0] part_sum_cos[0:PARTS-1];
-  reg [PART_SUM_W-1:0] part_sum_sin[0:PARTS-1];
-  reg [GROUP_COL_W-1:0] part_col;
+  // STAGE 2: SUMS OVER HALF THE GROUP
+  // Entry (h * PARTS + p) * KINDS + k holds the sum of part p by coefficient
+  // part k over the members of half h.
+  localparam integer HALF_ENTRIES = HALVES * PARTS * KINDS;
+  reg signed [HALF_SUM_W-1:0] half_cos_q[0:HALF_ENTRIES-1];
+  reg signed [HALF_SUM_W-1:0] half_sin_q[0:HALF_ENTRIES-1];
+  reg [HALF_COL_W-1:0] half_col_q[0:HALVES-1];
+  reg [HALF_SUM_W-1:0] half_cos[0:HALF_ENTRIES-1];
+  reg [HALF_SUM_W-1:0] half_sin[0:HALF_ENTRIES-1];
+  reg [HALF_COL_W-1:0] half_col[0:HALVES-1];
+  integer half;
+  integer entry;
   integer index;
-  integer piece_index;
+  integer part_index;
+
+  // Product entry of the given member of the half that a half entry sums
+  function automatic integer half_product(input integer half_entry, input integer member_index);
+    half_product = (half_entry / (PARTS * KINDS) * HALF_MEMBERS + member_index) * PARTS * KINDS
+        + half_entry % (PARTS * KINDS);
+  endfunction
 
   always @(*) begin
-    part_col = {GROUP_COL_W{1'b0}};
-    for (index = 0; index < SUM_COL_GROUP; index = index + 1) begin
-      part_col = part_col + {{GROUP_SHIFT{1'b0}}, product_col_q[index]};
+    for (half = 0; half < HALVES; half = half + 1) begin
+      half_col[half] = {HALF_COL_W{1'b0}};
+      for (index = half * HALF_MEMBERS; index < (half + 1) * HALF_MEMBERS; index = index + 1) begin
+        half_col[half] = half_col[half] + {{HALF_SHIFT{1'b0}}, product_col_q[index]};
+      end
     end
-    for (piece_index = 0; piece_index < PARTS; piece_index = piece_index + 1) begin
-      part_sum_cos[piece_index] = {PART_SUM_W{1'b0}};
-      part_sum_sin[piece_index] = {PART_SUM_W{1'b0}};
-      for (index = 0; index < SUM_COL_GROUP; index = index + 1) begin
-        part_sum_cos[piece_index] = part_sum_cos[piece_index]
-            + {{GROUP_SHIFT{part_cos_q[index*PARTS+piece_index][PRODUCT_W-1]}},
-               part_cos_q[index*PARTS+piece_index]};
-        part_sum_sin[piece_index] = part_sum_sin[piece_index]
-            + {{GROUP_SHIFT{part_sin_q[index*PARTS+piece_index][PRODUCT_W-1]}},
-               part_sin_q[index*PARTS+piece_index]};
+    for (entry = 0; entry < HALF_ENTRIES; entry = entry + 1) begin
+      half_cos[entry] = {HALF_SUM_W{1'b0}};
+      half_sin[entry] = {HALF_SUM_W{1'b0}};
+      for (index = 0; index < HALF_MEMBERS; index = index + 1) begin
+        half_cos[entry] = half_cos[entry] +
+            {{HALF_SHIFT{part_cos_q[half_product(entry, index)][PRODUCT_W-1]}},
+             part_cos_q[half_product(entry, index)]};
+        half_sin[entry] = half_sin[entry] +
+            {{HALF_SHIFT{part_sin_q[half_product(entry, index)][PRODUCT_W-1]}},
+             part_sin_q[half_product(entry, index)]};
       end
     end
   end
 
   always @(posedge clk_i) begin
-    for (piece_index = 0; piece_index < PARTS; piece_index = piece_index + 1) begin
-      part_sum_cos_q[piece_index] <= part_sum_cos[piece_index];
-      part_sum_sin_q[piece_index] <= part_sum_sin[piece_index];
+    for (entry = 0; entry < HALF_ENTRIES; entry = entry + 1) begin
+      half_cos_q[entry] <= half_cos[entry];
+      half_sin_q[entry] <= half_sin[entry];
     end
-    part_col_q <= part_col;
+    for (half = 0; half < HALVES; half = half + 1) begin
+      half_col_q[half] <= half_col[half];
+    end
   end
 
-  // STAGE 3: GROUP SUMS
-  reg group_valid_q;
-  reg group_first_q;
-  reg group_last_q;
+  // STAGE 3: SUMS OF EACH PART OVER THE GROUP
+  // Both halves and both coefficient parts, the high part weighing
+  // 2^COEF_LOW_W.
+  reg signed [PART_SUM_W-1:0] part_sum_cos_q[0:PARTS-1];
+  reg signed [PART_SUM_W-1:0] part_sum_sin_q[0:PARTS-1];
+  reg [GROUP_COL_W-1:0] part_col_q;
+  reg [PART_SUM_W-1:0] part_sum_cos[0:PARTS-1];
+  reg [PART_SUM_W-1:0] part_sum_sin[0:PARTS-1];
+
+  function automatic [PART_SUM_W-1:0] part_term(input [HALF_SUM_W-1:0] value, input integer kind);
+    part_term = {{(PART_SUM_W - HALF_SUM_W) {value[HALF_SUM_W-1]}}, value} << (kind * COEF_LOW_W);
+  endfunction
+
+  always @(*) begin
+    for (part_index = 0; part_index < PARTS; part_index = part_index + 1) begin
+      part_sum_cos[part_index] = {PART_SUM_W{1'b0}};
+      part_sum_sin[part_index] = {PART_SUM_W{1'b0}};
+      for (half = 0; half < HALVES; half = half + 1) begin
+        for (index = 0; index < KINDS; index = index + 1) begin
+          entry = (half * PARTS + part_index) * KINDS + index;
+          part_sum_cos[part_index] = part_sum_cos[part_index] + part_term(half_cos_q[entry], index);
+          part_sum_sin[part_index] = part_sum_sin[part_index] + part_term(half_sin_q[entry], index);
+        end
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    for (part_index = 0; part_index < PARTS; part_index = part_index + 1) begin
+      part_sum_cos_q[part_index] <= part_sum_cos[part_index];
+      part_sum_sin_q[part_index] <= part_sum_sin[part_index];
+    end
+    part_col_q <= {1'b0, half_col_q[0]} + {1'b0, half_col_q[1]};
+  end
+
+  // STAGE 4: GROUP SUMS
+  // The parts are weighed by their place in the column sum.
   reg signed [GROUP_PRODUCT_W-1:0] group_cos_q;
   reg signed [GROUP_PRODUCT_W-1:0] group_sin_q;
   reg [GROUP_COL_W-1:0] group_col_q;
@@ -186,11 +282,11 @@ module amu_sum_towers (
   always @(*) begin
     group_cos = {GROUP_PRODUCT_W{1'b0}};
     group_sin = {GROUP_PRODUCT_W{1'b0}};
-    for (piece_index = 0; piece_index < PARTS; piece_index = piece_index + 1) begin
-      group_cos = group_cos + ({{PART_TO_GROUP{part_sum_cos_q[piece_index][PART_SUM_W-1]}},
-                                part_sum_cos_q[piece_index]} << (piece_index * PART_W));
-      group_sin = group_sin + ({{PART_TO_GROUP{part_sum_sin_q[piece_index][PART_SUM_W-1]}},
-                                part_sum_sin_q[piece_index]} << (piece_index * PART_W));
+    for (part_index = 0; part_index < PARTS; part_index = part_index + 1) begin
+      group_cos = group_cos + ({{PART_TO_GROUP{part_sum_cos_q[part_index][PART_SUM_W-1]}},
+                                part_sum_cos_q[part_index]} << (part_index * PART_W));
+      group_sin = group_sin + ({{PART_TO_GROUP{part_sum_sin_q[part_index][PART_SUM_W-1]}},
+                                part_sum_sin_q[part_index]} << (part_index * PART_W));
     end
   end
 
@@ -200,26 +296,42 @@ module amu_sum_towers (
     group_col_q <= part_col_q;
   end
 
-  // STAGE 3: EVENT SUMS
+  // STAGE 5: EVENT SUMS
   // X and Y are accumulated negated, because the missing vector is minus the sum.
+  reg group_valid_q;
+  reg group_first_q;
+  reg group_last_q;
   reg total_valid_q;
   reg signed [SUM_MET_ACC_W-1:0] total_x_q;
   reg signed [SUM_MET_ACC_W-1:0] total_y_q;
   reg [SUM_ET_ACC_W-1:0] total_et_q;
 
-  wire [SUM_MET_ACC_W-1:0] base_x = group_first_q ? {SUM_MET_ACC_W{1'b0}} : total_x_q;
-  wire [SUM_MET_ACC_W-1:0] base_y = group_first_q ? {SUM_MET_ACC_W{1'b0}} : total_y_q;
-  wire [SUM_ET_ACC_W-1:0] base_et = group_first_q ? {SUM_ET_ACC_W{1'b0}} : total_et_q;
+  // The first group is chosen after the adders, which keeps its wide select
+  // off the carry chains.
+  wire [SUM_MET_ACC_W-1:0] group_x = {
+    {GROUP_TO_TOTAL{group_cos_q[GROUP_PRODUCT_W-1]}}, group_cos_q
+  };
+  wire [SUM_MET_ACC_W-1:0] group_y = {
+    {GROUP_TO_TOTAL{group_sin_q[GROUP_PRODUCT_W-1]}}, group_sin_q
+  };
+  wire [SUM_ET_ACC_W-1:0] group_et = {{(SUM_ET_ACC_W - GROUP_COL_W) {1'b0}}, group_col_q};
+  wire [SUM_MET_ACC_W-1:0] first_x = -group_x;
+  wire [SUM_MET_ACC_W-1:0] first_y = -group_y;
+  wire [SUM_MET_ACC_W-1:0] next_x = total_x_q - group_x;
+  wire [SUM_MET_ACC_W-1:0] next_y = total_y_q - group_y;
+  wire [SUM_ET_ACC_W-1:0] next_et = total_et_q + group_et;
 
   always @(posedge clk_i) begin
     if (group_valid_q) begin
-      total_x_q  <= base_x - {{GROUP_TO_TOTAL{group_cos_q[GROUP_PRODUCT_W-1]}}, group_cos_q};
-      total_y_q  <= base_y - {{GROUP_TO_TOTAL{group_sin_q[GROUP_PRODUCT_W-1]}}, group_sin_q};
-      total_et_q <= base_et + {{(SUM_ET_ACC_W - GROUP_COL_W) {1'b0}}, group_col_q};
+      total_x_q  <= group_first_q ? first_x : next_x;
+      total_y_q  <= group_first_q ? first_y : next_y;
+      total_et_q <= group_first_q ? group_et : next_et;
     end
   end
 
-  // STAGE 4: VECTOR AND ROUNDED ET
+  // STAGE 6: VECTOR AND ROUNDED ET
+  // The vector outputs are zero but in the cycle of vec_valid_o, so that the
+  // caller can merge them with the jet vector by an OR.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SUM_ET_ACC_W-1:0] et_rounded = total_et_q + ET_HALF;  // fraction bits dropped
   /* verilator lint_on UNUSEDSIGNAL */
@@ -236,6 +348,9 @@ module amu_sum_towers (
       };
       et_value_o <= et_over ? SUM_VAL_MAX : et_integer[SUM_VAL_W-1:0];
       et_overflow_o <= et_over;
+    end else begin
+      vec_x_o <= {VEC_W{1'b0}};
+      vec_y_o <= {VEC_W{1'b0}};
     end
   end
 
@@ -243,6 +358,9 @@ module amu_sum_towers (
   reg product_valid_q;
   reg product_first_q;
   reg product_last_q;
+  reg half_valid_q;
+  reg half_first_q;
+  reg half_last_q;
   reg part_valid_q;
   reg part_first_q;
   reg part_last_q;
@@ -252,6 +370,9 @@ module amu_sum_towers (
       product_valid_q <= 1'b0;
       product_first_q <= 1'b0;
       product_last_q  <= 1'b0;
+      half_valid_q    <= 1'b0;
+      half_first_q    <= 1'b0;
+      half_last_q     <= 1'b0;
       part_valid_q    <= 1'b0;
       part_first_q    <= 1'b0;
       part_last_q     <= 1'b0;
@@ -264,9 +385,12 @@ module amu_sum_towers (
       product_valid_q <= read_busy_q;
       product_first_q <= read_busy_q && read_step_q == {STEP_W{1'b0}};
       product_last_q  <= read_busy_q && read_step_q == LAST_STEP;
-      part_valid_q    <= product_valid_q;
-      part_first_q    <= product_first_q;
-      part_last_q     <= product_last_q;
+      half_valid_q    <= product_valid_q;
+      half_first_q    <= product_first_q;
+      half_last_q     <= product_last_q;
+      part_valid_q    <= half_valid_q;
+      part_first_q    <= half_first_q;
+      part_last_q     <= half_last_q;
       group_valid_q   <= part_valid_q;
       group_first_q   <= part_first_q;
       group_last_q    <= part_last_q;
