@@ -597,7 +597,7 @@ the next event's words.
    * - ``sum_valid_o``
      - out
      - 1
-     - pulse, the event's words are loaded, ``SUM_DLY`` (13) cycles after its last jet row
+     - pulse, the event's words are loaded, ``SUM_DLY`` (18) cycles after its last jet row
    * - ``sum_words_o``
      - out
      - 4 × 32
@@ -609,16 +609,65 @@ a jet row is ``cal_row_bank_i`` delayed by that many cycles. This also holds
 in the small build, where the next event's calibrated rows start before the
 previous event's last jet row.
 
-The jets are summed as they pass: their ET and their products with COS and
-SIN are added row by row, in four stages from the jet row to the event total.
-The towers are summed per column. After the last row the 72 column sums are
-read ``SUM_COL_GROUP`` (8) at a time over ``SUM_COL_STEPS`` (9) cycles, which
-gives S and the missing-ET products. One vectoring pipeline serves both
-missing vectors, one vector a cycle: a quadrant stage, six stages of two
-steps, a gain stage and an output stage. The missing-ET vector is ready 14
-cycles after the last calibrated row and the missing-HT vector 4 cycles
-after the last jet row, so missing ET enters SUM_JET_LAG − 10 cycles (nine)
-before missing HT.
+We pipeline the unit so that every stage holds at most one carry chain: one
+adder, one multiplier, or one carry-save sum with its final adder. A wide
+select, such as the first row of an event or the sign of a vectoring step,
+is taken from a register and applied after the adders.
+
+The jets are summed as they pass, one row a cycle.
+
+.. list-table:: Jet path, cycles after the jet row enters
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - 1
+     - jets outside the HT range or below HT_THR are zeroed
+   * - 2
+     - COS and SIN of each jet's φ are read from the table
+   * - 3
+     - products of each half of the ET with COS and SIN
+   * - 4
+     - sums over two groups of nine slots, and the HT of each group
+   * - 5
+     - row sums, the high halves weighing 2^8
+   * - 6
+     - row added to the event total, missing-HT vector out
+
+The towers are summed per column, after a register stage that zeroes the
+rows out of range. After the last row the 72 column sums are read
+``SUM_COL_GROUP`` (8) at a time over ``SUM_COL_STEPS`` (9) cycles. Each column
+sum is cut into three parts of 8 bits and each coefficient into its low 13
+bits and the rest, and every pair is multiplied on its own. The products
+are summed over each half of the group, then over the group for each part,
+then the parts are joined, and the group is added to the event total. The
+column sums follow the same stages for S.
+
+One vectoring pipeline serves both missing vectors, one vector a cycle.
+Each vector is zero outside its valid cycle, so the two are merged by an OR.
+The first stage turns the vector into its quadrant and takes step 0 at once:
+y₀ ≥ 0 always holds, so x₁ and y₁ are sums and differences of the input x
+and y, which are all formed and picked by the quadrant. Each of the next
+nine stages takes one step. The gain stage multiplies the low 13 bits and
+the next 12 bits of x₁₀ by 636751 apart, and the rounded magnitude is added
+up and limited as it is loaded into the sum word. An x₁₀ of 2^25 or more
+always gives a magnitude above 0xFFFF.
+
+.. list-table:: Vector timing
+   :header-rows: 1
+
+   * - Step
+     - Cycle
+   * - missing-ET vector ready
+     - 16 after the last calibrated row
+   * - missing-HT vector ready
+     - 6 after the last jet row
+   * - magnitude and phase out of the vectoring pipeline
+     - ``SUM_VECTOR_STEPS`` + 1 (11) after the vector
+   * - sum words loaded
+     - one cycle later
+
+Missing ET therefore enters SUM_JET_LAG − 10 cycles (nine) before missing HT.
 
 .. list-table:: Accumulator widths (two's complement for signed quantities)
    :header-rows: 1
@@ -654,7 +703,7 @@ before missing HT.
    * - z, units 2.5° / 4096
      - ANGLE_W
      - 19 (signed)
-     - ± 163,603
+     - ± 163,465
 
 amu_ofm
 ~~~~~~~
