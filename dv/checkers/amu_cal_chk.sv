@@ -177,7 +177,6 @@ module amu_cal_chk (
   logic [CAL_DLY-1:0] hist_bank_q;
   logic [SIDE_W-1:0] hist_side_q[CAL_DLY];
   logic [ROW_RAW_W-1:0] hist_data_q[CAL_DLY];
-  logic [CFGBUS_RD_LAT-1:0] hist_read_q;
   logic [CFGBUS_DATA_W-1:0] hist_expected_q[CFGBUS_RD_LAT];
   logic prev_evt_valid_q;
   logic [ETA_W-1:0] prev_eta_q;
@@ -200,7 +199,6 @@ module amu_cal_chk (
       for (int stage = 0; stage < CAL_DLY; stage++) begin
         hist_side_q[stage] <= '0;
       end
-      hist_read_q <= '0;
       prev_evt_valid_q <= 1'b0;
       prev_write_q <= 1'b0;
       idle_q <= IDLE_W'(IDLE_MIN);
@@ -214,7 +212,6 @@ module amu_cal_chk (
       for (int stage = 1; stage < CAL_DLY; stage++) begin
         hist_side_q[stage] <= hist_side_q[stage-1];
       end
-      hist_read_q <= {hist_read_q[CFGBUS_RD_LAT-2:0], bus_accept && !cfgbus_write_i};
       prev_evt_valid_q <= evt_valid_i;
       prev_write_q <= bus_accept && cfgbus_write_i;
       if (row_valid_i) begin
@@ -270,11 +267,9 @@ module amu_cal_chk (
   // UNKNOWN VALUES
   logic in_unknown;
   logic out_unknown;
-  logic bus_unknown;
 
   assign in_unknown  = $isunknown({evt_valid_i, row_valid_i, cfgbus_valid_i});
   assign out_unknown = $isunknown({cal_row_bank_o, cal_row_data_o, cal_row_satany_o});
-  assign bus_unknown = $isunknown({cfgbus_ready_o, cfgbus_rvalid_o, cfgbus_rdata_o});
 
   // COPIES FOR MESSAGES
   // Action blocks run after the clock edge, so they print these copies of
@@ -378,34 +373,11 @@ module amu_cal_chk (
       since_reset_q == CLEAR_W'(CLEAR_LIMIT) |-> clear_done_o)
   else $error("amu_cal: no clear_done %0d cycles after reset", CLEAR_LIMIT);
 
-  a_ready_after_clear :
-  assert property (@(posedge clk_i) disable iff (in_reset) !clear_done_o |-> !cfgbus_ready_o)
-  else $error("amu_cal: bus ready before clear_done");
-
   // CONFIGURATION BUS
-  a_bus_known :
-  assert property (@(posedge clk_i) disable iff (in_reset) !bus_unknown)
-  else $error("amu_cal: unknown bus output");
-
-  a_read_latency :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      bus_accept && !cfgbus_write_i |-> ##CFGBUS_RD_LAT cfgbus_rvalid_o)
-  else $error("amu_cal: no rvalid %0d cycles after an accepted read", CFGBUS_RD_LAT);
-
-  a_read_cause :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      cfgbus_rvalid_o |-> hist_read_q[CFGBUS_RD_LAT-1])
-  else $error("amu_cal: rvalid without an accepted read %0d cycles before", CFGBUS_RD_LAT);
-
   a_read_data :
   assert property (@(posedge clk_i) disable iff (in_reset)
       cfgbus_rvalid_o |-> cfgbus_rdata_o == hist_expected_q[CFGBUS_RD_LAT-1])
   else $error("amu_cal: read data %h differs from the bank model", seen_rdata_q);
-
-  a_rdata_idle :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      !cfgbus_rvalid_o |-> cfgbus_rdata_o == '0)
-  else $error("amu_cal: rdata not zero without rvalid");
 
   a_ready_yields :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -80,9 +80,7 @@ module amu_eg_chk (
   logic in_reset;
   assign in_reset = !rst_ni;
 
-  logic read_accept;
   logic write_accept;
-  assign read_accept  = cfgbus_valid_i && cfgbus_ready_o && !cfgbus_write_i;
   assign write_accept = cfgbus_valid_i && cfgbus_ready_o && cfgbus_write_i;
 
   // ROW AND SEED HISTORY
@@ -92,7 +90,6 @@ module amu_eg_chk (
   logic [SIDE_W-1:0] side_out;
   logic [SIDE_W-1:0] side_hist_q[EG_DLY];
   logic [NUM_PHI-1:0] seed_hist_q[CAND_LAG];
-  logic [CFGBUS_RD_LAT-1:0] read_hist_q;
 
   assign side_in  = {win_valid_i, win_first_i, win_last_i, win_eta_i};
   assign side_out = {eg_row_valid_o, eg_row_first_o, eg_row_last_o, eg_row_eta_o};
@@ -105,14 +102,6 @@ module amu_eg_chk (
     end
     for (int stage = 1; stage < CAND_LAG; stage++) begin
       seed_hist_q[stage] <= seed_hist_q[stage-1];
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_hist_q <= '0;
-    end else begin
-      read_hist_q <= {read_hist_q[CFGBUS_RD_LAT-2:0], read_accept};
     end
   end
 
@@ -226,42 +215,11 @@ module amu_eg_chk (
   assert property (@(posedge clk_i) disable iff (in_reset) clear_done_o |=> clear_done_o)
   else $error("amu_eg: clear_done_o fell");
 
-  a_ready_after_clear :
-  assert property (@(posedge clk_i) disable iff (in_reset) !clear_done_o |-> !cfgbus_ready_o)
-  else $error("amu_eg: request taken before the bank clear ended");
-
   // CONFIGURATION BUS
-  logic handshake_known;
-  logic request_known;
-  assign handshake_known = !$isunknown({cfgbus_valid_i, cfgbus_ready_o, cfgbus_rvalid_o});
-  assign request_known   = !$isunknown({cfgbus_write_i, cfgbus_bank_i, cfgbus_addr_i});
-
-  a_bus_known :
-  assert property (@(posedge clk_i) disable iff (in_reset) handshake_known)
-  else $error("amu_eg: bus handshake unknown");
-
-  a_request_known :
-  assert property (@(posedge clk_i) disable iff (in_reset) cfgbus_valid_i |-> request_known)
-  else $error("amu_eg: bus request fields unknown");
-
   a_pipeline_first :
   assert property (@(posedge clk_i) disable iff (in_reset)
       cfgbus_valid_i && table_read && cfgbus_bank_i == table_read_bank |-> !cfgbus_ready_o)
   else $error("amu_eg: request taken for the bank the pipeline reads");
-
-  a_read_latency :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      read_accept |-> ##CFGBUS_RD_LAT cfgbus_rvalid_o)
-  else $error("amu_eg: no read data %0d cycles after the read", CFGBUS_RD_LAT);
-
-  a_rvalid_needs_read :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      cfgbus_rvalid_o |-> read_hist_q[CFGBUS_RD_LAT-1])
-  else $error("amu_eg: read data without a read %0d cycles before", CFGBUS_RD_LAT);
-
-  a_rdata_idle_zero :
-  assert property (@(posedge clk_i) disable iff (in_reset) !cfgbus_rvalid_o |-> cfgbus_rdata_o == '0)
-  else $error("amu_eg: rdata not zero without rvalid");
 
   a_rdata_reserved :
   assert property (@(posedge clk_i) disable iff (in_reset)

@@ -71,9 +71,6 @@ module amu_pus_chk (
   logic in_reset;
   assign in_reset = !rst_ni;
 
-  logic read_accept;
-  assign read_accept = cfgbus_valid_i && cfgbus_ready_o && !cfgbus_write_i;
-
   // ROW AND READ HISTORY
   localparam int SIDE_W = 3 + ETA_W;  // valid, first, last, eta
 
@@ -83,7 +80,6 @@ module amu_pus_chk (
   logic [JET_SLOTS-1:0] jet_hist_q[PUS_DLY];  // slot holds a jet
   logic [JET_SLOTS-1:0] sat_hist_q[PUS_DLY];  // slot holds a saturated jet
   logic [JET_SLOTS*PHI_W-1:0] phi_hist_q[PUS_DLY];
-  logic [CFGBUS_RD_LAT-1:0] read_hist_q;
   logic [CFGBUS_RD_LAT-1:0] word_hist_q;  // JCAL_SEG1 read
 
   assign side_in  = {jet_row_valid_i, jet_row_first_i, jet_row_last_i, jet_row_eta_i};
@@ -104,10 +100,8 @@ module amu_pus_chk (
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_hist_q <= '0;
       word_hist_q <= '0;
     end else begin
-      read_hist_q <= {read_hist_q[CFGBUS_RD_LAT-2:0], read_accept};
       word_hist_q <= {word_hist_q[CFGBUS_RD_LAT-2:0], cfgbus_addr_i[0]};
     end
   end
@@ -203,48 +197,11 @@ module amu_pus_chk (
   assert property (@(posedge clk_i) disable iff (in_reset) clear_done_o |=> clear_done_o)
   else $error("amu_pus: clear_done_o fell");
 
-  a_ready_after_clear :
-  assert property (@(posedge clk_i) disable iff (in_reset) !clear_done_o |-> !cfgbus_ready_o)
-  else $error("amu_pus: request taken before the bank clear ended");
-
   // CONFIGURATION BUS
-  logic handshake_known;
-  logic request_known;
-  logic rdata_known;
-  assign handshake_known = !$isunknown({cfgbus_valid_i, cfgbus_ready_o, cfgbus_rvalid_o});
-  assign request_known   = !$isunknown({cfgbus_write_i, cfgbus_bank_i, cfgbus_addr_i});
-  assign rdata_known     = !$isunknown(cfgbus_rdata_o);
-
-  a_bus_known :
-  assert property (@(posedge clk_i) disable iff (in_reset) handshake_known)
-  else $error("amu_pus: bus handshake unknown");
-
-  a_request_known :
-  assert property (@(posedge clk_i) disable iff (in_reset) cfgbus_valid_i |-> request_known)
-  else $error("amu_pus: bus request fields unknown");
-
   a_pipeline_first :
   assert property (@(posedge clk_i) disable iff (in_reset)
       cfgbus_valid_i && jet_row_valid_i && cfgbus_bank_i == jet_row_bank_i |-> !cfgbus_ready_o)
   else $error("amu_pus: request taken for the bank the pipeline reads");
-
-  a_read_latency :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      read_accept |-> ##CFGBUS_RD_LAT cfgbus_rvalid_o)
-  else $error("amu_pus: no read data %0d cycles after the read", CFGBUS_RD_LAT);
-
-  a_rvalid_needs_read :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      cfgbus_rvalid_o |-> read_hist_q[CFGBUS_RD_LAT-1])
-  else $error("amu_pus: read data without a read %0d cycles before", CFGBUS_RD_LAT);
-
-  a_rdata_idle_zero :
-  assert property (@(posedge clk_i) disable iff (in_reset) !cfgbus_rvalid_o |-> cfgbus_rdata_o == '0)
-  else $error("amu_pus: rdata not zero without rvalid");
-
-  a_rdata_known :
-  assert property (@(posedge clk_i) disable iff (in_reset) cfgbus_rvalid_o |-> rdata_known)
-  else $error("amu_pus: read data unknown");
 
   a_rdata_reserved_seg0 :
   assert property (@(posedge clk_i) disable iff (in_reset)

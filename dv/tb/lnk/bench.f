@@ -1,4 +1,6 @@
 dv/checkers/amu_lnk_chk.sv
 dv/checkers/amu_lnk_bind.sv
+dv/checkers/amu_cfg_port_chk.sv
+dv/checkers/amu_cfg_port_bind.sv
 dv/tb/lnk/lnk_regs_dpi.c
 dv/tb/lnk/tb_lnk.sv

@@ -25,6 +25,8 @@ dv/checkers/amu_dbg_axi_chk.sv
 dv/checkers/amu_dbg_port_chk.sv
 dv/checkers/amu_dbg_spy_chk.sv
 dv/checkers/amu_dbg_bind.sv
+dv/checkers/amu_cfg_port_chk.sv
+dv/checkers/amu_cfg_port_bind.sv
 +incdir+dv/tb/top
 +incdir+dv/model
 dv/model/amu_model_pkg.sv
