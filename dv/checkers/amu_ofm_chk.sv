@@ -6,10 +6,13 @@ module amu_ofm_chk (
     input logic jet_list_valid_i,
     input logic sum_valid_i,
     input logic tmg_resync_i,
+    input logic evt_bank_i,
+    input logic [31:0] evt_num_i,
     input logic [255:0] ofm_data_o,
     input logic [3:0] ofm_valid_o,
     input logic [3:0] ofm_sof_o,
     input logic ofm_retire_valid_o,
+    input logic ofm_retire_bank_o,
     input logic ofm_retire_sent_o,
     input logic [2:0] queue_count_q
 );
@@ -76,6 +79,126 @@ module amu_ofm_chk (
   assert property (@(posedge clk_i) disable iff (in_reset)
       evt_valid_i |-> queue_count_q < QUEUE_DEPTH)
   else $error("amu_ofm: record queue overflow");
+
+  // QUEUE MODEL
+  // Frame word 0 of a record is due OFM_FRAME_START cycles after it. A resync
+  // drops every queued record whose word 0 is not yet on the links, and the
+  // record of the resync cycle itself.
+  localparam int FRAME_WORDS = OFM_FRAME_WORDS;
+
+  logic [OFM_FRAME_START-1:0] age_line_q;
+  logic due;
+  logic [EVT_NUM_W-1:0] model_num_q[QUEUE_DEPTH];
+  logic [QUEUE_DEPTH-1:0] model_bank_q;
+  logic [QUEUE_DEPTH-1:0] model_dropped_q;
+  logic [1:0] model_head_q;
+  logic [1:0] model_tail_q;
+  logic head_sent;
+  logic head_bank;
+  logic [EVT_NUM_W-1:0] head_num;
+  int words_left_q;
+  logic expect_sof;
+  logic expect_valid;
+  logic [FRAME_WORDS-2:0] retire_line_q;
+  logic [FRAME_WORDS-2:0] retire_sent_line_q;
+  logic [FRAME_WORDS-2:0] retire_bank_line_q;
+
+  assign due = age_line_q[OFM_FRAME_START-1];
+  assign head_num = model_num_q[model_head_q];
+  assign head_bank = model_bank_q[model_head_q];
+  assign head_sent = !model_dropped_q[model_head_q];
+  assign expect_sof = due && head_sent;
+  assign expect_valid = expect_sof || words_left_q != 0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      age_line_q <= '0;
+      model_head_q <= '0;
+      model_tail_q <= '0;
+      model_dropped_q <= '0;
+      model_bank_q <= '0;
+      words_left_q <= 0;
+      retire_line_q <= '0;
+      retire_sent_line_q <= '0;
+      retire_bank_line_q <= '0;
+    end else begin
+      age_line_q <= {age_line_q[OFM_FRAME_START-2:0], evt_valid_i};
+      if (tmg_resync_i) begin
+        model_dropped_q <= '1;
+      end
+      if (evt_valid_i) begin
+        model_bank_q[model_tail_q] <= evt_bank_i;
+        model_dropped_q[model_tail_q] <= tmg_resync_i;
+        model_tail_q <= model_tail_q + 1'b1;
+      end
+      if (due) begin
+        model_head_q <= model_head_q + 1'b1;
+      end
+      if (expect_sof) begin
+        words_left_q <= FRAME_WORDS - 1;
+      end else if (words_left_q != 0) begin
+        words_left_q <= words_left_q - 1;
+      end
+      retire_line_q <= {retire_line_q[FRAME_WORDS-3:0], due};
+      retire_sent_line_q <= {retire_sent_line_q[FRAME_WORDS-3:0], head_sent};
+      retire_bank_line_q <= {retire_bank_line_q[FRAME_WORDS-3:0], head_bank};
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (evt_valid_i) begin
+      model_num_q[model_tail_q] <= evt_num_i;
+    end
+  end
+
+  logic [OFM_LINKS-1:0] link_event_ok;
+  logic [OFM_LINKS-1:0] link_bank_ok;
+
+  always_comb begin
+    for (int link = 0; link < OFM_LINKS; link++) begin
+      link_event_ok[link] = ofm_data_o[link*OFM_W+HDR0_EVT_LSB+:EVT_NUM_W] == head_num;
+      link_bank_ok[link]  = ofm_data_o[link*OFM_W+HDR0_BANK_BIT] == head_bank;
+    end
+  end
+
+  // Copies for the messages, which run after the clock edge
+  logic [EVT_NUM_W-1:0] seen_head_num_q;
+
+  always_ff @(posedge clk_i) begin
+    seen_head_num_q <= head_num;
+  end
+
+  // QUEUE ORDER AND RESYNC DROPS
+  a_frame_start :
+  assert property (@(posedge clk_i) disable iff (in_reset) ofm_sof_o == {OFM_LINKS{expect_sof}})
+  else $error("amu_ofm: start of frame differs from the record queue");
+
+  a_frame_valid :
+  assert property (@(posedge clk_i) disable iff (in_reset) ofm_valid_o == {OFM_LINKS{expect_valid}})
+  else $error("amu_ofm: frame words differ from the record queue");
+
+  a_frame_event :
+  assert property (@(posedge clk_i) disable iff (in_reset) expect_sof |-> &link_event_ok)
+  else $error("amu_ofm: frame of event %h out of record order", seen_head_num_q);
+
+  a_frame_bank :
+  assert property (@(posedge clk_i) disable iff (in_reset) expect_sof |-> &link_bank_ok)
+  else $error("amu_ofm: frame bank differs from its record");
+
+  a_retire :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      ofm_retire_valid_o == retire_line_q[FRAME_WORDS-2])
+  else $error("amu_ofm: retire not once per record at its CRC word");
+
+  a_retire_sent :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      ofm_retire_valid_o |-> ofm_retire_sent_o == retire_sent_line_q[FRAME_WORDS-2])
+  else $error("amu_ofm: retire sent flag differs from the resync drops");
+
+  a_retire_bank :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      ofm_retire_valid_o |-> ofm_retire_bank_o == retire_bank_line_q[FRAME_WORDS-2])
+  else $error("amu_ofm: retire bank differs from its record");
 
   c_resync_in_frame :
   cover property (@(posedge clk_i) disable iff (in_reset) tmg_resync_i && ofm_valid_o[0]);
