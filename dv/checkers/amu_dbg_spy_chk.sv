@@ -10,7 +10,14 @@ module amu_dbg_spy_chk (
     input logic        open_i,
     input logic        close_i,
     input logic        rearm_i,
-    input logic        record_o
+    input logic        record_o,
+    input logic        open_record_i,
+    input logic        closing_i,
+    input logic        readable_o,
+    input logic [ 4:0] write_entry_i,
+    input logic [ 4:0] read_entry_i,
+    input logic        rec_read_i,
+    input logic [ 4:0] rec_entry_i
 );
 
   localparam logic [1:0] SPY_ARMED = 2'd0;
@@ -34,14 +41,6 @@ module amu_dbg_spy_chk (
   assert property (@(posedge clk_i) disable iff (in_reset) !(ram_write && ram_read))
   else $error("amu_dbg: spy RAM read and written in one cycle");
 
-  a_frozen_no_write :
-  assert property (@(posedge clk_i) disable iff (in_reset) state_q == SPY_FROZEN |-> !ram_write)
-  else $error("amu_dbg: frozen spy written");
-
-  a_read_frozen :
-  assert property (@(posedge clk_i) disable iff (in_reset) ram_read |-> state_q == SPY_FROZEN)
-  else $error("amu_dbg: spy RAM read while the spy is not frozen");
-
   a_held_count :
   assert property (@(posedge clk_i) disable iff (in_reset) int'(held_q) == $countones(valid_q))
   else $error("amu_dbg: entries held differs from the valid entries");
@@ -62,6 +61,74 @@ module amu_dbg_spy_chk (
   assert property (@(posedge clk_i) disable iff (in_reset)
       state_q == SPY_FROZEN && !rearm_i |=> state_q == SPY_FROZEN)
   else $error("amu_dbg: frozen spy left the frozen state without a re-arm");
+
+  // ENTRY MODEL
+  // Events take the entries in turn from entry 0. An entry holds a complete
+  // event from the second cycle after the close of an event still recorded,
+  // until another event opens into it. A close in the cycle the spy stops is
+  // abandoned.
+  logic frozen;
+  logic [4:0] model_next_q;
+  logic [4:0] model_entry_q;
+  logic model_recording_q;
+  logic model_closing_q;
+  logic [ENTRIES-1:0] model_complete_q;
+  assign frozen = state_q == SPY_FROZEN;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      model_next_q      <= '0;
+      model_entry_q     <= '0;
+      model_recording_q <= 1'b0;
+      model_closing_q   <= 1'b0;
+      model_complete_q  <= '0;
+    end else begin
+      model_closing_q <= close_i && model_recording_q && !frozen;
+      if (open_i && !frozen) begin
+        model_next_q <= model_next_q + 1'b1;
+        model_entry_q <= model_next_q;
+        model_recording_q <= 1'b1;
+        model_complete_q[model_next_q] <= 1'b0;
+      end else if (close_i || frozen) begin
+        model_recording_q <= 1'b0;
+      end
+      if (model_closing_q && !frozen) begin
+        model_complete_q[model_entry_q] <= 1'b1;
+      end
+    end
+  end
+
+  // FROZEN ENTRIES AND READS
+  a_entry_complete :
+  assert property (@(posedge clk_i) disable iff (in_reset) valid_q == model_complete_q)
+  else $error("amu_dbg: spy entries holding a complete event differ from the entry model");
+
+  a_frozen_no_write :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      frozen |-> !ram_write && !open_record_i && !record_o && !closing_i)
+  else $error("amu_dbg: frozen spy written");
+
+  a_frozen_entries_kept :
+  assert property (@(posedge clk_i) disable iff (in_reset) frozen && !rearm_i |=> $stable(
+      valid_q
+  ) && $stable(
+      write_entry_i
+  ))
+  else $error("amu_dbg: frozen spy entries changed before a re-arm");
+
+  a_rearm_refuses :
+  assert property (@(posedge clk_i) disable iff (in_reset) rearm_i |-> !readable_o)
+  else $error("amu_dbg: spy readable in the cycle of its re-arm");
+
+  a_read_complete_frozen :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      ram_read |-> frozen && !rearm_i && valid_q[read_entry_i])
+  else $error("amu_dbg: spy entry read while the spy is not frozen or the entry not complete");
+
+  a_record_complete_frozen :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      rec_read_i |-> frozen && valid_q[rec_entry_i])
+  else $error("amu_dbg: spy record read while the spy is not frozen or the entry not complete");
 
   a_close_after_open :
   assert property (@(posedge clk_i) disable iff (in_reset) close_i && record_o |-> !open_i)
