@@ -190,7 +190,9 @@ module amu_dbg_spy_ctl (
       end else if (closing_o) begin
         complete_q <= 1'b1;
       end
-      closing_o <= close_i & record_q & ~frozen;
+      // An event that closes in the cycle the spy stops is abandoned like an
+      // open one, because its entry would turn valid once the spy is frozen.
+      closing_o <= close_i & record_q & ~frozen & ~(freeze_now & ~rearm_i);
     end
   end
 
