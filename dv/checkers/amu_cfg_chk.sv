@@ -594,6 +594,16 @@ module amu_cfg_chk (
   end
 
   // COMMIT RULES
+  a_record_valid :
+  assert property (@(posedge clk_i) disable iff (in_reset) cfg_evt_valid_o == $past(
+      lnk_evt_valid_i, CFG_TAG_DLY
+  ))
+  else $error("amu_cfg: tagged record not one for one with the link records");
+
+  a_active_bank :
+  assert property (@(posedge clk_i) disable iff (in_reset) active_bank == model_active_q)
+  else $error("amu_cfg: active bank differs from the commit model");
+
   a_record_bank :
   assert property (@(posedge clk_i) disable iff (in_reset)
       cfg_evt_valid_o |-> cfg_evt_bank_o == model_active_q)
