@@ -1,12 +1,13 @@
 // Formal harness of amu_srt against a declarative top-N reference
 
 module amu_srt_formal #(
-    parameter integer SLOTS    = 4,
-    parameter integer LIST_N   = 2,
-    parameter integer ET_FREE  = 3,  // low ET bits left free
-    parameter integer PHI_FREE = 2,
-    parameter integer ROWS_MAX = 4,
-    parameter integer PINNED   = 1   // fixed event schedule, see below
+    parameter integer SLOTS      = 4,
+    parameter integer LIST_N     = 2,
+    parameter integer ET_FREE    = 3,  // low ET bits left free
+    parameter integer PHI_FREE   = 2,
+    parameter integer ROWS_MAX   = 4,
+    parameter integer PINNED     = 1,  // fixed event schedule, see below
+    parameter integer FIRST_ROWS = 0   // rows of the first event, 0 for any
 ) (
     input wire                      clk_i,
     // free stimulus
@@ -58,6 +59,7 @@ module amu_srt_formal #(
   reg [   IDLE_W-1:0] idle_q = IDLE_MIN[IDLE_W-1:0];  // saturating
   reg                 event_seen_q = 1'b0;
   reg [   IDLE_W-1:0] idle_gap_q = {IDLE_W{1'b0}};  // idle cycles since the last row, not saturating
+  reg                 first_done_q = 1'b0;  // the first event has ended
   wire                row_opens = row_valid & row_first;
   wire                row_ends = row_valid & row_last;
   wire [ROW_IDX_W-1:0] row_index = row_opens ? {ROW_IDX_W{1'b0}} : row_index_q;
@@ -69,6 +71,7 @@ module amu_srt_formal #(
       idle_q      <= IDLE_MIN[IDLE_W-1:0];
     end else begin
       event_seen_q <= event_seen_q | row_valid;
+      first_done_q <= first_done_q | (row_valid & row_last);
       idle_gap_q   <= row_valid ? {IDLE_W{1'b0}} : idle_gap_q + 1'b1;
       if (row_valid) begin
         in_event_q  <= ~row_last;
@@ -94,6 +97,12 @@ module amu_srt_formal #(
     end
     if (row_valid && row_index == 0) assume (!row_last);
     if (row_valid && row_index == ROWS_MAX - 1) assume (row_last);
+
+    // A job may fix the length of the first event, so that the lengths can
+    // be proved in parallel.
+    if (FIRST_ROWS != 0 && row_valid && !first_done_q) begin
+      assume (row_last == (row_index == FIRST_ROWS - 1));
+    end
   end
 
   // CANDIDATE WORDS
