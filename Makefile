@@ -53,18 +53,43 @@ accuracy:
 mutants:
 	dv/mutants/run.sh
 
-# Bounded and inductive proofs of the sorter and the commit logic
-FORMAL_JOBS := amu_srt:list2 amu_srt:list3 amu_srt:free2 amu_cfg_commit:wrap amu_cfg_commit:zero
+# Bounded and inductive proofs, one sby task a job, run in parallel on JOBS
+FORMAL_JOBS := amu_srt:list3_2 amu_srt:list3_3 amu_srt:list3_4 amu_srt:free2_2 amu_srt:free2_3
+FORMAL_JOBS += amu_srt:free2_4 amu_srt:list2 amu_ofm:queue amu_cfg_commit:wrap amu_cfg_commit:zero
+FORMAL_JOBS += amu_dbg_spy:ctl amu_dbg_spy:reach
+
+# Expanded late, so that a FORMAL_JOBS line further down is still taken
+FORMAL_RUNS = $(addprefix formal-job.,$(subst :,.,$(FORMAL_JOBS)))
 
 formal:
 	@mkdir -p build/formal
-	@for job in $(FORMAL_JOBS); do \
-	  sby_file=$${job%%:*}; task=$${job##*:}; \
-	  (cd dv/formal && TMPDIR=/tmp sby -f -d ../../build/formal/$$sby_file.$$task $$sby_file.sby $$task) \
-	    > build/formal/$$sby_file.$$task.log 2>&1 \
-	    || { echo "formal: $$sby_file $$task did not pass, see build/formal/$$sby_file.$$task.log"; exit 1; }; \
-	  echo "formal: $$sby_file $$task passed"; \
-	done
+	@rm -f $(patsubst formal-job.%,build/formal/%.result,$(FORMAL_RUNS))
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(JOBS) $(FORMAL_RUNS); \
+	echo "formal: $$(( $$(date +%s) - start )) s wall time"; \
+	status=0; \
+	for run in $(patsubst formal-job.%,%,$(FORMAL_RUNS)); do \
+	  if [ -f build/formal/$$run.result ]; then cat build/formal/$$run.result; \
+	  else echo "$$run: no result"; status=1; fi; \
+	  grep -q ' PASS ' build/formal/$$run.result 2>/dev/null || status=1; \
+	done; \
+	exit $$status
+
+# A job passes only when sby exits 0 and reports PASS.
+formal-job.%:
+	@mkdir -p build/formal; run=$*; sby_file=$${run%%.*}; task=$${run#*.}; \
+	start=$$(date +%s); \
+	(cd dv/formal && TMPDIR=/tmp sby -f -d ../../build/formal/$$run $$sby_file.sby $$task) \
+	  > build/formal/$$run.log 2>&1; \
+	code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	if [ $$code -eq 0 ] && grep -q 'DONE (PASS, rc=0)' build/formal/$$run.log; then \
+	  echo "$$run: PASS $$seconds s" > build/formal/$$run.result; \
+	else \
+	  verdict=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' build/formal/$$run.log | tail -n 1); \
+	  echo "$$run: FAILED ($${verdict:-no verdict}) $$seconds s, see build/formal/$$run.log" \
+	    > build/formal/$$run.result; \
+	  cat build/formal/$$run.result; exit 1; \
+	fi
 
 elab:
 	$(ELAB_RUNNER) "$(WRAPPER_SHAPES)"
