@@ -17,7 +17,8 @@ package amu_model_pkg;
   localparam integer CNT_ORBIT_ERRORS = 9;
   localparam integer CNT_SATURATIONS = 10;
   localparam integer CNT_DROPPED = 11;
-  localparam integer NUM_COUNTERS = 12;
+  localparam integer CNT_ROWS_CUT = 12;
+  localparam integer NUM_COUNTERS = 13;
 
   // COMMIT STATES AND OUTCOMES
   localparam integer COMMIT_IDLE = 0;
@@ -421,10 +422,12 @@ package amu_model_pkg;
     bit [NUM_LINKS-1:0] errored;
     bit [NUM_LINKS-1:0] checked;   // SOF at its locked position, rows and trailer checked
     int position[NUM_LINKS];       // cycle of the SOF of each checked link
-    bit saturated;
+    bit tower_saturated;           // header word 0 bit 61
+    bit saturated;                 // CRC word bit 32, towers or sum overflow
     bit built;
     bit dropped;
     bit ghost;                     // slot without an event, links checked only
+    bit cut;                       // rows cut by a marker that moved the phase
     bit [31:0] raw_rows[NUM_ROWS][NUM_LINKS];
     bit [63:0] frame[OFM_LINKS][OFM_FRAME_WORDS];
     bit [31:0] jet_words[TOP_N];
@@ -450,7 +453,7 @@ package amu_model_pkg;
     header0[58:44] = ev.cfg.config_id;
     header0[59] = ev.bank;
     header0[60] = ev.predicted;
-    header0[61] = ev.saturated;
+    header0[61] = ev.tower_saturated;
     header0[62] = |ev.errored;
     header0[63] = ev.restart;
 
@@ -459,12 +462,13 @@ package amu_model_pkg;
       ev.frame[k][1] = '0;
       ev.frame[k][1][35:0] = ev.mask;
       ev.frame[k][1][44:36] = ev.errored[9*k+:9];
+      ev.frame[k][1][45] = ev.cut;
       for (int p = 0; p < OFM_PAYLOAD_WORDS; p++)
         ev.frame[k][2+p] = {slot[8*p+2*k+1], slot[8*p+2*k]};
       crc = 32'h0;
       for (int w = 0; w < 2 + OFM_PAYLOAD_WORDS; w++)
         crc = amu_dpi_crc32_word(crc, ev.frame[k][w], 8);
-      ev.frame[k][2+OFM_PAYLOAD_WORDS] = {32'h0, crc};
+      ev.frame[k][2+OFM_PAYLOAD_WORDS] = {31'h0, ev.saturated, crc};
     end
   endfunction
 
@@ -609,7 +613,7 @@ package amu_model_pkg;
     bit [15:0] tower;
     int phi;
     bit [17:0] et;
-    ev.saturated = 0;
+    ev.tower_saturated = 0;
     for (int r = 0; r < NUM_ROWS; r++)
       for (int l = 0; l < NUM_LINKS; l++)
         for (int h = 0; h < TOWERS_PER_LINK; h++) begin
@@ -621,14 +625,14 @@ package amu_model_pkg;
           finder.sat[r][phi] = (et == CAL_ET_MAX);
           finder.had[r][phi] = tower[TWR_HAD_LSB+:TWR_HAD_W];
           ev.tower_et[r][phi] = et;
-          if (et == CAL_ET_MAX) ev.saturated = 1;
+          if (et == CAL_ET_MAX) ev.tower_saturated = 1;
         end
     finder.find(ev.cfg, ev.jets);
     jet_list(ev.jets, ev.jet_words);
     finder.find_eg(ev.cfg, clusters);
     jet_list(clusters, ev.eg_words);
     energy_sums(ev);
-    if (ev.sum_overflow) ev.saturated = 1;
+    ev.saturated = ev.tower_saturated || ev.sum_overflow;
     build_frame(ev);
     ev.built = 1;
   endfunction
@@ -875,6 +879,7 @@ package amu_model_pkg;
           if (!flight[i].dropped) begin
             bump(CNT_FRAMES);
             if (flight[i].saturated) bump(CNT_SATURATIONS);
+            if (flight[i].cut) bump(CNT_ROWS_CUT);
           end
         end
       end
@@ -1143,11 +1148,11 @@ package amu_model_pkg;
                                    : bank[!active].get(address - 'h8000);
         return RESP_OKAY;
       end
-      if (address >= 'h040 && address <= 'h06C && address[1:0] == 0) begin
+      if (address >= 'h040 && address <= 'h070 && address[1:0] == 0) begin
         data = counter[(address - 'h40) >> 2];
         return RESP_OKAY;
       end
-      if (address >= 'h0C0 && address <= 'h0EC && address[1:0] == 0) begin
+      if (address >= 'h0C0 && address <= 'h0F0 && address[1:0] == 0) begin
         care = 0;
         return RESP_OKAY;
       end

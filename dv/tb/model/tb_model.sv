@@ -228,6 +228,32 @@ module tb_model;
       crc = amu_dpi_buffer_crc32(1);
       expect_equal("frame crc", ev.frame[k][2+OFM_PAYLOAD_WORDS], {32'h0, crc});
     end
+
+    // a saturated tower sets header bit 61 and CRC-word bit 32
+    put(ev, 0, 0, 511);
+    process_event(ev);
+    expect_equal("tower saturation, header bit 61", ev.frame[1][0][61], 1);
+    for (int k = 0; k < OFM_LINKS; k++)
+      expect_equal("tower saturation, CRC-word bit 32", ev.frame[k][2+OFM_PAYLOAD_WORDS][63:32],
+                   1);
+
+    // an ET overflow alone sets bit 32 only, outside the CRC
+    ev = blank_event(cfg);
+    for (int r = 0; r < NUM_ROWS; r++) for (int p = 0; p < NUM_PHI; p++) put(ev, r, p, 510);
+    cfg.sum_last = 63;
+    process_event(ev);
+    expect_equal("overflow, no saturated tower", ev.tower_saturated, 0);
+    expect_equal("overflow bit of ET", ev.sum_words[0][24], 1);
+    for (int k = 0; k < OFM_LINKS; k++) begin
+      expect_equal("overflow, header bit 61", ev.frame[k][0][61], 0);
+      expect_equal("overflow, CRC-word bits 63:32", ev.frame[k][2+OFM_PAYLOAD_WORDS][63:32], 1);
+      amu_dpi_buffer_clear(1);
+      for (int w = 0; w < 2 + OFM_PAYLOAD_WORDS; w++)
+        void'(amu_dpi_buffer_push_word(1, ev.frame[k][w], 8));
+      crc = amu_dpi_buffer_crc32(1);
+      expect_equal("overflow, CRC over words 0 to 1 + P", ev.frame[k][2+OFM_PAYLOAD_WORDS][31:0],
+                   crc);
+    end
   endtask
 
   // LINK LAYER AND EVENT COUNT

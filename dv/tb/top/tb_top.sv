@@ -435,7 +435,9 @@ module tb_top;
       if (model.verbose && k == 0)
         $display("sink: cycle %0d frame 0x%016h 0x%016h 0x%016h 0x%016h", c, frame_words[0][0],
                  frame_words[0][1], frame_words[0][2], frame_words[1][2]);
-      if (frame_words[k][OFM_FRAME_WORDS-1] !== {32'h0, crc})
+      // bit 32 is the saturation state and lies outside the CRC
+      if (frame_words[k][OFM_FRAME_WORDS-1][31:0] !== crc ||
+          frame_words[k][OFM_FRAME_WORDS-1][63:33] !== '0)
         fail($sformatf("output link %0d CRC word 0x%016h, zlib gives 0x%08h", k,
                        frame_words[k][OFM_FRAME_WORDS-1], crc));
     end

@@ -103,7 +103,7 @@
     end
     entry.record[0] = record_word0(ev);
     entry.record[1] = {28'h0, ev.mask};
-    entry.record[2] = {28'h0, ev.errored};
+    entry.record[2] = {27'h0, ev.cut, ev.errored};
     entry.opened = ev.tag_cycle + 1;
     entry.closed = ev.slot_start + ev.window + 2 + LNK_DLY + NUM_ROWS - 1 + LNK_ERR_LAG;
     entry.entry = -1;
@@ -155,7 +155,7 @@
 
     // lanes 2 and 3, the two inputs a pin shows to the cycle
     foreach (lane_in[i]) lane_in[i] = 0;
-    lane_in[XTRIG_IN_SATURATION] = crc_word && dbg_frame[0][0][61];
+    lane_in[XTRIG_IN_SATURATION] = crc_word && dbg_frame[0][OFM_FRAME_WORDS-1][32];
     lane_in[XTRIG_IN_ACCEPT] = tmg_accept;
     if (lane_in[XTRIG_IN_SATURATION]) saturated_frames++;
     foreach (lane_out[j]) begin

@@ -368,7 +368,7 @@
     finish_test(20);
   endtask
 
-  // Towers at 510 under a unit slope: overflow alone sets the saturation flag
+  // Towers at 510 under a unit slope: overflow alone sets CRC-word bit 32, not header bit 61
   task automatic test_sum_overflow();
     bit [31:0] number;
     amu_bank image = sum_bank(15'h2001, 0, 63, 0, 63, 0);
@@ -378,7 +378,8 @@
     wait_slots(22);
     number = latest();
     expect_value("ET", sum_word_of(number, 0), sum_value('hFFFF, 1));
-    expect_value("saturation flag from the overflow", last_header0[61], 1);
+    expect_value("no tower saturation flag", last_header0[61], 0);
+    expect_value("saturation bit from the overflow", frame_of[number][0][OFM_FRAME_WORDS-1][32], 1);
     read_registers();
 
     // half the ring at 510 in one row: no overflow, no saturated tower
@@ -388,6 +389,7 @@
     number = latest();
     expect_value("ET of half a ring", sum_word_of(number, 0), sum_value(510 * NUM_PHI / 2));
     expect_value("no saturation flag", last_header0[61], 0);
+    expect_value("no saturation bit", frame_of[number][0][OFM_FRAME_WORDS-1][32], 0);
     read_registers();
     finish_test(24);
   endtask
