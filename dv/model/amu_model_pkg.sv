@@ -428,6 +428,9 @@ package amu_model_pkg;
     bit dropped;
     bit ghost;                     // slot without an event, links checked only
     bit cut;                       // rows cut by a marker that moved the phase
+    bit link_cut;                  // link checks end at cut_cycle
+    longint cut_cycle;
+    bit number_only;               // slot 0 after a phase move: a number, no event
     bit [31:0] raw_rows[NUM_ROWS][NUM_LINKS];
     bit [63:0] frame[OFM_LINKS][OFM_FRAME_WORDS];
     bit [31:0] jet_words[TOP_N];
@@ -649,6 +652,7 @@ package amu_model_pkg;
     longint anchor;
     bit first_marker;
     int strobes_since_marker;
+    longint number_only_slot;      // start of a slot that uses up a number and starts no event
     int window;
 
     // Link history, one entry per cycle
@@ -708,6 +712,7 @@ package amu_model_pkg;
       running = 0;
       anchored = 0;
       first_marker = 1;
+      number_only_slot = -1;
       strobes_since_marker = 0;
       window = LNK_WINDOW_RESET;
       foreach (hist_cycle[i]) hist_cycle[i] = -1;
@@ -742,6 +747,7 @@ package amu_model_pkg;
       pending.delete();
       flight.delete();
       frames.delete();
+      ghosts.delete();
     endfunction
 
     function void bump(int index);
@@ -784,11 +790,38 @@ package amu_model_pkg;
           bump(CNT_ORBIT_ERRORS);
         first_marker = 0;
         strobes_since_marker = 0;
+        // The model has no phase before the first marker after the sweep, so
+        // that marker never counts as a move and starts events in its slot 0.
+        if (anchored && (cycle + 1 - anchor) % SLOT_CYCLES != 0) phase_move(cycle, resync);
         anchor = cycle + 1;
         anchored = 1;
         running = 1;
       end
       if (resync) do_resync(cycle);
+    endfunction
+
+    // Marker in cycle m that moves the phase
+    function void phase_move(longint m, bit resync);
+      // old-phase windows not yet tagged start no event and check nothing
+      pending.delete();
+      if (!resync) begin
+        foreach (flight[i]) cut(flight[i], m);
+        foreach (ghosts[i]) cut(ghosts[i], m);
+      end
+      number_only_slot = m + 1;
+      if (verbose) $display("model: cycle %0d marker moves the phase", m);
+    endfunction
+
+    // Rows after the marker read as zero and the trailer goes unchecked. An
+    // event already dropped by a resync keeps no cut flag.
+    function void cut(amu_event ev, longint m);
+      if (ev.tag_cycle > m || ev.trailer_cycle <= m) return;
+      ev.link_cut = 1;
+      ev.cut_cycle = m;
+      if (!ev.ghost && !ev.number_only && !ev.dropped) ev.cut = 1;
+      if (verbose)
+        $display("model: cycle %0d cut slot of cycle %0d%s", m, ev.slot_start,
+                 ev.cut ? $sformatf(", event 0x%08h", ev.number) : "");
     endfunction
 
     function void do_resync(longint cycle);
@@ -822,6 +855,7 @@ package amu_model_pkg;
       if (anchored && cycle >= anchor && (cycle - anchor) % SLOT_CYCLES == 0) begin
         ev = new();
         ev.ghost = !running;
+        ev.number_only = running && cycle == number_only_slot;
         ev.slot_start = cycle;
         ev.window = window;
         ev.bcid = ((cycle - anchor) / SLOT_CYCLES * SLOT_CROSSINGS) % ORBIT_CROSSINGS;
@@ -836,7 +870,7 @@ package amu_model_pkg;
       while (pending.size() > 0 && pending[0].tag_cycle == cycle) begin
         ev = pending.pop_front();
         header(ev);
-        if (ev.ghost) begin
+        if (ev.ghost || ev.number_only) begin
           ghosts.push_back(ev);
         end else begin
           tag(ev);
@@ -988,6 +1022,14 @@ package amu_model_pkg;
         end
       end
 
+      ev.checked = voter;
+      ev.mask = masked | align_loss | ~locked;
+      ev.errored = align_loss;
+      if (ev.number_only) begin
+        if (!count_loaded) predicted_next++;
+        return;
+      end
+
       if (count_loaded) begin
         ev.number = count;
         ev.predicted = 0;
@@ -1036,6 +1078,12 @@ package amu_model_pkg;
 
     // ROWS AND TRAILER
 
+    // Word w of a slot's frames is checked unless its latest allowed arrival
+    // comes after the marker that cut the slot
+    function bit word_kept(amu_event ev, int w);
+      return !ev.link_cut || ev.slot_start + ev.window + w <= ev.cut_cycle;
+    endfunction
+
     function void trailer(amu_event ev);
       bit [31:0] data;
       bit ctrl;
@@ -1057,6 +1105,7 @@ package amu_model_pkg;
         missing = 0;
         crc = 32'h0;
         for (int w = 0; w < NUM_ROWS + 2; w++) begin
+          if (!word_kept(ev, w)) break;
           ctrl = word_at(sof + w, l, data);
           crc = amu_dpi_crc32_word(crc, {32'h0, data}, 4);
           if (w >= 2) begin
@@ -1066,6 +1115,17 @@ package amu_model_pkg;
         end
         last_word = sof + NUM_ROWS + 2;
         if (last_word > ev.last_word_cycle) ev.last_word_cycle = last_word;
+
+        // a cut frame is never good, and only errors before the marker count
+        if (ev.link_cut) begin
+          if (missing) begin
+            ev.errored[l] = 1;
+            masked[l] = 1;
+          end
+          good[l] = 0;
+          continue;
+        end
+
         ctrl = word_at(sof + NUM_ROWS + 2, l, data);
         if (ctrl) missing = 1;
         if (data != crc && link_crc_errors[l] < 'hFFFF) link_crc_errors[l]++;

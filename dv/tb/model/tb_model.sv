@@ -234,8 +234,7 @@ module tb_model;
     process_event(ev);
     expect_equal("tower saturation, header bit 61", ev.frame[1][0][61], 1);
     for (int k = 0; k < OFM_LINKS; k++)
-      expect_equal("tower saturation, CRC-word bit 32", ev.frame[k][2+OFM_PAYLOAD_WORDS][63:32],
-                   1);
+      expect_equal("tower saturation, CRC-word bit 32", ev.frame[k][2+OFM_PAYLOAD_WORDS][63:32], 1);
 
     // an ET overflow alone sets bit 32 only, outside the CRC
     ev = blank_event(cfg);
@@ -372,6 +371,240 @@ module tb_model;
     expect_equal("after reload", seen[4][31:0], 504);
   endtask
 
+  // ORBIT MARKERS THAT MOVE THE PHASE
+
+  localparam bit [31:0] UNIT_ROW = 32'h0001_0001;
+
+  localparam integer WARM_SLOTS = LNK_RECOVER_FRAMES + 4;  // every link unmasked by then
+
+  bit [32:0] tx_word[longint][NUM_LINKS];
+  amu_event sent[$];
+
+  function automatic int skew_of(int link);
+    return link % (LNK_SKEW_MAX + 1);
+  endfunction
+
+  // Frames of one slot on every link, every tower at ET 1
+  function automatic void send_slot(longint start, bit [31:0] number, int slot);
+    bit [31:0] word;
+    bit [31:0] crc;
+    longint sof;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      sof = start + LNK_WINDOW_RESET - skew_of(l);
+      crc = 0;
+      for (int w = 0; w < NUM_ROWS + 3; w++) begin
+        if (w == 0) word = {LNK_SOF_CODE, 12'h0, 12'((slot * SLOT_CROSSINGS) % ORBIT_CROSSINGS)};
+        else if (w == 1) word = number;
+        else if (w < NUM_ROWS + 2) word = UNIT_ROW;
+        else word = crc;
+        if (w < NUM_ROWS + 2) crc = amu_dpi_crc32_word(crc, {32'h0, word}, 4);
+        tx_word[sof+w][l] = {(w == 0), word};
+      end
+    end
+  endfunction
+
+  // Words after cycle m never leave, as a source that follows the new phase
+  function automatic void clear_after(longint m);
+    foreach (tx_word[c]) if (c > m) tx_word.delete(c);
+  endfunction
+
+  // Runs the model from cycle first to last with markers and a resync at the given cycles
+  task automatic run_cycles(amu_model model, longint first, longint last, longint markers[$],
+                            longint resync = -1);
+    bit [NUM_LINKS*LINK_W-1:0] data;
+    bit [NUM_LINKS-1:0] ctrl;
+    for (longint c = first; c <= last; c++) begin
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        bit [32:0] word = {1'b1, LNK_IDLE_WORD};
+        if (tx_word.exists(c)) word = tx_word[c][l];
+        data[l*LINK_W+:LINK_W] = word[31:0];
+        ctrl[l] = word[32];
+      end
+      model.sample_links(c, data, ctrl);
+      model.tick(c);
+      model.timing(c, 1, c inside {markers}, 0, c == resync);
+      while (model.frames.size() > 0) sent.push_back(model.frames.pop_front());
+    end
+  endtask
+
+  // Traffic from a marker in cycle 0, slots sent up to and including the one at or after last
+  function automatic void send_slots(longint anchor, int first_slot, int slots,
+                                     bit [31:0] first_number);
+    for (int k = 0; k < slots; k++)
+      send_slot(anchor + 1 + k * SLOT_CYCLES, first_number + k, first_slot + k);
+  endfunction
+
+  function automatic amu_event sent_event(bit [31:0] number);
+    foreach (sent[i]) if (sent[i].number == number) return sent[i];
+    return null;
+  endfunction
+
+  // Rows of the frame whose latest allowed arrival is at or before the marker
+  task automatic expect_rows(string what, amu_event ev, int kept);
+    int wrong = 0;
+    for (int r = 0; r < NUM_ROWS; r++)
+      for (int l = 0; l < NUM_LINKS; l++)
+        if (ev.raw_rows[r][l] != ((r < kept) ? UNIT_ROW : 32'h0)) wrong++;
+    expect_equal({what, ", rows differing"}, wrong, 0);
+  endtask
+
+  // A marker at tag + 10 cuts the event, slot 0 of the new phase only uses up a number
+  task automatic test_orbit_cut();
+    amu_model model = new();
+    amu_event ev;
+    longint markers[$];
+    longint m;
+    longint last;
+    int events_after;
+    int trailers_after;
+    bit [31:0] data;
+    bit [31:0] care;
+    bit [31:0] cut_number = 100 + WARM_SLOTS - 1;
+    sent.delete();
+    tx_word.delete();
+    model.sweep_done = 1;
+    send_slots(0, 0, WARM_SLOTS, 100);
+    markers.push_back(0);
+    m = 1 + (WARM_SLOTS - 1) * SLOT_CYCLES + LNK_WINDOW_RESET + LNK_DLY + 10;
+    run_cycles(model, 0, m - 1, markers);
+    expect_equal("events before the marker", model.counter[CNT_EVENTS], WARM_SLOTS);
+
+    // the source follows the marker with the next numbers
+    clear_after(m);
+    send_slots(m, 0, 10, cut_number + 1);
+    markers.push_back(m);
+    last = m + 6 * SLOT_CYCLES;
+    run_cycles(model, m, last, markers);
+    events_after = 0;
+    trailers_after = 0;
+    for (int k = 0; k < 10; k++)
+      if (m + 1 + k * SLOT_CYCLES + LNK_WINDOW_RESET + NUM_ROWS + 3 <= last) trailers_after++;
+    for (int k = 1; k < 10; k++)
+      if (m + 1 + k * SLOT_CYCLES + LNK_WINDOW_RESET + LNK_DLY <= last) events_after++;
+
+    ev = sent_event(cut_number);
+    if (ev == null) begin
+      $error("no frame of the cut event");
+      errors++;
+      return;
+    end
+    expect_equal("cut flag", ev.cut, 1);
+    for (int k = 0; k < OFM_LINKS; k++) begin
+      expect_equal("rows cut, header word 1 bit 45", ev.frame[k][1][45], 1);
+      expect_equal("header word 1 bits 63:46", ev.frame[k][1][63:46], 0);
+    end
+    expect_equal("cut event, no link errored", ev.errored, 0);
+    expect_equal("cut event, no link masked", ev.mask, 0);
+    expect_rows("cut event", ev, int'(m - (ev.slot_start + LNK_WINDOW_RESET + 2)) + 1);
+
+    expect_equal("no frame of slot 0", sent_event(cut_number + 1) == null, 1);
+    ev = sent_event(cut_number + 2);
+    if (ev == null) begin
+      $error("no frame of slot 1");
+      errors++;
+      return;
+    end
+    expect_equal("slot 1 crossing ID", ev.bcid, SLOT_CROSSINGS);
+    expect_equal("slot 1 not cut", ev.cut, 0);
+    expect_equal("slot 1 no link masked", ev.mask, 0);
+    expect_equal("slot 1 number", ev.frame[0][0][31:0], cut_number + 2);
+    expect_rows("slot 1", ev, NUM_ROWS);
+    expect_equal("ROWS_CUT", model.counter[CNT_ROWS_CUT], 1);
+    expect_equal("EVENTS, slot 0 not counted", model.counter[CNT_EVENTS], WARM_SLOTS + events_after);
+    void'(model.host_read('h418, data, care));
+    expect_equal("LAST_EVENT", data, cut_number + 1 + events_after);
+    // the cut frame restarted the good count of every link, and slot 0 was good
+    void'(model.host_read('h80C + 16 * 7, data, care));
+    expect_equal("link 7 good frames after the cut", data[6:2], trailers_after);
+    void'(model.host_read('h804 + 16 * 7, data, care));
+    expect_equal("link 7 alignment losses", data, 0);
+  endtask
+
+  // Markers exactly in the tag cycle, in the last-row cycle and in the trailer cycle
+  task automatic test_cut_edges();
+    longint offsets[3] = '{LNK_WINDOW_RESET + LNK_DLY, LNK_WINDOW_RESET + NUM_ROWS + 1,
+                           LNK_WINDOW_RESET + NUM_ROWS + 2};
+    int kept[3] = '{4, NUM_ROWS, NUM_ROWS};
+    bit cut[3] = '{1, 1, 0};
+    foreach (offsets[i]) begin
+      amu_model model = new();
+      amu_event ev;
+      longint markers[$];
+      longint m;
+      sent.delete();
+      tx_word.delete();
+      model.sweep_done = 1;
+      send_slots(0, 0, WARM_SLOTS, 200);
+      markers.push_back(0);
+      m = 1 + (WARM_SLOTS - 1) * SLOT_CYCLES + offsets[i];
+      run_cycles(model, 0, m - 1, markers);
+      clear_after(m);
+      send_slots(m, 0, 4, 200 + WARM_SLOTS);
+      markers.push_back(m);
+      run_cycles(model, m, m + 3 * SLOT_CYCLES, markers);
+      ev = sent_event(200 + WARM_SLOTS - 1);
+      if (ev == null) begin
+        $error("no frame of the last warm-up event, marker at phase %0d", offsets[i]);
+        errors++;
+        continue;
+      end
+      expect_equal($sformatf("cut flag, marker at phase %0d", offsets[i]), ev.cut, cut[i]);
+      expect_equal($sformatf("no link errored, marker at phase %0d", offsets[i]), ev.errored, 0);
+      expect_rows($sformatf("marker at phase %0d", offsets[i]), ev, kept[i]);
+      expect_equal($sformatf("ROWS_CUT, marker at phase %0d", offsets[i]),
+                   model.counter[CNT_ROWS_CUT], cut[i]);
+    end
+  endtask
+
+  // The first marker after the sweep starts events in its slot 0, a marker after a
+  // resync that moves the phase restarts them in slot 1, one that keeps it in slot 0
+  task automatic test_marker_exemption();
+    for (int moved = 0; moved <= 2; moved++) begin
+      amu_model model = new();
+      amu_event ev;
+      longint markers[$];
+      longint resync;
+      longint m;
+      longint first = 37;
+      sent.delete();
+      tx_word.delete();
+      model.sweep_done = 1;
+      send_slots(first, 0, 4, 300);
+      markers.push_back(first);
+      if (moved == 0) begin
+        run_cycles(model, 0, first + 4 * SLOT_CYCLES, markers);
+        expect_equal("first frame after the sweep", sent[0].number, 300);
+        expect_equal("first frame crossing ID", sent[0].bcid, 0);
+        expect_equal("first frame restart flag", sent[0].frame[0][0][63], 1);
+        continue;
+      end
+      resync = first + 1 + 2 * SLOT_CYCLES + SLOT_CYCLES / 2;
+      m = (moved == 1) ? resync + 4 : first + 3 * SLOT_CYCLES;
+      run_cycles(model, 0, m - 1, markers, resync);
+      clear_after(m);
+      send_slots(m, 0, 4, 303);
+      markers.push_back(m);
+      sent.delete();
+      run_cycles(model, m, m + 5 * SLOT_CYCLES, markers, resync);
+      if (sent.size() == 0) begin
+        $error("no frame after the restart");
+        errors++;
+        continue;
+      end
+      ev = sent[0];
+      expect_equal($sformatf("restart flag, phase moved %0d", moved == 1), ev.restart, 1);
+      expect_equal($sformatf("restart crossing ID, phase moved %0d", moved == 1), ev.bcid,
+                   (moved == 1) ? SLOT_CROSSINGS : 0);
+      expect_equal($sformatf("restart number, phase moved %0d", moved == 1), ev.number,
+                   (moved == 1) ? 304 : 303);
+      // the event of slot 2 is events_after before the resync and dropped
+      expect_equal($sformatf("DROPPED, phase moved %0d", moved == 1), model.counter[CNT_DROPPED],
+                   1);
+      expect_equal($sformatf("ROWS_CUT, phase moved %0d", moved == 1),
+                   model.counter[CNT_ROWS_CUT], 0);
+    end
+  endtask
+
   // E/GAMMA CLUSTERS
   task automatic test_eg();
     amu_bank bank = base_bank();
@@ -491,6 +724,9 @@ module tb_model;
     test_frame();
     test_link_layer();
     test_count_reload();
+    test_orbit_cut();
+    test_cut_edges();
+    test_marker_exemption();
     test_eg();
     test_sums();
     if (errors == 0) $display("TEST PASSED");
