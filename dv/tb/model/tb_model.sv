@@ -510,7 +510,8 @@ module tb_model;
     expect_equal("slot 1 number", ev.frame[0][0][31:0], cut_number + 2);
     expect_rows("slot 1", ev, NUM_ROWS);
     expect_equal("ROWS_CUT", model.counter[CNT_ROWS_CUT], 1);
-    expect_equal("EVENTS, slot 0 not counted", model.counter[CNT_EVENTS], WARM_SLOTS + events_after);
+    expect_equal("EVENTS, slot 0 not counted", model.counter[CNT_EVENTS],
+                 WARM_SLOTS + events_after);
     void'(model.host_read('h418, data, care));
     expect_equal("LAST_EVENT", data, cut_number + 1 + events_after);
     // the cut frame restarted the good count of every link, and slot 0 was good
