@@ -182,6 +182,8 @@ localparam integer HDR0_LNKERR_BIT = 62;
 localparam integer HDR0_RESTART_BIT = 63;
 localparam integer HDR1_MASKED_LSB = 0;
 localparam integer HDR1_ERRORED_LSB = 36;
+localparam integer HDR1_CUT_BIT = 45;
+localparam integer CRCW_SAT_BIT = 32;  // in the CRC word, not covered by the CRC
 
 // COMMIT CHECK
 localparam integer CFG_SCALAR_WORDS = 9;
@@ -213,10 +215,10 @@ localparam integer PIPE_LIST_DLY = CAL_DLY + LBF_DLY + JET_DLY + PUS_DLY + SRT_D
 localparam integer SUM_JET_LAG = LBF_DLY + JET_DLY + PUS_DLY;  // amu_cal row to amu_pus row
 localparam integer SUM_DLY = 13;  // last amu_pus row to the sum words
 
-// The header waits for the sum words, whose overflow bits enter its
-// saturation flag, so the frame starts this much later than the jet list allows.
-localparam integer OFM_LIST_POP = SRT_DLY + OFM_PAYLOAD_LAG - OFM_HDR_WORDS - 1;
-localparam integer OFM_SUM_WAIT = (SUM_DLY > OFM_LIST_POP) ? SUM_DLY - OFM_LIST_POP : 0;
+// The sum words are read only by the last payload word, so the frame start
+// follows the jet list and the sums hold it back only when they come later.
+localparam integer OFM_SUM_POP = SRT_DLY + OFM_PAYLOAD_LAG + OFM_PAYLOAD_WORDS - 2;
+localparam integer OFM_SUM_WAIT = (SUM_DLY > OFM_SUM_POP) ? SUM_DLY - OFM_SUM_POP : 0;
 
 // The oldest word read from the deskew buffer was written LNK_SKEW_MAX +
 // LNK_DLY - 3 cycles before. Its entry is written again in the cycle of that

@@ -12,6 +12,7 @@ module amu_ofm (
     evt_cfgid_i,
     lnk_err_valid_i,
     lnk_err_links_i,
+    lnk_err_cut_i,
     cal_row_valid_i,
     cal_row_satany_i,
     jet_list_valid_i,
@@ -27,7 +28,8 @@ module amu_ofm (
     ofm_retire_valid_o,
     ofm_retire_bank_o,
     ofm_retire_sent_o,
-    ofm_retire_sat_o
+    ofm_retire_sat_o,
+    ofm_retire_cut_o
 );
 
   `include "amu_defs.vh"
@@ -52,6 +54,7 @@ module amu_ofm (
   input wire [CFG_ID_W-1:0] evt_cfgid_i;
   input wire lnk_err_valid_i;
   input wire [NUM_LINKS-1:0] lnk_err_links_i;
+  input wire lnk_err_cut_i;
   input wire cal_row_valid_i;
   input wire cal_row_satany_i;
   // The list and sum strobes are checked by the bound checker only, because
@@ -72,6 +75,7 @@ module amu_ofm (
   output reg ofm_retire_bank_o;
   output reg ofm_retire_sent_o;
   output reg ofm_retire_sat_o;
+  output reg ofm_retire_cut_o;
 
   // RECORD QUEUE
   reg [EVT_NUM_W-1:0] queue_num_q[0:QUEUE_DEPTH-1];
@@ -82,7 +86,8 @@ module amu_ofm (
   reg [QUEUE_DEPTH-1:0] queue_predicted_q;
   reg [QUEUE_DEPTH-1:0] queue_restart_q;
   reg [QUEUE_DEPTH-1:0] queue_bank_q;
-  reg [QUEUE_DEPTH-1:0] queue_sat_q;
+  reg [QUEUE_DEPTH-1:0] queue_sat_q;  // tower saturation
+  reg [QUEUE_DEPTH-1:0] queue_cut_q;
   reg [QUEUE_DEPTH-1:0] queue_dropped_q;
   reg [QUEUE_PTR_W-1:0] queue_head_q;
   reg [QUEUE_PTR_W-1:0] queue_tail_q;
@@ -94,6 +99,7 @@ module amu_ofm (
   reg frame_sent_q;
   reg frame_bank_q;
   reg frame_sat_q;
+  reg frame_cut_q;
   reg [OFM_FRAME_WORDS-1:0] frame_word_q;  // one-hot, word index on the links
   reg [NUM_LINKS-1:0] frame_masked_q;
   reg [NUM_LINKS-1:0] frame_errored_q;
@@ -109,7 +115,7 @@ module amu_ofm (
   wire [PAYLOAD_W-1:0] payload_slots;
   wire [OFM_W-1:0] header0_word;
   wire sum_overflow;
-  wire event_sat;
+  wire crc_sat;
   reg [OFM_LINKS*OFM_W-1:0] next_word;
   integer link;
   integer word;
@@ -135,6 +141,7 @@ module amu_ofm (
       queue_count_q <= {(QUEUE_PTR_W + 1) {1'b0}};
       queue_dropped_q <= {QUEUE_DEPTH{1'b0}};
       queue_sat_q <= {QUEUE_DEPTH{1'b0}};
+      queue_cut_q <= {QUEUE_DEPTH{1'b0}};
       queue_predicted_q <= {QUEUE_DEPTH{1'b0}};
       queue_restart_q <= {QUEUE_DEPTH{1'b0}};
       queue_bank_q <= {QUEUE_DEPTH{1'b0}};
@@ -147,10 +154,15 @@ module amu_ofm (
         queue_sat_q[queue_newest] <= 1'b1;
       end
 
+      if (lnk_err_valid_i && lnk_err_cut_i && queue_count_q != 0) begin
+        queue_cut_q[queue_newest] <= 1'b1;
+      end
+
       if (evt_valid_i) begin
         queue_tail_q <= queue_tail_q + 1'b1;
         queue_dropped_q[queue_tail_q] <= tmg_resync_i;
         queue_sat_q[queue_tail_q] <= 1'b0;
+        queue_cut_q[queue_tail_q] <= 1'b0;
         queue_predicted_q[queue_tail_q] <= evt_predicted_i;
         queue_restart_q[queue_tail_q] <= evt_restart_i;
         queue_bank_q[queue_tail_q] <= evt_bank_i;
@@ -193,13 +205,14 @@ module amu_ofm (
     end
   endgenerate
 
+  // The sums are loaded by the time the CRC word is formed
   assign sum_overflow = |sum_word_overflow;
-  assign event_sat = queue_sat_q[queue_head_q] | sum_overflow;
+  assign crc_sat = frame_sat_q | sum_overflow;
 
   assign header0_word = {
     queue_restart_q[queue_head_q],
     |queue_errored_q[queue_head_q],
-    event_sat,
+    queue_sat_q[queue_head_q],
     queue_predicted_q[queue_head_q],
     queue_bank_q[queue_head_q],
     queue_cfgid_q[queue_head_q],
@@ -227,7 +240,8 @@ module amu_ofm (
       end
       if (frame_word_q[0]) begin
         next_word[link*OFM_W+:OFM_W] = {
-          {(OFM_W - HDR1_ERRORED_LSB - LINKS_PER_OFM) {1'b0}},
+          {(OFM_W - HDR1_CUT_BIT - 1) {1'b0}},
+          frame_cut_q,
           frame_errored_q[link*LINKS_PER_OFM+:LINKS_PER_OFM],
           frame_masked_q
         };
@@ -238,7 +252,9 @@ module amu_ofm (
         end
       end
       if (frame_word_q[OFM_FRAME_WORDS-2]) begin
-        next_word[link*OFM_W+:OFM_W] = {32'h0000_0000, ~crc_now[link*32+:32]};
+        next_word[link*OFM_W+:OFM_W] = {
+          {(OFM_W - CRCW_SAT_BIT - 1) {1'b0}}, crc_sat, ~crc_now[link*32+:32]
+        };
       end
     end
   end
@@ -270,21 +286,25 @@ module amu_ofm (
       frame_sent_q <= 1'b0;
       frame_bank_q <= 1'b0;
       frame_sat_q <= 1'b0;
+      frame_cut_q <= 1'b0;
       ofm_retire_valid_o <= 1'b0;
       ofm_retire_bank_o <= 1'b0;
       ofm_retire_sent_o <= 1'b0;
       ofm_retire_sat_o <= 1'b0;
+      ofm_retire_cut_o <= 1'b0;
     end else begin
       ofm_retire_valid_o <= frame_word_q[OFM_FRAME_WORDS-2];
       ofm_retire_bank_o <= frame_bank_q;
       ofm_retire_sent_o <= frame_sent_q;
-      ofm_retire_sat_o <= frame_sat_q;
+      ofm_retire_sat_o <= crc_sat;
+      ofm_retire_cut_o <= frame_cut_q;
 
       frame_word_q <= {frame_word_q[OFM_FRAME_WORDS-2:0], frame_pop};
       if (frame_pop) begin
         frame_sent_q <= !pop_dropped;
         frame_bank_q <= queue_bank_q[queue_head_q];
-        frame_sat_q  <= event_sat;
+        frame_sat_q  <= queue_sat_q[queue_head_q];
+        frame_cut_q  <= queue_cut_q[queue_head_q];
       end
     end
   end
