@@ -48,17 +48,18 @@ module amu_ofm_chk (
       ofm_sof_o[0] |-> $past(evt_valid_i, OFM_FRAME_START))
   else $error("amu_ofm: frame not %0d cycles after its record", OFM_FRAME_START);
 
-  // The header waits OFM_SUM_WAIT cycles (at least one) for the sum words,
+  // The frame waits OFM_SUM_WAIT cycles (at least one) for the sum words,
   // so the list strobe comes that much before payload word 0.
   a_list_in_time :
   assert property (@(posedge clk_i) disable iff (in_reset)
       ofm_sof_o[0] |=> $past(jet_list_valid_i, OFM_SUM_WAIT))
   else $error("amu_ofm: jet list not %0d cycles before payload word 0", OFM_SUM_WAIT);
 
+  // The sums are loaded in the cycle the last payload word is formed
   a_sums_in_time :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      ofm_sof_o[0] |-> $past(sum_valid_i))
-  else $error("amu_ofm: sum words not loaded in the cycle before frame word 0");
+      ofm_sof_o[0] |-> ##OFM_PAYLOAD_WORDS sum_valid_i)
+  else $error("amu_ofm: sum words not loaded when the last payload word is formed");
 
   a_retire_with_crc :
   assert property (@(posedge clk_i) disable iff (in_reset)
