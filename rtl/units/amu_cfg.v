@@ -84,6 +84,7 @@ module amu_cfg (
     ofm_retire_bank_i,
     ofm_retire_sent_i,
     ofm_retire_sat_i,
+    ofm_retire_cut_i,
     cfg_commit_pulse_o
 );
 
@@ -117,7 +118,8 @@ module amu_cfg (
   localparam integer CNT_ORBIT_ERRORS = 9;
   localparam integer CNT_SATURATIONS = 10;
   localparam integer CNT_DROPPED = 11;
-  localparam integer COUNTERS = 12;
+  localparam integer CNT_ROWS_CUT = 12;
+  localparam integer COUNTERS = 13;
 
   input wire clk_i;
   input wire rst_ni;
@@ -203,6 +205,7 @@ module amu_cfg (
   input wire ofm_retire_bank_i;
   input wire ofm_retire_sent_i;
   input wire ofm_retire_sat_i;
+  input wire ofm_retire_cut_i;
   output wire cfg_commit_pulse_o;
 
   // INTERNAL NETS
@@ -477,6 +480,7 @@ module amu_cfg (
     count_inc[CNT_ORBIT_ERRORS]    = inc_orbit_errors;
     count_inc[CNT_SATURATIONS]     = ofm_retire_valid_i & ofm_retire_sent_i & ofm_retire_sat_i;
     count_inc[CNT_DROPPED]         = ofm_retire_valid_i & ~ofm_retire_sent_i;
+    count_inc[CNT_ROWS_CUT]        = ofm_retire_valid_i & ofm_retire_sent_i & ofm_retire_cut_i;
   end
 
   // REGISTERS AND COUNTERS

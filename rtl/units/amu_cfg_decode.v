@@ -37,9 +37,9 @@ module amu_cfg_decode (
   localparam [7:0] CSR_BANK_CRC = 8'h05;
   localparam [7:0] CSR_SNAPSHOT = 8'h08;
   localparam [7:0] CSR_LIVE_FIRST = 8'h10;
-  localparam [7:0] CSR_LIVE_LAST = 8'h1B;
+  localparam [7:0] CSR_LIVE_LAST = 8'h1C;
   localparam [7:0] CSR_SNAP_FIRST = 8'h30;
-  localparam [7:0] CSR_SNAP_LAST = 8'h3B;
+  localparam [7:0] CSR_SNAP_LAST = 8'h3C;
 
   localparam integer SCALAR_END = CFG_SCALAR_WORDS - 1;
   localparam integer RING_END = NUM_ROWS - 1;

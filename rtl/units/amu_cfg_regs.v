@@ -47,7 +47,7 @@ module amu_cfg_regs (
   localparam integer STATE_W = 2;
   localparam integer OUTCOME_W = 3;
   localparam integer INFLIGHT_W = 4;
-  localparam integer COUNTERS = 12;
+  localparam integer COUNTERS = 13;
   localparam integer COUNTER_SEL_W = 4;
 
   localparam [KIND_W-1:0] KIND_SCALAR = 2'd1;
