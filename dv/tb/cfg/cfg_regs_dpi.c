@@ -58,7 +58,7 @@ unsigned cfg_tb_counter(int index)
     static const unsigned counters[] = {
         AMU_CNT_EVENTS, AMU_CNT_FRAMES, AMU_CNT_COMMITS, AMU_CNT_REFUSED_WRITE_PENDING,
         AMU_CNT_REFUSED_BUSY, AMU_CNT_REFUSED_TOO_LATE, AMU_CNT_REFUSED_CRC, AMU_CNT_ACCEPTS,
-        AMU_CNT_RESYNCS, AMU_CNT_ORBIT_ERRORS, AMU_CNT_SATURATIONS, AMU_CNT_DROPPED,
+        AMU_CNT_RESYNCS, AMU_CNT_ORBIT_ERRORS, AMU_CNT_SATURATIONS, AMU_CNT_DROPPED, AMU_CNT_ROWS_CUT,
     };
 
     if (index < 0 || index >= (int)(sizeof counters / sizeof counters[0])) {

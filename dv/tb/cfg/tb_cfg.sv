@@ -16,7 +16,7 @@ module tb_cfg;
   import "DPI-C" function int unsigned cfg_tb_link_live(input int link);
   import "DPI-C" function int unsigned cfg_tb_link_snap(input int link);
 
-  localparam int COUNTERS = 12;
+  localparam int COUNTERS = 13;
   localparam int C_EVENTS = 0;
   localparam int C_FRAMES = 1;
   localparam int C_COMMITS = 2;
@@ -29,6 +29,7 @@ module tb_cfg;
   localparam int C_ORBIT_ERRORS = 9;
   localparam int C_SATURATIONS = 10;
   localparam int C_DROPPED = 11;
+  localparam int C_ROWS_CUT = 12;
 
   localparam int S_IDLE = 0;
   localparam int S_CHECKING = 1;
@@ -89,6 +90,7 @@ module tb_cfg;
     bit bank;
     bit sent;
     bit sat;
+    bit cut;
   } retire_t;
 
   // CLOCK AND RESET
@@ -176,6 +178,7 @@ module tb_cfg;
   logic retire_bank = 0;
   logic retire_sent = 0;
   logic retire_sat = 0;
+  logic retire_cut = 0;
   wire commit_pulse;
 
   amu_cfg u_dut (
@@ -263,6 +266,7 @@ module tb_cfg;
       .ofm_retire_bank_i  (retire_bank),
       .ofm_retire_sent_i  (retire_sent),
       .ofm_retire_sat_i   (retire_sat),
+      .ofm_retire_cut_i   (retire_cut),
       .cfg_commit_pulse_o (commit_pulse)
   );
 
@@ -324,6 +328,7 @@ module tb_cfg;
   bit bc_enable = 1'b1;
   int retire_lag = 120;
   int sat_percent = 30;
+  int cut_percent = 20;
   bit retire_drop = 1'b0;
   bit auto_records = 1'b0;
   bit [31:0] auto_number = 0;
@@ -824,6 +829,7 @@ module tb_cfg;
         if (retire_sent) begin
           bump(C_FRAMES);
           if (retire_sat) bump(C_SATURATIONS);
+          if (retire_cut) bump(C_ROWS_CUT);
         end else begin
           bump(C_DROPPED);
         end
@@ -919,13 +925,15 @@ module tb_cfg;
         record_at.delete(next);
       end
       if (cfg_evt_valid === 1'b1 && retire_lag > 0) begin
-        retire_at[now+retire_lag] = '{cfg_evt_bank, !retire_drop, $urandom_range(99, 0) < sat_percent};
+        retire_at[now+retire_lag] = '{cfg_evt_bank, !retire_drop, $urandom_range(99, 0) < sat_percent,
+                                      $urandom_range(99, 0) < cut_percent};
       end
       retire_valid <= retire_at.exists(next);
       if (retire_at.exists(next)) begin
         retire_bank <= retire_at[next].bank;
         retire_sent <= retire_at[next].sent;
         retire_sat  <= retire_at[next].sat;
+        retire_cut  <= retire_at[next].cut;
         retire_at.delete(next);
       end
       bready <= $urandom_range(99, 0) < b_ready_percent;
@@ -1173,7 +1181,7 @@ module tb_cfg;
 
       "slverr": begin
         automatic int unsigned bad[$] = '{
-            'h024, 'h03C, 'h070, 'h0BC, 'h0F0, 'h3FC, 'h41C, 'h7FC, 'h80C + 16 * NUM_LINKS,
+            'h024, 'h03C, 'h074, 'h0BC, 'h0F4, 'h3FC, 'h41C, 'h7FC, 'h80C + 16 * NUM_LINKS,
             'hC0C, 'hC00 + 16 * NUM_LINKS, 'hFFC, 'h1058, 'h1FFC, 'h2000, 'h7FFC, 'h8024, 'h87FC,
             'hB800, 'hBFFC, 'hF800, 'hFFFC
         };

@@ -56,6 +56,7 @@ unsigned amu_regs_offset(const char *name, int index, int sub)
         {"ORBIT_ERRORS", AMU_CNT_ORBIT_ERRORS},
         {"SATURATIONS", AMU_CNT_SATURATIONS},
         {"DROPPED", AMU_CNT_DROPPED},
+        {"ROWS_CUT", AMU_CNT_ROWS_CUT},
     };
     static const struct {
         const char *name;

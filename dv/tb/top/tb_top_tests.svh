@@ -21,9 +21,9 @@
   // Reads of every counter and status register, each compared by the monitor
   task automatic read_registers();
     bit [31:0] data;
-    string names[12] = '{"EVENTS", "FRAMES", "COMMITS", "REFUSED_WRITE_PENDING", "REFUSED_BUSY",
+    string names[13] = '{"EVENTS", "FRAMES", "COMMITS", "REFUSED_WRITE_PENDING", "REFUSED_BUSY",
                          "REFUSED_TOO_LATE", "REFUSED_CRC", "ACCEPTS", "RESYNCS", "ORBIT_ERRORS",
-                         "SATURATIONS", "DROPPED"};
+                         "SATURATIONS", "DROPPED", "ROWS_CUT"};
     int rate = accept_per_mille;
     // accept strobes would move ACCEPTS during the reads
     accept_per_mille = 0;
