@@ -926,6 +926,7 @@ module tb_top;
 `include "tb_top_tests.svh"
 `include "tb_top_dbg_tests.svh"
 `include "tb_top_eg_sum.svh"
+`include "tb_top_frame_tests.svh"
 
   initial begin
     int seed;
@@ -940,6 +941,7 @@ module tb_top;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
     if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
+    else if (frame_test(test_name)) run_frame_test(test_name);
     else run_test(test_name);
   end
 
