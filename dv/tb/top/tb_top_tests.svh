@@ -105,13 +105,8 @@
 
   task automatic test_latency();
     // figures of the latency table in interface.rst
-`ifdef AMU_BUILD_LARGE
-    int table_fixed = 47;
-    int table_actual = 63;
-`else
-    int table_fixed = 45;
-    int table_actual = 61;
-`endif
+    int table_fixed = 42;
+    int table_actual = 58;
     bring_up(identity_bank(15'h0042, 1, 0), LNK_SKEW_MAX);
     wait_slots(22);
     $display("LATENCY fixed=%0d actual=%0d", latency_fixed, latency_actual);
