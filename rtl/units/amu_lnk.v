@@ -30,7 +30,8 @@ module amu_lnk (
     lnk_raw_data_o,
     lnk_raw_ctrl_o,
     lnk_err_valid_o,
-    lnk_err_links_o
+    lnk_err_links_o,
+    lnk_err_cut_o
 );
 
   `include "amu_defs.vh"
@@ -68,6 +69,9 @@ module amu_lnk (
   localparam [FRM_POS_W-1:0] FRM_POS_IDLE = {FRM_POS_W{1'b1}};
   localparam [FRM_POS_W-1:0] ROW_WORD0 = 2;  // word of row 0
   localparam [FRM_POS_W-1:0] TRAILER_POS = TRAILER_WORD[FRM_POS_W-1:0];
+  localparam integer CUT_WORD_LAST = NUM_ROWS - 2;  // seen for a marker in the last row's cycle
+  localparam [FRM_POS_W-1:0] CUT_POS_LAST = CUT_WORD_LAST[FRM_POS_W-1:0];
+  localparam integer CUT_LEAD = 3;  // marker seen to the first zero word leaving the buffer, less one
   localparam [FRM_POS_W-1:0] END_POS = END_WORD[FRM_POS_W-1:0];
   localparam [RAW_POS_W-1:0] WIN_LAST_POS = LNK_SKEW_MAX[RAW_POS_W-1:0];
   localparam [WINDOW_W-1:0] WIN_SPAN = LNK_SKEW_MAX[WINDOW_W-1:0];
@@ -107,6 +111,7 @@ module amu_lnk (
   output wire [NUM_LINKS-1:0] lnk_raw_ctrl_o;
   output reg lnk_err_valid_o;
   output wire [NUM_LINKS-1:0] lnk_err_links_o;
+  output reg lnk_err_cut_o;
 
   // WINDOW PHASE
   // The window opens LNK_SKEW_MAX cycles before the phase WINDOW and then
@@ -141,7 +146,9 @@ module amu_lnk (
   reg [SLOT_ID_W-1:0] win_slot_q;
   reg win_slot_valid_q;
   reg [SLOT_IDS-1:0] slot_run_q;
+  reg [SLOT_IDS-1:0] slot_number_only_q;  // takes the vote and a number, starts no event
   reg [PHASE_W-1:0] phase_prev_q;
+  reg ran_q;  // events have run since reset
   wire slot_start = tmg_phase_i == {PHASE_W{1'b0}};
   wire phase_jump = slot_start & (phase_prev_q != PHASE_LAST);
   wire [SLOT_ID_W-1:0] slot_id_skipped = slot_id_q + 1'b1;
@@ -151,21 +158,36 @@ module amu_lnk (
   wire win_phase_hit = tmg_phase_i == win_open_phase_q;
   wire win_open_pin = win_phase_hit & ~(win_slot_valid_q & (win_target == win_slot_q));
 
+  // Slot 0 after a marker that moves the phase starts no event, so that the
+  // rows of an event cut by the marker keep their gap to the next event. The
+  // first marker after the sweep is exempt. With WINDOW below LNK_SKEW_MAX
+  // the slot has no window of its own, and its number is used up at once
+  // without a vote.
+  wire slot0_skip = phase_jump & tmg_run_i & ran_q;
+  wire slot0_voted = slot0_skip & win_in_slot_q;
+  wire slot0_unvoted = slot0_skip & ~win_in_slot_q;
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      slot_id_q        <= {SLOT_ID_W{1'b0}};
-      win_slot_q       <= {SLOT_ID_W{1'b0}};
-      win_slot_valid_q <= 1'b0;
-      slot_run_q       <= {SLOT_IDS{1'b0}};
-      phase_prev_q     <= PHASE_LAST;
+      slot_id_q          <= {SLOT_ID_W{1'b0}};
+      win_slot_q         <= {SLOT_ID_W{1'b0}};
+      win_slot_valid_q   <= 1'b0;
+      slot_run_q         <= {SLOT_IDS{1'b0}};
+      slot_number_only_q <= {SLOT_IDS{1'b0}};
+      phase_prev_q       <= PHASE_LAST;
+      ran_q              <= 1'b0;
     end else begin
       slot_id_q    <= slot_id_now;
       phase_prev_q <= tmg_phase_i;
+      if (tmg_run_i) begin
+        ran_q <= 1'b1;
+      end
       if (phase_jump) begin
         slot_run_q[slot_id_skipped] <= 1'b0;
       end
       if (slot_start) begin
         slot_run_q[slot_id_now] <= tmg_run_i;
+        slot_number_only_q[slot_id_now] <= slot0_voted;
       end
       if (win_open_pin) begin
         win_slot_q       <= win_target;
@@ -175,6 +197,7 @@ module amu_lnk (
   end
 
   wire slot_run = slot_run_q[win_slot_q];
+  wire slot_number_only = slot_number_only_q[win_slot_q];
 
   // EXPECTED CROSSING ID
   wire bcid_wraps = tmg_bcid_i >= LAST_SLOT_BCID;
@@ -204,9 +227,22 @@ module amu_lnk (
   reg frm_trailer_q;
   reg frm_end_q;
   reg [FRM_POS_W-1:0] frm_pos_next;
+  reg [CUT_LEAD-1:0] cut_pipe_q;
+  reg frm_cut_q;  // the words of the frame now leaving the buffer are cut
+
+  // WINDOWS AT A MARKER THAT MOVES THE PHASE
+  // A window whose record has not left yet is closed, and its frame is not
+  // started or is stopped. The frame of a cut event runs on to its end, and
+  // no newer window may start a frame meanwhile.
+  wire cut_frame_running = frm_cut_q | (|cut_pipe_q);
+  wire win_kill = phase_jump & (raw_pos_q <= RECORD_POS[RAW_POS_W-1:0]);
+  wire frame_kill = win_kill & (raw_pos_q > FRAME_START_POS[RAW_POS_W-1:0]);
+  wire frame_start = (raw_pos_q == FRAME_START_POS[RAW_POS_W-1:0]) & ~cut_frame_running;
 
   always @(*) begin
-    if (raw_pos_q == FRAME_START_POS[RAW_POS_W-1:0]) begin
+    if (frame_kill) begin
+      frm_pos_next = FRM_POS_IDLE;
+    end else if (frame_start) begin
       frm_pos_next = {FRM_POS_W{1'b0}};
     end else if (frm_pos_q != FRM_POS_IDLE) begin
       frm_pos_next = frm_pos_q + 1'b1;
@@ -230,6 +266,8 @@ module amu_lnk (
     end else begin
       if (win_open_pin) begin
         raw_pos_q <= {RAW_POS_W{1'b0}};
+      end else if (win_kill) begin
+        raw_pos_q <= RAW_POS_IDLE;
       end else if (raw_pos_q != RAW_POS_IDLE) begin
         raw_pos_q <= raw_pos_q + 1'b1;
       end
@@ -251,14 +289,42 @@ module amu_lnk (
   wire record_cycle = raw_pos_q == RECORD_POS[RAW_POS_W-1:0];
 
   // EVENT STARTED
-  // Rows and the error record follow only a link record that left.
-  reg  evt_live_q;
+  // Rows and the error record follow only a link record that left. A window
+  // whose frame was not started leaves the event of a cut frame alone.
+  reg evt_live_q;
+  reg evt_resync_q;  // a resync came after the record, so the event is dropped
+
+  // CUT
+  // An event whose record left at or before the marker and whose trailer is
+  // due after it is cut. Words due after the marker leave the buffer from
+  // CUT_LEAD + 1 cycles after the marker is seen, and the cut holds to the
+  // frame's end. A resync decides first, and an event it drops is not cut.
+  wire cut_start = phase_jump & ~tmg_resync_i & evt_live_q & ~evt_resync_q
+      & (frm_pos_q >= ROW_WORD0) & (frm_pos_q <= CUT_POS_LAST);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_live_q <= 1'b0;
-    end else if (record_cycle) begin
-      evt_live_q <= lnk_evt_valid_o;
+      evt_live_q   <= 1'b0;
+      evt_resync_q <= 1'b0;
+    end else if (record_cycle & ~cut_frame_running & ~cut_start) begin
+      evt_live_q   <= lnk_evt_valid_o;
+      evt_resync_q <= 1'b0;
+    end else if (tmg_resync_i) begin
+      evt_resync_q <= 1'b1;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_pipe_q <= {CUT_LEAD{1'b0}};
+      frm_cut_q  <= 1'b0;
+    end else begin
+      cut_pipe_q <= {cut_pipe_q[CUT_LEAD-2:0], cut_start};
+      if (cut_pipe_q[CUT_LEAD-1]) begin
+        frm_cut_q <= 1'b1;
+      end else if (frm_end_q) begin
+        frm_cut_q <= 1'b0;
+      end
     end
   end
 
@@ -294,6 +360,7 @@ module amu_lnk (
           .frm_check_i   (frm_check_q),
           .frm_trailer_i (frm_trailer_q),
           .frm_end_i     (frm_end_q),
+          .frm_cut_i     (frm_cut_q),
           .row_en_i      (frm_row_q & evt_live_q),
           .evt_emit_i    (lnk_evt_valid_o),
           .evt_live_i    (evt_live_q),
@@ -327,7 +394,7 @@ module amu_lnk (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       vote_live_q <= 1'b0;
-    end else if (win_open_pin) begin
+    end else if (win_open_pin | win_kill) begin
       vote_live_q <= 1'b0;
     end else if (vote_start) begin
       vote_live_q <= 1'b1;
@@ -349,8 +416,10 @@ module amu_lnk (
       .loss_i         (loss),
       .masked_i       (link_masked),
       .exp_bcid_i     (exp_bcid_q),
-      .tmg_run_i      (tmg_run_i & slot_run & vote_live_q),
+      .tmg_run_i      (tmg_run_i & slot_run & vote_live_q & ~win_kill),
       .tmg_resync_i   (tmg_resync_i),
+      .number_only_i  (slot_number_only),
+      .skip_number_i  (slot0_unvoted),
       .evt_valid_o    (lnk_evt_valid_o),
       .evt_num_o      (lnk_evt_num_o),
       .evt_bcid_o     (lnk_evt_bcid_o),
@@ -371,6 +440,7 @@ module amu_lnk (
       lnk_row_last_o  <= 1'b0;
       lnk_row_eta_o   <= {ETA_W{1'b0}};
       lnk_err_valid_o <= 1'b0;
+      lnk_err_cut_o   <= 1'b0;
     end else begin
       lnk_row_valid_o <= frm_row_q & evt_live_q;
       lnk_row_first_o <= frm_row_q & evt_live_q & (frm_pos_q == ROW_WORD0);
@@ -381,6 +451,7 @@ module amu_lnk (
         lnk_row_eta_o <= {ETA_W{1'b0}};
       end
       lnk_err_valid_o <= frm_end_q & evt_live_q;
+      lnk_err_cut_o   <= frm_end_q & evt_live_q & frm_cut_q;
     end
   end
 

@@ -11,6 +11,8 @@ module amu_lnk_count (
     exp_bcid_i,
     tmg_run_i,
     tmg_resync_i,
+    number_only_i,
+    skip_number_i,
     evt_valid_o,
     evt_num_o,
     evt_bcid_o,
@@ -41,6 +43,8 @@ module amu_lnk_count (
   input wire [BCID_W-1:0] exp_bcid_i;
   input wire tmg_run_i;
   input wire tmg_resync_i;
+  input wire number_only_i;  // the window takes a number and starts no event
+  input wire skip_number_i;  // a number is used up with no vote
   output wire evt_valid_o;
   output reg [EVT_NUM_W-1:0] evt_num_o;
   output reg [BCID_W-1:0] evt_bcid_o;
@@ -162,9 +166,12 @@ module amu_lnk_count (
       : (differs_next & {NUM_LINKS{loaded_q}}));
 
   // LINK RECORD
+  // A window that starts no event leaves the record fields alone, because the
+  // rows of an earlier event may still be using its mask.
   reg rec_pending_q;
   reg rec_loaded_q;
   reg rec_differs_q;
+  reg [EVT_NUM_W-1:0] rec_num_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,24 +185,29 @@ module amu_lnk_count (
       mismatch_o      <= {NUM_LINKS{1'b0}};
       rec_loaded_q    <= 1'b0;
       rec_differs_q   <= 1'b0;
+      rec_num_q       <= {EVT_NUM_W{1'b0}};
     end else begin
       vote_b_q      <= vote_start_i;
       vote_c_q      <= vote_b_q;
       rec_pending_q <= vote_c_q;
       if (vote_c_q) begin
+        rec_num_q     <= use_vote ? vote_q : next_num_q;
+        rec_loaded_q  <= checked;
+        rec_differs_q <= loaded_q & any_voter_q & ~reload & vote_differs;
+      end
+      if (vote_c_q & ~number_only_i) begin
         evt_num_o       <= use_vote ? vote_q : next_num_q;
         evt_bcid_o      <= exp_bcid_i;
         evt_masked_o    <= masked_i | loss_i | mismatch;
         evt_predicted_o <= ~checked;
         mismatch_o      <= mismatch;
-        rec_loaded_q    <= checked;
-        rec_differs_q   <= loaded_q & any_voter_q & ~reload & vote_differs;
       end
     end
   end
 
   // The record is offered every slot and leaves only while events are started
-  assign evt_valid_o   = rec_pending_q & tmg_run_i;
+  wire number_used = rec_pending_q & tmg_run_i;
+  assign evt_valid_o   = number_used & ~number_only_i;
   assign evt_restart_o = restart_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -212,14 +224,19 @@ module amu_lnk_count (
       next_num_q     <= {EVT_NUM_W{1'b0}};
       prev_differs_q <= 1'b0;
       restart_q      <= 1'b1;
-    end else if (evt_valid_o) begin
+    end else if (skip_number_i) begin
+      next_num_q     <= next_num_q + 1'b1;
+      prev_differs_q <= 1'b0;
+    end else if (number_used) begin
       loaded_q         <= rec_loaded_q;
-      next_num_q       <= evt_num_o + 1'b1;
+      next_num_q       <= rec_num_q + 1'b1;
       prev_differs_q   <= rec_differs_q;
       prev_vote_next_q <= vote_next_q;
-      restart_q        <= 1'b0;
-      last_event_o     <= evt_num_o;
-      last_masked_o    <= evt_masked_o;
+      if (~number_only_i) begin
+        restart_q     <= 1'b0;
+        last_event_o  <= evt_num_o;
+        last_masked_o <= evt_masked_o;
+      end
     end
   end
 

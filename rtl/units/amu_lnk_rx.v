@@ -15,6 +15,7 @@ module amu_lnk_rx (
     frm_check_i,
     frm_trailer_i,
     frm_end_i,
+    frm_cut_i,
     row_en_i,
     evt_emit_i,
     evt_live_i,
@@ -69,6 +70,7 @@ module amu_lnk_rx (
   input wire frm_check_i;  // rows and trailer
   input wire frm_trailer_i;
   input wire frm_end_i;
+  input wire frm_cut_i;  // words after a marker that moved the phase, to the frame's end
   input wire row_en_i;
   input wire evt_emit_i;
   input wire evt_live_i;
@@ -219,9 +221,11 @@ module amu_lnk_rx (
   );
 
   // ROW WORD
-  // Masked links and words with the control flag set read as zero towers.
+  // Masked links, cut rows and words with the control flag set read as zero
+  // towers.
   always @(posedge clk_i) begin
-    row_word_o <= (row_en_i & ~evt_masked_i & ~frame_ctrl) ? frame_data : {LINK_W{1'b0}};
+    row_word_o <= (row_en_i & ~evt_masked_i & ~frame_ctrl & ~frm_cut_i) ? frame_data
+        : {LINK_W{1'b0}};
     raw_word_o <= row_en_i ? frame_data : {LINK_W{1'b0}};
     raw_ctrl_o <= row_en_i & frame_ctrl;
   end
@@ -284,21 +288,23 @@ module amu_lnk_rx (
       ctrl_err_q    <= 1'b0;
       crc_err_q     <= 1'b0;
     end else begin
-      if (frm_check_i & frame_ctrl) begin
+      // Cut words are not checked. A trailer with the control flag set is a
+      // missing word, not a CRC error.
+      if (frm_check_i & frame_ctrl & ~frm_cut_i) begin
         ctrl_err_q <= 1'b1;
       end
-      // A trailer with the control flag set is a missing word, not a CRC error
       if (frm_trailer_i) begin
-        crc_err_q <= ~frame_ctrl & (frame_data != ~crc_q);
+        crc_err_q <= ~frame_ctrl & ~frm_cut_i & (frame_data != ~crc_q);
       end
     end
   end
 
   // FRAME OUTCOME
-  // A number mismatch counts only for an event that was started.
+  // A number mismatch counts only for an event that was started. A cut frame
+  // is never good, but only the errors found before the cut break it.
   wire mismatch = evt_live_i & evt_mismatch_i;
   wire frame_broken = frm_tracked_q & (ctrl_err_q | crc_err_q);
-  wire frame_good = frm_tracked_q & ~frame_broken & ~mismatch;
+  wire frame_good = frm_tracked_q & ~frame_broken & ~mismatch & ~frm_cut_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
