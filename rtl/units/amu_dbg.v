@@ -22,6 +22,7 @@ module amu_dbg (
     raw_ctrl_i,
     lnk_err_valid_i,
     lnk_err_links_i,
+    lnk_err_cut_i,
     commit_pulse_i,
     retire_valid_i,
     retire_sent_i,
@@ -96,6 +97,7 @@ module amu_dbg (
   input wire [NUM_LINKS-1:0] raw_ctrl_i;
   input wire lnk_err_valid_i;
   input wire [NUM_LINKS-1:0] lnk_err_links_i;
+  input wire lnk_err_cut_i;
   input wire commit_pulse_i;
   input wire retire_valid_i;
   input wire retire_sent_i;
@@ -270,6 +272,7 @@ module amu_dbg (
       .raw_ctrl_i     (raw_ctrl_i),
       .err_valid_i    (lnk_err_valid_i),
       .err_links_i    (lnk_err_links_i),
+      .err_cut_i      (lnk_err_cut_i),
       .freeze_i       (freeze_input),
       .freeze_lane_i  (freeze_input_lane),
       .freeze_next_i  (freeze_input_next),

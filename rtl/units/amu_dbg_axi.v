@@ -328,15 +328,16 @@ module amu_dbg_axi (
     {FLAG_PAD_W{1'b0}}, input_row_rdata_i[SPY_IN_W-1:ROW_RAW_W], input_row_rdata_i[ROW_RAW_W-1:0]
   };
 
-  // Record RAM word: errored, masked, restart, predicted, bank, cfgid, bcid, number
+  // Record RAM word: cut, errored, masked, restart, predicted, bank, cfgid, bcid, number
   wire [EVT_NUM_W-1:0] rec_num = input_rec_rdata_i[EVT_NUM_W-1:0];
   wire [BCID_W-1:0] rec_bcid = input_rec_rdata_i[EVT_NUM_W+:BCID_W];
   wire [CFG_ID_W-1:0] rec_cfgid = input_rec_rdata_i[EVT_NUM_W+BCID_W+:CFG_ID_W];
   wire rec_bank = input_rec_rdata_i[EVT_NUM_W+BCID_W+CFG_ID_W];
   wire rec_predicted = input_rec_rdata_i[EVT_NUM_W+BCID_W+CFG_ID_W+1];
   wire rec_restart = input_rec_rdata_i[EVT_NUM_W+BCID_W+CFG_ID_W+2];
-  wire [NUM_LINKS-1:0] rec_masked = input_rec_rdata_i[SPY_REC_W-2*NUM_LINKS+:NUM_LINKS];
-  wire [NUM_LINKS-1:0] rec_errored = input_rec_rdata_i[SPY_REC_W-NUM_LINKS+:NUM_LINKS];
+  wire [NUM_LINKS-1:0] rec_masked = input_rec_rdata_i[SPY_REC_W-1-2*NUM_LINKS+:NUM_LINKS];
+  wire [NUM_LINKS-1:0] rec_errored = input_rec_rdata_i[SPY_REC_W-1-NUM_LINKS+:NUM_LINKS];
+  wire rec_cut = input_rec_rdata_i[SPY_REC_W-1];
   wire [DATA_W-1:0] rec_word0 = {
     rec_restart, |rec_errored, 1'b0, rec_predicted, rec_bank, rec_cfgid, rec_bcid, rec_num
   };
@@ -352,7 +353,7 @@ module amu_dbg_axi (
           case (s2_sel_q[1:0])
             2'd0: beat_data = rec_word0;
             2'd1: beat_data = {{FLAG_PAD_W{1'b0}}, rec_masked};
-            default: beat_data = {{FLAG_PAD_W{1'b0}}, rec_errored};
+            default: beat_data = {{(FLAG_PAD_W - 1) {1'b0}}, rec_cut, rec_errored};
           endcase
         end
         default:  beat_data = frame_rdata_i[s2_sel_q[1:0]*DATA_W+:DATA_W];

@@ -15,6 +15,7 @@ module amu_dbg_spy_in (
     raw_ctrl_i,
     err_valid_i,
     err_links_i,
+    err_cut_i,
     freeze_i,
     freeze_lane_i,
     freeze_next_i,
@@ -54,6 +55,7 @@ module amu_dbg_spy_in (
   input wire [NUM_LINKS-1:0] raw_ctrl_i;
   input wire err_valid_i;
   input wire [NUM_LINKS-1:0] err_links_i;
+  input wire err_cut_i;
   input wire freeze_i;
   input wire freeze_lane_i;
   input wire freeze_next_i;
@@ -170,6 +172,7 @@ module amu_dbg_spy_in (
   reg rec_restart_q;
   reg [NUM_LINKS-1:0] rec_masked_q;
   reg [NUM_LINKS-1:0] rec_errored_q;
+  reg rec_cut_q;
 
   always @(posedge clk_i) begin
     if (open_record) begin
@@ -183,6 +186,7 @@ module amu_dbg_spy_in (
     end
     if (err_valid_i) begin
       rec_errored_q <= err_links_i;
+      rec_cut_q     <= err_cut_i;
     end
   end
 
@@ -195,6 +199,7 @@ module amu_dbg_spy_in (
       .we_i(closing),
       .waddr_i(write_entry),
       .wdata_i({
+        rec_cut_q,
         rec_errored_q,
         rec_masked_q,
         rec_restart_q,
