@@ -242,6 +242,7 @@ module amu_top (
   wire [NUM_LINKS-1:0] lnk_raw_ctrl;
   wire lnk_err_valid;
   wire [NUM_LINKS-1:0] lnk_err_links;
+  wire lnk_err_cut;
 
   // TAGGED RECORD
   wire cfg_evt_valid;
@@ -311,6 +312,7 @@ module amu_top (
   wire ofm_retire_bank;
   wire ofm_retire_sent;
   wire ofm_retire_sat;
+  wire ofm_retire_cut;
 
   amu_reset_sync u_core_reset (
       .clk_i (clk_i),
@@ -455,6 +457,7 @@ module amu_top (
       .ofm_retire_bank_i   (ofm_retire_bank),
       .ofm_retire_sent_i   (ofm_retire_sent),
       .ofm_retire_sat_i    (ofm_retire_sat),
+      .ofm_retire_cut_i    (ofm_retire_cut),
       .cfg_commit_pulse_o  (cfg_commit_pulse)
   );
 
@@ -490,7 +493,8 @@ module amu_top (
       .lnk_raw_data_o     (lnk_raw_data),
       .lnk_raw_ctrl_o     (lnk_raw_ctrl),
       .lnk_err_valid_o    (lnk_err_valid),
-      .lnk_err_links_o    (lnk_err_links)
+      .lnk_err_links_o    (lnk_err_links),
+      .lnk_err_cut_o      (lnk_err_cut)
   );
 
   // CALIBRATION
@@ -691,6 +695,7 @@ module amu_top (
       .evt_cfgid_i       (cfg_evt_cfgid),
       .lnk_err_valid_i   (lnk_err_valid),
       .lnk_err_links_i   (lnk_err_links),
+      .lnk_err_cut_i     (lnk_err_cut),
       .cal_row_valid_i   (cal_row_valid),
       .cal_row_satany_i  (cal_row_satany),
       .jet_list_valid_i  (jet_list_valid),
@@ -706,7 +711,8 @@ module amu_top (
       .ofm_retire_valid_o(ofm_retire_valid),
       .ofm_retire_bank_o (ofm_retire_bank),
       .ofm_retire_sent_o (ofm_retire_sent),
-      .ofm_retire_sat_o  (ofm_retire_sat)
+      .ofm_retire_sat_o  (ofm_retire_sat),
+      .ofm_retire_cut_o  (ofm_retire_cut)
   );
 
   // CROSS-TRIGGER AND SPY
@@ -733,6 +739,7 @@ module amu_top (
       .raw_ctrl_i     (lnk_raw_ctrl),
       .lnk_err_valid_i(lnk_err_valid),
       .lnk_err_links_i(lnk_err_links),
+      .lnk_err_cut_i  (lnk_err_cut),
       .commit_pulse_i (cfg_commit_pulse),
       .retire_valid_i (ofm_retire_valid),
       .retire_sent_i  (ofm_retire_sent),
