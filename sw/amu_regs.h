@@ -47,6 +47,7 @@
 #define AMU_CNT_ORBIT_ERRORS        0x24u
 #define AMU_CNT_SATURATIONS         0x28u
 #define AMU_CNT_DROPPED             0x2Cu
+#define AMU_CNT_ROWS_CUT            0x30u
 
 /* Link block */
 #define AMU_LNK_WINDOW              0x0400u
