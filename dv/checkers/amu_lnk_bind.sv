@@ -16,6 +16,9 @@ bind amu_lnk amu_lnk_chk u_amu_lnk_chk (
     .lnk_row_eta_o   (lnk_row_eta_o),
     .lnk_row_data_o  (lnk_row_data_o),
     .lnk_err_valid_o (lnk_err_valid_o),
+    .lnk_err_cut_o   (lnk_err_cut_o),
     .link_masked_i   (link_masked),
-    .link_good_i     (link_good)
+    .link_good_i     (link_good),
+    .phase_jump_i    (phase_jump),
+    .frm_cut_i       (frm_cut_q)
 );

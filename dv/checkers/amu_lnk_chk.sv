@@ -15,13 +15,17 @@ module amu_lnk_chk (
     lnk_row_eta_o,
     lnk_row_data_o,
     lnk_err_valid_o,
+    lnk_err_cut_o,
     link_masked_i,
-    link_good_i
+    link_good_i,
+    phase_jump_i,
+    frm_cut_i
 );
 
   `include "amu_defs.vh"
 
   localparam int GOOD_W = $clog2(LNK_RECOVER_FRAMES + 1);
+  localparam int ROW_GAP = 14;  // empty cycles at least between the rows of two events
 
   input logic clk_i;
   input logic rst_ni;
@@ -38,8 +42,11 @@ module amu_lnk_chk (
   input logic [ETA_W-1:0] lnk_row_eta_o;
   input logic [ROW_RAW_W-1:0] lnk_row_data_o;
   input logic lnk_err_valid_o;
+  input logic lnk_err_cut_o;
   input logic [NUM_LINKS-1:0] link_masked_i;  // mask state that the next record will use
   input logic [NUM_LINKS*GOOD_W-1:0] link_good_i;  // good frames in a row
+  input logic phase_jump_i;  // a marker moved the slot phase
+  input logic frm_cut_i;  // words leaving the deskew buffer are cut
 
   logic in_reset;
   assign in_reset = !rst_ni;
@@ -160,6 +167,62 @@ module amu_lnk_chk (
       lnk_row_valid_o && lnk_row_last_o, LNK_ERR_LAG
   ))
   else $error("amu_lnk: error record without a last row %0d cycles before", LNK_ERR_LAG);
+
+  // GAP BETWEEN EVENTS
+  logic [ROW_GAP-1:0] row_history_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_history_q <= '0;
+    end else begin
+      row_history_q <= {row_history_q[ROW_GAP-2:0], lnk_row_valid_o};
+    end
+  end
+
+  a_gap_before_first :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_row_valid_o && lnk_row_first_o |-> row_history_q == '0)
+  else $error("amu_lnk: a row in the %0d cycles before row 0", ROW_GAP);
+
+  // CUT BY A MARKER THAT MOVES THE PHASE
+  // The event runs from its link record to its error record, and only a
+  // marker seen in that span may cut it.
+  logic evt_running_q;
+  logic evt_moved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_running_q <= 1'b0;
+      evt_moved_q   <= 1'b0;
+    end else if (lnk_evt_valid_o) begin
+      evt_running_q <= 1'b1;
+      evt_moved_q   <= 1'b0;
+    end else begin
+      if (lnk_err_valid_o) begin
+        evt_running_q <= 1'b0;
+      end
+      if (phase_jump_i && evt_running_q) begin
+        evt_moved_q <= 1'b1;
+      end
+    end
+  end
+
+  a_cut_needs_move :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_err_cut_o |-> lnk_err_valid_o && evt_moved_q)
+  else $error("amu_lnk: cut flag on an event that no marker moved");
+
+  a_cut_rows_zero :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_row_valid_o && $past(frm_cut_i) |-> lnk_row_data_o == '0)
+  else $error("amu_lnk: a cut row has non-zero towers");
+
+  a_no_record_at_move :
+  assert property (@(posedge clk_i) disable iff (in_reset) phase_jump_i |-> !lnk_evt_valid_o)
+  else $error("amu_lnk: link record in the cycle a marker moved the phase");
+
+  c_cut :
+  cover property (@(posedge clk_i) disable iff (in_reset) lnk_err_cut_o);
 
   // CONFIGURATION BUS
   logic read_accepted;
