@@ -109,11 +109,13 @@ read the coefficients of row 0.
      - 15
      - tagged record only: configuration ID of that bank
 
-The **error record** (``lnk_err_valid``, ``lnk_err_links[35:0]``) leaves
-amu_lnk ``LNK_ERR_LAG`` cycles after the event's last row. A link is errored
-in an event when it lost alignment at that event's header, when its CRC
-failed, or when a row or trailer word was missing (control flag set where
-data was due).
+The **error record** (``lnk_err_valid``, ``lnk_err_links[35:0]``,
+``lnk_err_cut``) leaves amu_lnk ``LNK_ERR_LAG`` cycles after the event's last
+row. A link is errored in an event when it lost alignment at that event's
+header, when its CRC failed, or when a row or trailer word was missing
+(control flag set where data was due). ``lnk_err_cut`` is set when an orbit
+marker that moved the phase cut the event (see Markers that move the phase),
+and amu_ofm and the input spy take it from the record.
 
 Records and rows of one event never overlap those of the next event inside
 one unit, so a unit can hold the current event's facts in plain registers.
@@ -278,9 +280,9 @@ amu_lnk
      - out
      - ROW_RAW_W, 36
      - the same rows as deskewed, before masking and zeroing, with each word's control flag (for the input spy)
-   * - ``lnk_err_valid_o``, ``lnk_err_links_o``
+   * - ``lnk_err_valid_o``, ``lnk_err_links_o``, ``lnk_err_cut_o``
      - out
-     - 1, 36
+     - 1, 36, 1
      - error record
 
 amu_cfg
@@ -345,7 +347,7 @@ amu_cfg
      - out
      - 2 × 3
      - highest hadronic code kept, per bank
-   * - ``ofm_retire_valid_i``, ``ofm_retire_bank_i``, ``ofm_retire_sent_i``, ``ofm_retire_sat_i``
+   * - ``ofm_retire_valid_i``, ``ofm_retire_bank_i``, ``ofm_retire_sent_i``, ``ofm_retire_sat_i``, ``ofm_retire_cut_i``
      - in
      - 1 each
      - an event left amu_ofm (frame sent or dropped)
@@ -670,9 +672,9 @@ amu_ofm
      - in
      -
      - tagged record
-   * - ``lnk_err_valid_i``, ``lnk_err_links_i``
+   * - ``lnk_err_valid_i``, ``lnk_err_links_i``, ``lnk_err_cut_i``
      - in
-     - 1, 36
+     - 1, 36, 1
      - error record
    * - ``cal_row_valid_i``, ``cal_row_first_i``, ``cal_row_satany_i``
      - in
@@ -698,18 +700,27 @@ amu_ofm
      - out
      - 4 × 64, 4, 4
      - output links
-   * - ``ofm_retire_valid_o``, ``ofm_retire_bank_o``, ``ofm_retire_sent_o``, ``ofm_retire_sat_o``
+   * - ``ofm_retire_valid_o``, ``ofm_retire_bank_o``, ``ofm_retire_sent_o``
      - out
      - 1 each
      - one pulse per tagged record, in the cycle of its frame's CRC word
+   * - ``ofm_retire_sat_o``, ``ofm_retire_cut_o``
+     - out
+     - 1 each
+     - with the retire pulse: CRC word bit 32 (saturation), header word 1 bit 45 (rows cut)
 
 Frame word 0 of an event leaves ``OFM_FRAME_START`` cycles after its tagged
-record, and the payload follows the header without a gap. The header waits
-for the sum words, because their overflow bits enter its saturation flag. The
-frame therefore starts ``OFM_SUM_WAIT`` (7) cycles later than the jet list
-alone would allow, and the lists and sums are held in their units until the
-last payload word. amu_ofm queues up to four tagged records, and two are in
-flight at a time.
+record, and the payload follows the header without a gap. Header word 0
+carries only the tower saturation, which is known long before the frame
+starts. The sum words are read only by the last payload word, and the CRC
+word adds their overflow bits to the tower saturation in bit 32. The frame
+therefore starts ``OFM_SUM_WAIT`` cycles after the jet list alone would
+allow, enough for the sums to be loaded by the cycle the last payload word
+is formed (2 cycles in the large build and 4 in the small one with
+``SUM_DLY`` = 13). The lists and sums are held in their units until the last
+payload word. The cut flag of the error record goes to bit 45 of header word
+1. amu_ofm queues up to four tagged records, and two are in flight at a
+time.
 
 amu_dbg_access
 ~~~~~~~~~~~~~~
@@ -937,10 +948,10 @@ only while its spy is frozen, so reads never meet writes.
      - in
      - ROW_RAW_W, 36
      - ``lnk_raw_data_o``, ``lnk_raw_ctrl_o``
-   * - ``lnk_err_valid_i``, ``lnk_err_links_i``
+   * - ``lnk_err_valid_i``, ``lnk_err_links_i``, ``lnk_err_cut_i``
      - in
-     - 1, 36
-     - error record, lane 0 input and the end of an input spy event
+     - 1, 36, 1
+     - error record, lane 0 input and the end of an input spy event; the cut flag goes to record word 2 bit 36
    * - ``commit_pulse_i``
      - in
      - 1
@@ -1012,10 +1023,42 @@ at fixed cycles.
    * - frame CRC word
      - L + OFM_SUM_WAIT + OFM_PAYLOAD_WORDS + 1
 
-The e/γ list must be valid by L, and the sum words by the cycle before frame
-word 0. The e/γ list holds until the next event's list, which comes at least
+The e/γ list must be valid by L, and the sum words by the cycle in which the
+last payload word is formed, L + OFM_SUM_WAIT + OFM_PAYLOAD_WORDS − 2. The e/γ list holds until the next event's list, which comes at least
 SLOT_CYCLES − (JET_DLY + PUS_DLY − EG_DLY) cycles after L, well after the
 payload has left.
+
+Markers that move the phase
+---------------------------
+
+amu_lnk sees a marker that moved the phase in the cycle after it, when the
+phase is 0 and the previous phase was not SLOT_CYCLES − 1. In that cycle it
+acts on the windows and frames in progress.
+
+* A window whose link record has not left (window position up to the record
+  cycle) is closed. Its vote gives no record and changes no count state, and
+  its frame is stopped if it had started.
+* The event whose record has left and whose frame position lies between row
+  0 and the last row is cut, unless a resync is seen in the same cycle or
+  came after the event's record. The cut reaches the deskew buffer output
+  four cycles later, which is where the first word due after the marker
+  leaves it, and holds to the end of the frame. Cut words read as zero
+  towers, are not checked for the control flag, and the trailer is not
+  compared with the CRC. The frame is not good for recovery. The rows keep
+  their schedule, and the error record carries the cut flag.
+* While a cut frame runs, no newer window may start a frame or replace the
+  event's started state, so slot 0 of the new phase is not checked when its
+  frame would overlap the cut one.
+* Slot 0 of the new phase takes a number and starts no event. Its window
+  votes as usual, but the record fields and the mismatch vector keep the
+  values of the earlier event, and only the count state (loaded, next
+  number, reload pair) is advanced. The restart flag and LAST_EVENT are not
+  touched. With WINDOW below LNK_SKEW_MAX the slot has no window of its own,
+  and the number is used up in the marker's cycle as by a slot in which no
+  link votes.
+* The first marker after the sweep (no event has run since reset) is exempt
+  from the slot 0 rule. A marker in the same cycle as a resync finds the run
+  state already low, so it neither cuts nor uses a number.
 
 Resync inside the pipeline
 --------------------------
