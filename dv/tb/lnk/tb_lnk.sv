@@ -117,6 +117,7 @@ module tb_lnk;
   wire [ROW_RAW_W-1:0] row_data;
   wire err_valid;
   wire [NUM_LINKS-1:0] err_links;
+  wire err_cut;
 
   amu_lnk u_dut (
       .clk_i              (clk),
@@ -147,7 +148,8 @@ module tb_lnk;
       .lnk_row_eta_o      (row_eta),
       .lnk_row_data_o     (row_data),
       .lnk_err_valid_o    (err_valid),
-      .lnk_err_links_o    (err_links)
+      .lnk_err_links_o    (err_links),
+      .lnk_err_cut_o      (err_cut)
   );
 
   // BENCH STATE
@@ -598,6 +600,8 @@ module tb_lnk;
           if (err_valid !== 1'b1) fail("error record missing");
           else if (err_links !== err_exp[now])
             fail($sformatf("error record: seen %h expected %h", err_links, err_exp[now]));
+          // the phase never moves here, so no event is cut
+          else if (err_cut !== 1'b0) fail("error record with the cut flag");
           err_exp.delete(now);
         end else if (err_valid === 1'b1) begin
           fail($sformatf("unexpected error record %h", err_links));
