@@ -182,6 +182,7 @@ module tb_top;
   int fault_per_mille = 0;
   bit fixed_grid = 0;
   bit accuracy_grid = 0;        // events from the accuracy generator
+  bit tx_finish_frames = 0;     // at a phase move, frames already begun run to their end
   bit [15:0] grid[NUM_ROWS][NUM_PHI];
   bit [32:0] sched[SCHED_DEPTH][NUM_LINKS];
   longint sched_cycle[SCHED_DEPTH];
@@ -260,6 +261,20 @@ module tb_top;
 
   function automatic void clear_schedule_after(longint at);
     foreach (sched_cycle[i]) if (sched_cycle[i] > at) sched_cycle[i] = -1;
+  endfunction
+
+  // Each link keeps the rest of a frame begun by cycle at and drops every later frame
+  function automatic void drop_unbegun_frames(longint at);
+    bit dropping[NUM_LINKS];
+    foreach (dropping[l]) dropping[l] = 0;
+    for (longint t = at + 1; t < at + SCHED_DEPTH; t++) begin
+      int index = int'(t % SCHED_DEPTH);
+      if (sched_cycle[index] != t) continue;
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (sched[index][l][32] && sched[index][l][31:24] == LNK_SOF_CODE) dropping[l] = 1;
+        if (dropping[l]) sched[index][l] = {1'b1, LNK_IDLE_WORD};
+      end
+    end
   endfunction
 
   // Frames of every link for the slot that starts in cycle start
@@ -557,7 +572,8 @@ module tb_top;
     tx_now = c;
     if (traffic_enable && next_orbit == c + 1) begin
       if (!tx_anchored || (c + 2 - tx_anchor) % SLOT_CYCLES != 0) begin
-        clear_schedule_after(c + 1);
+        if (tx_finish_frames && tx_anchored) drop_unbegun_frames(c + 1);
+        else clear_schedule_after(c + 1);
         tx_anchor = c + 2;
         number_anchor_start = c + 2;
         number_anchor_slot = tx_slot;
