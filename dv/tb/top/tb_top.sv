@@ -940,6 +940,7 @@ module tb_top;
 `include "tb_top_tests.svh"
 `include "tb_top_dbg_tests.svh"
 `include "tb_top_eg_sum.svh"
+`include "tb_top_orbit_tests.svh"
 
   initial begin
     int seed;
@@ -954,6 +955,7 @@ module tb_top;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
     if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
+    else if (orbit_test(test_name)) run_orbit_test(test_name);
     else run_test(test_name);
   end
 

@@ -1,0 +1,564 @@
+  // ORBIT MARKER HELPERS
+
+  localparam bit [15:0] ROWS_CUT_LIVE = 16'h0070;
+  localparam bit [15:0] ROWS_CUT_SNAPSHOT = 16'h00F0;
+  localparam integer HDR1_CUT_BIT = 45;
+  localparam integer RECORD_CUT_BIT = 36;
+
+  // The marker is sampled in cycle at, and the transmitters restart their slots at it
+  task automatic marker_at(longint at);
+    if (at < cycle + 3) fail($sformatf("marker planned for cycle %0d is late", at));
+    next_orbit = at;
+    while (cycle <= at) @(posedge clk);
+  endtask
+
+  function automatic longint row_arrival(longint start, int row);
+    return start + tx_window + 2 + row;
+  endfunction
+
+  function automatic longint trailer_of(longint start);
+    return start + tx_window + NUM_ROWS + 2;
+  endfunction
+
+  function automatic longint frame_start_of(longint start);
+    return trailer_of(start) + LATENCY_FIXED - (OFM_FRAME_WORDS - 1);
+  endfunction
+
+  task automatic read_at(bit [15:0] address, output bit [31:0] data);
+    bit [1:0] resp;
+    axil_read(address, data, resp);
+    if (resp != RESP_OKAY) fail($sformatf("read of 0x%04h refused", address));
+  endtask
+
+  task automatic read_counter(string name, output bit [31:0] data);
+    wait_quiet();
+    read_reg(name, data);
+  endtask
+
+  task automatic read_rows_cut(output bit [31:0] data);
+    wait_quiet();
+    read_at(ROWS_CUT_LIVE, data);
+  endtask
+
+  // Rows cut flag on every output link, with bits 63:46 of header word 1 zero
+  function automatic void expect_cut(bit [31:0] number, bit cut);
+    if (!frame_of.exists(number)) begin
+      fail($sformatf("no frame seen for event 0x%08h", number));
+      return;
+    end
+    for (int k = 0; k < OFM_LINKS; k++) begin
+      expect_value($sformatf("rows cut flag of event 0x%08h on link %0d", number, k),
+                   frame_of[number][k][1][HDR1_CUT_BIT], cut);
+      expect_value($sformatf("header word 1 bits 63:46 of event 0x%08h on link %0d", number, k),
+                   frame_of[number][k][1][63:46], 0);
+    end
+  endfunction
+
+  // No link masked or errored in the frame
+  function automatic void expect_clean(bit [31:0] number);
+    if (!frame_of.exists(number)) begin
+      fail($sformatf("no frame seen for event 0x%08h", number));
+      return;
+    end
+    expect_value($sformatf("link error flag of event 0x%08h", number),
+                 frame_of[number][0][0][HDR0_LNKERR_BIT], 0);
+    for (int k = 0; k < OFM_LINKS; k++) begin
+      expect_value($sformatf("masked links of event 0x%08h", number), frame_of[number][k][1][35:0],
+                   0);
+      expect_value($sformatf("errored links of event 0x%08h on link %0d", number, k),
+                   frame_of[number][k][1][44:36], 0);
+    end
+  endfunction
+
+  function automatic void expect_no_frame(bit [31:0] number, string why);
+    if (header0_of.exists(number)) fail($sformatf("frame of event 0x%08h sent (%s)", number, why));
+  endfunction
+
+  function automatic int jets_of(bit [31:0] number);
+    int n = 0;
+    if (!frame_of.exists(number)) return -1;
+    for (int i = 0; i < TOP_N; i++) if (frame_slot(frame_of[number], i) != 0) n++;
+    return n;
+  endfunction
+
+  function automatic void expect_jet_at(bit [31:0] number, int index, int eta, int phi);
+    bit [31:0] word;
+    if (!frame_of.exists(number)) return;
+    word = frame_slot(frame_of[number], index);
+    expect_value($sformatf("jet %0d of event 0x%08h, eta", index, number), word[21:16], eta);
+    expect_value($sformatf("jet %0d of event 0x%08h, phi", index, number), word[28:22], phi);
+  endfunction
+
+  // Per-link alignment losses and CRC errors
+  task automatic read_link_counters(output int losses[NUM_LINKS], output int crc_errors[NUM_LINKS]);
+    bit [31:0] data;
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      read_reg("ALIGN_LOSSES", data, l);
+      losses[l] = data;
+      read_reg("CRC_ERRORS", data, l);
+      crc_errors[l] = data;
+    end
+  endtask
+
+  task automatic expect_link_counters(int losses[NUM_LINKS], int crc_errors[NUM_LINKS]);
+    int now_losses[NUM_LINKS];
+    int now_crc[NUM_LINKS];
+    read_link_counters(now_losses, now_crc);
+    for (int l = 0; l < NUM_LINKS; l++) begin
+      expect_value($sformatf("alignment losses of link %0d", l), now_losses[l], losses[l]);
+      expect_value($sformatf("CRC errors of link %0d", l), now_crc[l], crc_errors[l]);
+    end
+  endtask
+
+  task automatic expect_unmasked();
+    bit [31:0] data;
+    wait_quiet();
+    read_reg("LNK_MASKED_LO", data);
+    expect_value("MASKED_LO", data, 0);
+    wait_quiet();
+    read_reg("LNK_MASKED_HI", data);
+    expect_value("MASKED_HI", data, 0);
+  endtask
+
+  // Towers in every fifth row over a random grid, so that a cut always removes energy
+  function automatic void striped_grid();
+    random_grid();
+    for (int r = 0; r < NUM_ROWS; r += 5) grid[r][(11*r+3)%NUM_PHI][8:0] = 9'(60 + r);
+    fixed_grid = 1;
+  endfunction
+
+  // ORBIT MARKER TESTS
+
+  // Markers that move the phase in the middle of an event. The first lets the
+  // transmitters finish the frames they have begun, the second cuts them at
+  // the marker, so that idle words follow.
+  task automatic test_orbit_cut();
+    longint start;
+    longint marker;
+    bit [31:0] number;
+    bit [31:0] rows_cut;
+    bit [31:0] rows_cut_before;
+    bit [31:0] data;
+    bit [63:0] header;
+    int losses[NUM_LINKS];
+    int crc_errors[NUM_LINKS];
+    int row;
+    striped_grid();
+    bring_up(random_bank());
+    wait_slots(20);
+    read_rows_cut(rows_cut_before);
+    expect_value("ROWS_CUT before any cut", rows_cut_before, 0);
+    for (int round = 0; round < 2; round++) begin
+      tx_finish_frames = (round == 0);
+      striped_grid();
+      wait_slots(18);
+      read_link_counters(losses, crc_errors);
+      read_rows_cut(rows_cut_before);
+      start = slot_start_ahead(2);
+      number = number_at(start);
+      // slot n + 1 must not have been sent yet, so that the links number slot 0 n + 1
+      row = (round == 0) ? NUM_ROWS / 2 : $urandom_range(LNK_DLY - 1, NUM_ROWS - 1);
+      marker = row_arrival(start, row) - 1;
+      if (marker > start + SLOT_CYCLES - 3) marker = start + SLOT_CYCLES - 3;
+      $display("round %0d: event 0x%08h, marker at slot phase %0d, rows from %0d cut", round,
+               number, marker - start, marker - start - tx_window - 1);
+      marker_at(marker);
+      wait_slots(6);
+      expect_cut(number - 1, 0);
+      expect_cut(number, 1);
+      expect_no_frame(number + 1, "slot 0 of the new phase");
+      expect_cut(number + 2, 0);
+      header = header0_for(number + 2);
+      expect_value("crossing ID after the cut", header[43:32], SLOT_CROSSINGS);
+      for (int i = 0; i <= 4; i++) if (i != 1) expect_clean(number + i);
+      read_rows_cut(rows_cut);
+      expect_value("ROWS_CUT after the cut", rows_cut, rows_cut_before + 1);
+      expect_link_counters(losses, crc_errors);
+      expect_unmasked();
+    end
+    // snapshot of the new counter
+    wait_quiet();
+    write_reg("SNAPSHOT", 1);
+    read_at(ROWS_CUT_SNAPSHOT, data);
+    expect_value("ROWS_CUT snapshot", data, rows_cut);
+    fixed_grid = 0;
+    wait_slots(4);
+    read_registers();
+    finish_test(40);
+  endtask
+
+  // A marker 30 cycles past the old phase, at tag + 10 of event n. WINDOW 14
+  // puts that cycle on a crossing strobe.
+  task automatic test_orbit_move_numbering();
+    int window = 14;
+    longint start;
+    longint marker;
+    bit [31:0] number;
+    bit [31:0] data;
+    bit [31:0] commits;
+    bit [63:0] header;
+    bit [63:0] earlier;
+    int losses[NUM_LINKS];
+    int crc_errors[NUM_LINKS];
+    int outcome;
+    all_links(1);
+    reset_dut();
+    wait_sweep();
+    write_reg("LNK_WINDOW", window);
+    tx_window = window;
+    fill_shadow(identity_bank(15'h0E00, 1, 0));
+    commit(tx_base);
+    wait_armed();
+    start_orbit();
+    tx_finish_frames = 1;
+    wait_slots(20);
+    wait_quiet();
+    read_reg("LNK_COUNT_STATUS", data);
+    expect_value("count loaded", data[0], 1);
+
+    for (int round = 0; round < 2; round++) begin
+      read_link_counters(losses, crc_errors);
+      read_counter("COMMITS", commits);
+      if (round == 0) begin
+        start  = slot_start_ahead(2);
+        number = number_at(start);
+      end else begin
+        // a commit for the number that slot 0 uses up
+        fill_shadow(identity_bank(15'h0E01, 1, 0), 0);
+        start  = slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 6);
+        number = number_at(start);
+        commit(number + 1);
+        wait_armed();
+      end
+      marker = tag_of(start) + 10;
+      expect_value("new slot 0 past the old slot start", marker + 1 - start, 30);
+      expect_value("marker on a crossing strobe", (marker - bc_phase) % CYCLES_PER_CROSSING, 0);
+      marker_at(marker);
+      wait_slots(5);
+
+      expect_cut(number, 1);
+      expect_no_frame(number + 1, "slot 0 of the new phase");
+      header = header0_for(number + 2);
+      expect_value("number after slot 0", header[31:0], number + 2);
+      expect_value("crossing ID of slot 1", header[43:32], SLOT_CROSSINGS);
+      expect_value("predicted flag after slot 0", header[HDR0_PREDICTED_BIT], 0);
+      expect_cut(number + 2, 0);
+      for (int i = 0; i <= 4; i++) if (i != 1) expect_clean(number + i);
+      expect_link_counters(losses, crc_errors);
+      expect_unmasked();
+      read_counter("COMMITS", data);
+      if (round == 0) begin
+        expect_value("COMMITS without a commit", data, commits);
+      end else begin
+        wait_commit_done(outcome);
+        expect_value("outcome of the commit for the used-up number", outcome, OUTCOME_SWITCHED);
+        expect_value("COMMITS", data, commits + 1);
+        earlier = header0_for(number);
+        expect_value("config of event n", earlier[58:44], 15'h0E00);
+        expect_value("config of event n + 2", header[58:44], 15'h0E01);
+        expect_value("bank flipped at n + 2", header[HDR0_BANK_BIT], !earlier[HDR0_BANK_BIT]);
+      end
+      wait_slots(4);
+    end
+    read_registers();
+    finish_test(30);
+  endtask
+
+  // Reset released at ten phases of the free-running slot counter. Every
+  // link is off in slot 0, so event 0 is predicted.
+  task automatic test_sweep_first_marker();
+    longint marker;
+    longint first_start;
+    longint expected_start;
+    int offset;
+    int frames_before;
+    bit [63:0] header;
+    watchdog_cycles = 1500000;
+    all_links(1);
+    for (int round = 0; round < 10; round++) begin
+      traffic_enable = 0;
+      tx_anchored = 0;
+      next_orbit = -1;
+      clear_schedule_after(cycle);
+      faults.delete();
+      reset_dut();
+      wait_sweep();
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        fault_t fault;
+        fault.slot = tx_slot;
+        fault.link = l;
+        fault.kind = F_OFF;
+        faults.push_back(fault);
+      end
+      offset = $urandom_range(SLOT_CYCLES - 1);
+      marker = cycle + 20 + offset;
+      bc_phase = int'(marker % CYCLES_PER_CROSSING);
+      traffic_enable = 1;
+      frames_before = frames_checked;
+      marker_at(marker);
+      while (frames_checked == frames_before && cycle < marker + 3 * SLOT_CYCLES) @(posedge clk);
+      first_start = frame_start;
+      wait_slots(3);
+      $display("round %0d: marker %0d cycles after the reset release", round,
+               marker - reset_release);
+      if (first_header0.size() < 2) begin
+        fail($sformatf("round %0d: too few frames after the first marker", round));
+        continue;
+      end
+      header = first_header0[0];
+      expect_value("number of the first event", header[31:0], 0);
+      expect_value("crossing ID of the first event", header[43:32], 0);
+      expect_value("predicted flag of the first event", header[HDR0_PREDICTED_BIT], 1);
+      expect_value("restart flag of the first event", header[HDR0_RESTART_BIT], 1);
+      expected_start = frame_start_of(marker + 1);
+      expect_value("first frame in the slot of the marker", first_start, expected_start);
+      expect_value("crossing ID of the second event", first_header0[1][43:32], SLOT_CROSSINGS);
+      expect_value("restart flag of the second event", first_header0[1][HDR0_RESTART_BIT], 0);
+    end
+    finish_test(20);
+  endtask
+
+  // A resync drops event D, whose late rows carry large towers, and the
+  // restart marker four cycles later moves the phase. The events around the
+  // restart carry one small tower, so any energy of D shows as a second jet.
+  task automatic test_resync_then_phase_marker();
+    longint start;
+    longint resync;
+    longint marker;
+    bit [31:0] number;
+    bit [31:0] restart_number;
+    bit [31:0] dropped_before;
+    bit [31:0] dropped;
+    bit [63:0] header;
+    clear_grid();
+    put_tower(2, 5, 20);
+    bring_up(identity_bank(15'h0F00, 1, 0));
+    tx_finish_frames = 1;
+    wait_slots(20);
+    read_counter("DROPPED", dropped_before);
+    start  = slot_start_ahead(3);
+    number = number_at(start);
+    // after the frame of D - 1 has begun and D is tagged
+    resync = frame_start_of(start - SLOT_CYCLES);
+    if (resync <= tag_of(start)) resync = tag_of(start) + 1;
+    marker = resync + 4;
+    while (cycle < start - 10) @(posedge clk);
+    for (int r = NUM_ROWS - 12; r < NUM_ROWS; r++) put_tower(r, 3 * r, 300);
+    resync_at = resync;
+    $display("event D 0x%08h, resync at slot phase %0d, marker at %0d", number, resync - start,
+             marker - start);
+    marker_at(marker);
+    // slot 0 has been sent; the restart slot and later ones carry the small tower only
+    clear_grid();
+    put_tower(2, 5, 20);
+    restart_number = number_at(marker + 1 + SLOT_CYCLES);
+    wait_slots(6);
+    read_counter("DROPPED", dropped);
+    expect_value("DROPPED", dropped, dropped_before + 1);
+    expect_no_frame(number, "event D dropped");
+    if (!header0_of.exists(number - 1)) fail("frame of D - 1 begun before the resync not sent");
+    expect_no_frame(number_at(marker + 1), "slot 0 after the restart marker");
+    header = header0_for(restart_number);
+    expect_value("restart flag in slot 1", header[HDR0_RESTART_BIT], 1);
+    expect_value("crossing ID of the restart event", header[43:32], SLOT_CROSSINGS);
+    expect_cut(restart_number, 0);
+    expect_value("jets of the restart event", jets_of(restart_number), 1);
+    expect_jet_at(restart_number, 0, 2, 5);
+    header = header0_for(restart_number + 1);
+    expect_value("restart flag after", header[HDR0_RESTART_BIT], 0);
+    read_registers();
+    finish_test(20);
+  endtask
+
+  // A marker at tag + 5 of event n, and the input spy frozen on n
+  task automatic test_ispy_cut_record();
+    longint start;
+    longint marker;
+    longint accepted;
+    bit [31:0] number;
+    bit [31:0] status;
+    bit [31:0] data;
+    amu_axi_burst burst;
+    int raw_rows;
+    watchdog_cycles = 1500000;
+    bring_up(random_bank());
+    tx_finish_frames = 1;
+    wait_slots(36);
+    start = slot_start_ahead(3);
+    number = number_at(start);
+    marker = tag_of(start) + 5;
+    ispy_stop_number = number;
+    ispy_stop_set = 1;
+    next_orbit = marker;
+    // SPY_CTRL taken between the tagged and the error record of n
+    axil_write_at(dbg_address("SPY_CTRL"), 1 << SPY_CTRL_FREEZE_INPUT, marker + 2, accepted);
+    wait_spy_frozen("ISPY_STATUS", status);
+    expect_value("input spy named by SPY_CTRL", status[SPY_STATUS_LANE_BIT], 0);
+    read_dbg("ISPY_EVENT", data);
+    expect_value("input spy event", data, number);
+    if (spy_inputs.exists(number)) begin
+      // rows after the marker that carried data words, as the links sent them
+      raw_rows = 0;
+      for (int r = NUM_ROWS - 1; row_arrival(start, r) > marker; r--) begin
+        if (spy_inputs[number].ctrl[r] == '0 && spy_inputs[number].rows[r][0] != 0) raw_rows++;
+      end
+      $display("%0d rows after the marker hold data words", raw_rows);
+      if (raw_rows == 0) fail("no data word after the marker, the raw record is not exercised");
+      expect_value("cut flag in the model", spy_inputs[number].record[2][RECORD_CUT_BIT], 1);
+    end
+    check_input_entry(status[12:8], number);
+    spy_read(20'(SPY_IN_ENTRY_BYTES * status[12:8] + SPY_IN_RECORD_OFFSET + 16), 1, burst);
+    if (burst.data.size() == 1) begin
+      expect_value("record word 2 bit 36", burst.data[0][RECORD_CUT_BIT], 1);
+      expect_value("record word 2 bits 63:37", burst.data[0][63:37], 0);
+    end
+    wait_slots(4);
+    expect_cut(number, 1);
+    read_registers();
+    dbg_finish(30);
+  endtask
+
+  // A resync at trailer + 20 of a cut event drops its frame, and the input
+  // spy keeps the cut flag, read after the restart from an older entry
+  task automatic test_cut_then_resync();
+    longint start;
+    longint marker;
+    longint resync;
+    bit [31:0] number;
+    bit [31:0] dropped_before;
+    bit [31:0] dropped;
+    bit [31:0] rows_cut_before;
+    bit [31:0] rows_cut;
+    bit [31:0] status;
+    amu_axi_burst burst;
+    int entry;
+    watchdog_cycles = 1500000;
+    bring_up(random_bank());
+    tx_finish_frames = 1;
+    wait_slots(36);
+    read_counter("DROPPED", dropped_before);
+    read_rows_cut(rows_cut_before);
+    start = slot_start_ahead(3);
+    number = number_at(start);
+    marker = tag_of(start) + 5;
+    resync = trailer_of(start) + 20;
+    next_orbit = marker;
+    resync_at = resync;
+    while (cycle <= resync + 5) @(posedge clk);
+    restart_orbit(2);
+    wait_slots(4);
+    read_counter("DROPPED", dropped);
+    expect_value("DROPPED", dropped, dropped_before + 1);
+    read_rows_cut(rows_cut);
+    expect_value("ROWS_CUT", rows_cut, rows_cut_before);
+    expect_no_frame(number, "cut event dropped by the resync");
+
+    write_reg_at("SPY_CTRL", 1 << SPY_CTRL_FREEZE_INPUT);
+    wait_spy_frozen("ISPY_STATUS", status);
+    if (!spy_inputs.exists(number) || spy_inputs[number].entry < 0) begin
+      fail("cut event not in the input spy reference");
+    end else begin
+      entry = spy_inputs[number].entry;
+      expect_value("cut flag in the model", spy_inputs[number].record[2][RECORD_CUT_BIT], 1);
+      check_input_entry(entry, number);
+      spy_read(20'(SPY_IN_ENTRY_BYTES * entry + SPY_IN_RECORD_OFFSET + 16), 1, burst);
+      if (burst.data.size() == 1)
+        expect_value("record word 2 bit 36 after the resync", burst.data[0][RECORD_CUT_BIT], 1);
+    end
+    read_registers();
+    dbg_finish(20);
+  endtask
+
+  // A commit armed for n and a marker in the tag cycle of n. Towers in rows
+  // 1, 12 and NUM_ROWS - 3 give three jets, of which the cut event keeps one.
+  task automatic test_marker_in_tag_cycle();
+    longint start;
+    longint marker;
+    bit [31:0] number;
+    bit [31:0] events_before;
+    bit [31:0] events_after;
+    bit [31:0] commits;
+    bit [31:0] data;
+    bit [31:0] status;
+    bit [63:0] header;
+    bit [63:0] earlier;
+    int outcome;
+    watchdog_cycles = 1500000;
+    clear_grid();
+    put_tower(1, 10, 50);
+    put_tower(12, 30, 60);
+    put_tower(NUM_ROWS - 3, 50, 70);
+    bring_up(identity_bank(15'h0D00, 1, 0));
+    tx_finish_frames = 1;
+    wait_slots(4);
+    write_reg_at("XTRIG_ROUTE", 1 << XTRIG_IN_COMMIT, XTRIG_OUT_FREEZE_FRAME);
+    wait_slots(16);
+    fill_shadow(identity_bank(15'h0D01, 1, 0), 0);
+    start  = slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 6);
+    number = number_at(start);
+    commit(number);
+    wait_armed();
+    read_counter("COMMITS", commits);
+    fspy_stop_number = number;
+    fspy_stop_set = 1;
+    marker = tag_of(start);
+    next_orbit = marker;
+    // no other tag between the two reads
+    while (cycle < marker - 30) @(posedge clk);
+    read_reg("EVENTS", events_before);
+    while (cycle < marker + 25) @(posedge clk);
+    read_reg("EVENTS", events_after);
+    expect_value("EVENTS over the tag of n and slot 0", events_after, events_before + 1);
+    wait_commit_done(outcome);
+    expect_value("commit outcome", outcome, OUTCOME_SWITCHED);
+    read_counter("COMMITS", data);
+    expect_value("COMMITS", data, commits + 1);
+    wait_slots(3);
+
+    header = header0_for(number);
+    expect_value("config of n", header[58:44], 15'h0D01);
+    earlier = header0_for(number - 1);
+    expect_value("bank of n", header[HDR0_BANK_BIT], !earlier[HDR0_BANK_BIT]);
+    expect_value("config of n - 1", earlier[58:44], 15'h0D00);
+    expect_cut(number - 1, 0);
+    expect_cut(number, 1);
+    expect_clean(number);
+    expect_value("jets of n - 1", jets_of(number - 1), 3);
+    expect_value("jets of n, rows 4 onwards zero", jets_of(number), 1);
+    expect_jet_at(number, 0, 1, 10);
+    expect_no_frame(number + 1, "slot 0 of the new phase");
+    header = header0_for(number + 2);
+    expect_value("config of n + 2", header[58:44], 15'h0D01);
+    expect_value("jets of n + 2", jets_of(number + 2), 3);
+
+    // lane 1 froze the frame spy on the switching event
+    wait_spy_frozen("FSPY_STATUS", status);
+    expect_value("frame spy named by lane 1", status[SPY_STATUS_LANE_BIT], 1);
+    read_dbg("FSPY_EVENT", data);
+    expect_value("frame spy event", data, number);
+    check_frame_entry(status[12:8], number);
+    read_registers();
+    dbg_finish(20);
+  endtask
+
+  function automatic bit orbit_test(string name);
+    case (name)
+      "orbit_cut", "orbit_move_numbering", "sweep_first_marker", "resync_then_phase_marker",
+          "ispy_cut_record", "cut_then_resync", "marker_in_tag_cycle":
+      return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic run_orbit_test(string name);
+    case (name)
+      "orbit_cut": test_orbit_cut();
+      "orbit_move_numbering": test_orbit_move_numbering();
+      "sweep_first_marker": test_sweep_first_marker();
+      "resync_then_phase_marker": test_resync_then_phase_marker();
+      "ispy_cut_record": test_ispy_cut_record();
+      "cut_then_resync": test_cut_then_resync();
+      "marker_in_tag_cycle": test_marker_in_tag_cycle();
+      default: ;
+    endcase
+  endtask
