@@ -943,6 +943,7 @@ module tb_top;
 `include "tb_top_dbg_tests.svh"
 `include "tb_top_eg_sum.svh"
 `include "tb_top_orbit_tests.svh"
+`include "tb_top_frame_tests.svh"
 
   initial begin
     int seed;
@@ -958,6 +959,7 @@ module tb_top;
              TOP_N);
     if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
     else if (orbit_test(test_name)) run_orbit_test(test_name);
+    else if (frame_test(test_name)) run_frame_test(test_name);
     else run_test(test_name);
   end
 
