@@ -201,7 +201,9 @@
     int losses[NUM_LINKS];
     int crc_errors[NUM_LINKS];
     int outcome;
+    // the transmitters place a start-of-frame word at most one cycle before its slot
     all_links(1);
+    foreach (link_skew[l]) link_skew[l] = $urandom_range(window + 1);
     reset_dut();
     wait_sweep();
     write_reg("LNK_WINDOW", window);
