@@ -4,6 +4,7 @@
   localparam bit [15:0] ROWS_CUT_SNAPSHOT = 16'h00F0;
   localparam integer HDR1_CUT_BIT = 45;
   localparam integer RECORD_CUT_BIT = 36;
+  localparam bit [15:0] LINK0_STATUS = 16'h080C;
 
   // The marker is sampled in cycle at, and the transmitters restart their slots at it
   task automatic marker_at(longint at);
@@ -54,8 +55,8 @@
     end
   endfunction
 
-  // No link masked or errored in the frame
-  function automatic void expect_clean(bit [31:0] number);
+  // No link masked or errored in the frame, apart from links still recovering
+  function automatic void expect_clean(bit [31:0] number, bit [NUM_LINKS-1:0] recovering = '0);
     if (!frame_of.exists(number)) begin
       fail($sformatf("no frame seen for event 0x%08h", number));
       return;
@@ -63,8 +64,8 @@
     expect_value($sformatf("link error flag of event 0x%08h", number),
                  frame_of[number][0][0][HDR0_LNKERR_BIT], 0);
     for (int k = 0; k < OFM_LINKS; k++) begin
-      expect_value($sformatf("masked links of event 0x%08h", number), frame_of[number][k][1][35:0],
-                   0);
+      expect_value($sformatf("masked links of event 0x%08h", number),
+                   frame_of[number][k][1][35:0] & ~recovering, 0);
       expect_value($sformatf("errored links of event 0x%08h on link %0d", number, k),
                    frame_of[number][k][1][44:36], 0);
     end
@@ -131,7 +132,8 @@
 
   // Markers that move the phase in the middle of an event. The first lets the
   // transmitters finish the frames they have begun, the second cuts them at
-  // the marker, so that idle words follow.
+  // the marker, so that idle words follow. In the first, link 9 relocks two
+  // slots before the cut and must count 16 good frames from slot 0 on.
   task automatic test_orbit_cut();
     longint start;
     longint marker;
@@ -143,6 +145,7 @@
     int losses[NUM_LINKS];
     int crc_errors[NUM_LINKS];
     int row;
+    bit [NUM_LINKS-1:0] recovering;
     striped_grid();
     bring_up(random_bank());
     wait_slots(20);
@@ -154,8 +157,15 @@
       wait_slots(18);
       read_link_counters(losses, crc_errors);
       read_rows_cut(rows_cut_before);
-      start = slot_start_ahead(2);
+      start = slot_start_ahead(7);
       number = number_at(start);
+      recovering = '0;
+      if (round == 0) begin
+        for (int k = 6; k >= 3; k--) add_fault(start - k * SLOT_CYCLES, 9, F_OFF);
+        recovering[9] = 1;
+        // the dropout itself is one alignment loss
+        losses[9]++;
+      end
       // slot n + 1 must not have been sent yet, so that the links number slot 0 n + 1
       row = (round == 0) ? NUM_ROWS / 2 : $urandom_range(LNK_DLY - 1, NUM_ROWS - 1);
       marker = row_arrival(start, row) - 1;
@@ -164,16 +174,26 @@
                number, marker - start, marker - start - tx_window - 1);
       marker_at(marker);
       wait_slots(6);
+      wait_quiet();
+      read_at(LINK0_STATUS, data);
+      if (data[6:2] == LNK_RECOVER_FRAMES) fail("link 0 counts the cut frame as good");
       expect_cut(number - 1, 0);
       expect_cut(number, 1);
       expect_no_frame(number + 1, "slot 0 of the new phase");
       expect_cut(number + 2, 0);
       header = header0_for(number + 2);
       expect_value("crossing ID after the cut", header[43:32], SLOT_CROSSINGS);
-      for (int i = 0; i <= 4; i++) if (i != 1) expect_clean(number + i);
+      for (int i = 0; i <= 4; i++) if (i != 1) expect_clean(number + i, recovering);
       read_rows_cut(rows_cut);
       expect_value("ROWS_CUT after the cut", rows_cut, rows_cut_before + 1);
       expect_link_counters(losses, crc_errors);
+      if (round == 0) begin
+        wait_slots(14);
+        header = header1_for(number + 16);
+        expect_value("link 9 masked 15 slots after slot 0", header[9], 1);
+        header = header1_for(number + 17);
+        expect_value("link 9 back after 16 good frames", header[9], 0);
+      end
       expect_unmasked();
     end
     // snapshot of the new counter
@@ -472,7 +492,8 @@
   endtask
 
   // A commit armed for n and a marker in the tag cycle of n. Towers in rows
-  // 1, 12 and NUM_ROWS - 3 give three jets, of which the cut event keeps one.
+  // 1, 3, 4, 12 and NUM_ROWS - 3 give five jets, of which the cut event keeps
+  // the two of rows 1 and 3.
   task automatic test_marker_in_tag_cycle();
     longint start;
     longint marker;
@@ -488,6 +509,8 @@
     watchdog_cycles = 1500000;
     clear_grid();
     put_tower(1, 10, 50);
+    put_tower(3, 40, 40);
+    put_tower(4, 60, 45);
     put_tower(12, 30, 60);
     put_tower(NUM_ROWS - 3, 50, 70);
     bring_up(identity_bank(15'h0D00, 1, 0));
@@ -525,13 +548,14 @@
     expect_cut(number - 1, 0);
     expect_cut(number, 1);
     expect_clean(number);
-    expect_value("jets of n - 1", jets_of(number - 1), 3);
-    expect_value("jets of n, rows 4 onwards zero", jets_of(number), 1);
+    expect_value("jets of n - 1", jets_of(number - 1), 5);
+    expect_value("jets of n, rows 4 onwards zero", jets_of(number), 2);
     expect_jet_at(number, 0, 1, 10);
+    expect_jet_at(number, 1, 3, 40);
     expect_no_frame(number + 1, "slot 0 of the new phase");
     header = header0_for(number + 2);
     expect_value("config of n + 2", header[58:44], 15'h0D01);
-    expect_value("jets of n + 2", jets_of(number + 2), 3);
+    expect_value("jets of n + 2", jets_of(number + 2), 5);
 
     // lane 1 froze the frame spy on the switching event
     wait_spy_frozen("FSPY_STATUS", status);
