@@ -130,14 +130,19 @@
 
   // ORBIT MARKER TESTS
 
-  // Markers that move the phase in the middle of an event. The first lets the
-  // transmitters finish the frames they have begun, the second cuts them at
-  // the marker, so that idle words follow. In the first, link 9 relocks two
-  // slots before the cut and must count 16 good frames from slot 0 on.
+  // Markers that move the phase in and at the end of an event. The first
+  // lets the transmitters finish the frames they have begun, the second cuts
+  // them at the marker, so that idle words follow. In the first, link 9
+  // relocks two slots before the cut and must count 16 good frames from slot
+  // 0 on. The third comes in the cycle of the last row and cuts no row, the
+  // fourth in the trailer cycle and cuts nothing. Where the old slot n + 1
+  // has begun by the marker (small build), the links number slot 0 n + 2 and
+  // the count is reloaded in slot 1.
   task automatic test_orbit_cut();
     longint start;
     longint marker;
     bit [31:0] number;
+    bit [31:0] next;
     bit [31:0] rows_cut;
     bit [31:0] rows_cut_before;
     bit [31:0] data;
@@ -145,14 +150,15 @@
     int losses[NUM_LINKS];
     int crc_errors[NUM_LINKS];
     int row;
+    bit cut;
     bit [NUM_LINKS-1:0] recovering;
     striped_grid();
     bring_up(random_bank());
     wait_slots(20);
     read_rows_cut(rows_cut_before);
     expect_value("ROWS_CUT before any cut", rows_cut_before, 0);
-    for (int round = 0; round < 2; round++) begin
-      tx_finish_frames = (round == 0);
+    for (int round = 0; round < 4; round++) begin
+      tx_finish_frames = (round != 1);
       striped_grid();
       wait_slots(18);
       read_link_counters(losses, crc_errors);
@@ -166,26 +172,41 @@
         // the dropout itself is one alignment loss
         losses[9]++;
       end
-      // slot n + 1 must not have been sent yet, so that the links number slot 0 n + 1
-      row = (round == 0) ? NUM_ROWS / 2 : $urandom_range(LNK_DLY - 1, NUM_ROWS - 1);
-      marker = row_arrival(start, row) - 1;
-      if (marker > start + SLOT_CYCLES - 3) marker = start + SLOT_CYCLES - 3;
-      $display("round %0d: event 0x%08h, marker at slot phase %0d, rows from %0d cut", round,
-               number, marker - start, marker - start - tx_window - 1);
+      case (round)
+        0: marker = row_arrival(start, NUM_ROWS / 2) - 1;
+        1: begin
+          // slot n + 1 not yet begun
+          row = $urandom_range(LNK_DLY - 1, NUM_ROWS - 1);
+          marker = row_arrival(start, row) - 1;
+          if (marker > start + SLOT_CYCLES - 3) marker = start + SLOT_CYCLES - 3;
+        end
+        2: marker = row_arrival(start, NUM_ROWS - 1);
+        default: marker = trailer_of(start);
+      endcase
+      cut  = (round != 3);
+      next = number + ((marker > start + SLOT_CYCLES - 2) ? 3 : 2);
+      $display("round %0d: event 0x%08h, marker at slot phase %0d, next event 0x%08h", round,
+               number, marker - start, next);
       marker_at(marker);
       wait_slots(6);
-      wait_quiet();
-      read_at(LINK0_STATUS, data);
-      if (data[6:2] == LNK_RECOVER_FRAMES) fail("link 0 counts the cut frame as good");
+      if (cut) begin
+        wait_quiet();
+        read_at(LINK0_STATUS, data);
+        if (data[6:2] == LNK_RECOVER_FRAMES) fail("link 0 counts the cut frame as good");
+      end
       expect_cut(number - 1, 0);
-      expect_cut(number, 1);
-      expect_no_frame(number + 1, "slot 0 of the new phase");
-      expect_cut(number + 2, 0);
-      header = header0_for(number + 2);
-      expect_value("crossing ID after the cut", header[43:32], SLOT_CROSSINGS);
-      for (int i = 0; i <= 4; i++) if (i != 1) expect_clean(number + i, recovering);
+      expect_cut(number, cut);
+      for (bit [31:0] skipped = number + 1; skipped != next; skipped++) begin
+        expect_no_frame(skipped, "slot 0 of the new phase");
+      end
+      expect_cut(next, 0);
+      header = header0_for(next);
+      expect_value("crossing ID after the marker", header[43:32], SLOT_CROSSINGS);
+      expect_clean(number - 1, recovering);
+      expect_clean(number, recovering);
+      for (int i = 0; i < 3; i++) expect_clean(next + i, recovering);
       read_rows_cut(rows_cut);
-      expect_value("ROWS_CUT after the cut", rows_cut, rows_cut_before + 1);
+      expect_value("ROWS_CUT after the marker", rows_cut, rows_cut_before + cut);
       expect_link_counters(losses, crc_errors);
       if (round == 0) begin
         wait_slots(14);
@@ -204,7 +225,7 @@
     fixed_grid = 0;
     wait_slots(4);
     read_registers();
-    finish_test(40);
+    finish_test(60);
   endtask
 
   // A marker 30 cycles past the old phase, at tag + 10 of event n. WINDOW 14
