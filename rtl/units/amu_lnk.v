@@ -71,7 +71,7 @@ module amu_lnk (
   localparam [FRM_POS_W-1:0] TRAILER_POS = TRAILER_WORD[FRM_POS_W-1:0];
   localparam integer CUT_WORD_LAST = NUM_ROWS - 2;  // seen for a marker in the last row's cycle
   localparam [FRM_POS_W-1:0] CUT_POS_LAST = CUT_WORD_LAST[FRM_POS_W-1:0];
-  localparam integer CUT_LEAD = 3;  // marker seen to the first zero word leaving the buffer, less one
+  localparam integer CUT_LEAD = 4;  // marker seen to the first cut word leaving the buffer
   localparam [FRM_POS_W-1:0] END_POS = END_WORD[FRM_POS_W-1:0];
   localparam [RAW_POS_W-1:0] WIN_LAST_POS = LNK_SKEW_MAX[RAW_POS_W-1:0];
   localparam [WINDOW_W-1:0] WIN_SPAN = LNK_SKEW_MAX[WINDOW_W-1:0];
@@ -156,16 +156,20 @@ module amu_lnk (
   wire [SLOT_ID_W-1:0] slot_id_now = slot_start ? slot_id_next : slot_id_q;
   wire [SLOT_ID_W-1:0] win_target = win_in_slot_q ? slot_id_now : slot_id_now + 1'b1;
   wire win_phase_hit = tmg_phase_i == win_open_phase_q;
-  wire win_open_pin = win_phase_hit & ~(win_slot_valid_q & (win_target == win_slot_q));
+  wire win_open_slot = win_phase_hit & ~(win_slot_valid_q & (win_target == win_slot_q));
 
-  // Slot 0 after a marker that moves the phase starts no event, so that the
-  // rows of an event cut by the marker keep their gap to the next event. The
-  // first marker after the sweep is exempt. With WINDOW below LNK_SKEW_MAX
-  // the slot has no window of its own, and its number is used up at once
-  // without a vote.
-  wire slot0_skip = phase_jump & tmg_run_i & ran_q;
-  wire slot0_voted = slot0_skip & win_in_slot_q;
-  wire slot0_unvoted = slot0_skip & ~win_in_slot_q;
+  // With WINDOW below LNK_SKEW_MAX the window of slot 0 would open before a
+  // marker that moves the phase, so it opens late, at the marker, and takes
+  // the words from the marker's own cycle on.
+  wire win_late = phase_jump & ~win_in_slot_q;
+  wire win_open_pin = win_open_slot | win_late;
+  wire [RAW_POS_W-1:0] win_late_pos = WIN_LAST_POS - window[RAW_POS_W-1:0] - 1'b1;
+  wire [SLOT_ID_W-1:0] win_open_target = win_late ? slot_id_now : win_target;
+
+  // Slot 0 after a marker that moves the phase takes a number and starts no
+  // event, so that the rows of an event cut by the marker keep their gap to
+  // the next event. The first marker after the sweep is exempt.
+  wire slot0_number_only = phase_jump & tmg_run_i & ran_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -186,11 +190,11 @@ module amu_lnk (
         slot_run_q[slot_id_skipped] <= 1'b0;
       end
       if (slot_start) begin
-        slot_run_q[slot_id_now] <= tmg_run_i;
-        slot_number_only_q[slot_id_now] <= slot0_voted;
+        slot_run_q[slot_id_now]         <= tmg_run_i;
+        slot_number_only_q[slot_id_now] <= slot0_number_only;
       end
       if (win_open_pin) begin
-        win_slot_q       <= win_target;
+        win_slot_q       <= win_open_target;
         win_slot_valid_q <= 1'b1;
       end
     end
@@ -204,20 +208,27 @@ module amu_lnk (
   wire [BCID_W-1:0] next_bcid = bcid_wraps ? tmg_bcid_i + SLOT_CROSSINGS[BCID_W-1:0]
       - ORBIT_CROSSINGS[BCID_W-1:0] : tmg_bcid_i + SLOT_CROSSINGS[BCID_W-1:0];
   reg [BCID_W-1:0] exp_bcid_q;
+  wire [BCID_W-1:0] exp_bcid_now = win_late ? tmg_bcid_i : exp_bcid_q;  // late window scans at once
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       exp_bcid_q <= {BCID_W{1'b0}};
     end else if (win_open_pin) begin
-      exp_bcid_q <= win_in_slot_q ? tmg_bcid_i : next_bcid;
+      exp_bcid_q <= (win_in_slot_q | win_late) ? tmg_bcid_i : next_bcid;
     end
   end
 
   // SEQUENCERS
   // The frame strobes are decoded from the next frame position and
-  // registered, because each one fans out to all 36 links.
+  // registered, because each one fans out to all 36 links. The frame
+  // position drives the checks and the rows of an event. After a cut the
+  // rows and the error record of the cut event follow the tail position,
+  // and the frame position is free for the next window.
   reg [RAW_POS_W-1:0] raw_pos_q;
   reg [FRM_POS_W-1:0] frm_pos_q;
+  reg [FRM_POS_W-1:0] tail_pos_q;
+  reg tail_live_q;  // the tail carries the rows of a started event
+  reg tail_flag_q;  // and that event is flagged as cut
   reg [DESKEW_ADDR_W-1:0] wptr_q;
   reg [DESKEW_ADDR_W-1:0] rd_base_q;
   reg frm_word0_q;
@@ -228,26 +239,30 @@ module amu_lnk (
   reg frm_end_q;
   reg [FRM_POS_W-1:0] frm_pos_next;
   reg [CUT_LEAD-1:0] cut_pipe_q;
-  reg frm_cut_q;  // the words of the frame now leaving the buffer are cut
+  reg win_framed_q;  // the open window started its frame
+  reg evt_live_q;
+  reg evt_resync_q;  // a resync came after the record, so the event is dropped
 
   // WINDOWS AT A MARKER THAT MOVES THE PHASE
   // A window whose record has not left yet is closed, and its frame is not
-  // started or is stopped. The frame of a cut event runs on to its end, and
-  // no newer window may start a frame meanwhile.
-  wire cut_frame_running = frm_cut_q | (|cut_pipe_q);
+  // started or is stopped. A window finding the frame position still busy
+  // with a started event that was not cut starts no frame and no event.
   wire win_kill = phase_jump & (raw_pos_q <= RECORD_POS[RAW_POS_W-1:0]);
   wire frame_kill = win_kill & (raw_pos_q > FRAME_START_POS[RAW_POS_W-1:0]);
-  wire frame_start = (raw_pos_q == FRAME_START_POS[RAW_POS_W-1:0]) & ~cut_frame_running;
+  wire cut_handover = cut_pipe_q[CUT_LEAD-2];  // the cut event's checks end after this cycle
+  wire cut_close = cut_pipe_q[CUT_LEAD-1];  // first cycle of the tail
+  wire frame_busy = evt_live_q & (frm_pos_q < END_POS) & ~(|cut_pipe_q[CUT_LEAD-2:0]);
+  wire frame_start = (raw_pos_q == FRAME_START_POS[RAW_POS_W-1:0]) & ~frame_busy & ~win_kill;
 
   always @(*) begin
     if (frame_kill) begin
       frm_pos_next = FRM_POS_IDLE;
     end else if (frame_start) begin
       frm_pos_next = {FRM_POS_W{1'b0}};
-    end else if (frm_pos_q != FRM_POS_IDLE) begin
-      frm_pos_next = frm_pos_q + 1'b1;
-    end else begin
+    end else if (cut_handover || frm_pos_q == FRM_POS_IDLE) begin
       frm_pos_next = FRM_POS_IDLE;
+    end else begin
+      frm_pos_next = frm_pos_q + 1'b1;
     end
   end
 
@@ -255,6 +270,7 @@ module amu_lnk (
     if (!rst_ni) begin
       raw_pos_q     <= RAW_POS_IDLE;
       frm_pos_q     <= FRM_POS_IDLE;
+      tail_pos_q    <= FRM_POS_IDLE;
       wptr_q        <= {DESKEW_ADDR_W{1'b0}};
       rd_base_q     <= RD_BASE_RESET;
       frm_word0_q   <= 1'b0;
@@ -263,13 +279,28 @@ module amu_lnk (
       frm_check_q   <= 1'b0;
       frm_trailer_q <= 1'b0;
       frm_end_q     <= 1'b0;
+      win_framed_q  <= 1'b0;
     end else begin
-      if (win_open_pin) begin
+      if (win_late) begin
+        raw_pos_q <= win_late_pos + 1'b1;
+      end else if (win_open_pin) begin
         raw_pos_q <= {RAW_POS_W{1'b0}};
       end else if (win_kill) begin
         raw_pos_q <= RAW_POS_IDLE;
       end else if (raw_pos_q != RAW_POS_IDLE) begin
         raw_pos_q <= raw_pos_q + 1'b1;
+      end
+      if (cut_handover) begin
+        tail_pos_q <= frm_pos_q + 1'b1;
+      end else if (tail_pos_q == END_POS) begin
+        tail_pos_q <= FRM_POS_IDLE;
+      end else if (tail_pos_q != FRM_POS_IDLE) begin
+        tail_pos_q <= tail_pos_q + 1'b1;
+      end
+      if (win_open_pin) begin
+        win_framed_q <= 1'b0;
+      end else if (frame_start) begin
+        win_framed_q <= 1'b1;
       end
       frm_pos_q     <= frm_pos_next;
       wptr_q        <= (wptr_q == DESKEW_LAST) ? {DESKEW_ADDR_W{1'b0}} : wptr_q + 1'b1;
@@ -283,48 +314,55 @@ module amu_lnk (
     end
   end
 
-  wire win_open = raw_pos_q <= WIN_LAST_POS;
-  wire win_first = raw_pos_q == {RAW_POS_W{1'b0}};
+  // At a late opening the input register holds the word of the position
+  // before the one loaded into raw_pos_q.
+  wire [RAW_POS_W-1:0] scan_pos = win_late ? win_late_pos : raw_pos_q;
+  wire win_open = scan_pos <= WIN_LAST_POS;
+  wire win_first = (raw_pos_q == {RAW_POS_W{1'b0}}) | win_late;
   wire vote_start = raw_pos_q == VOTE_POS[RAW_POS_W-1:0];
   wire record_cycle = raw_pos_q == RECORD_POS[RAW_POS_W-1:0];
-
-  // EVENT STARTED
-  // Rows and the error record follow only a link record that left. A window
-  // whose frame was not started leaves the event of a cut frame alone.
-  reg evt_live_q;
-  reg evt_resync_q;  // a resync came after the record, so the event is dropped
+  wire tail_row = (tail_pos_q >= ROW_WORD0) & (tail_pos_q < TRAILER_POS);
+  wire tail_end = tail_live_q & (tail_pos_q == END_POS);
+  wire frm_row_live = frm_row_q & evt_live_q;
+  wire tail_row_live = tail_row & tail_live_q;
+  wire row_live = frm_row_live | tail_row_live;
 
   // CUT
-  // An event whose record left at or before the marker and whose trailer is
-  // due after it is cut. Words due after the marker leave the buffer from
-  // CUT_LEAD + 1 cycles after the marker is seen, and the cut holds to the
-  // frame's end. A resync decides first, and an event it drops is not cut.
-  wire cut_start = phase_jump & ~tmg_resync_i & evt_live_q & ~evt_resync_q
-      & (frm_pos_q >= ROW_WORD0) & (frm_pos_q <= CUT_POS_LAST);
+  // A frame whose record cycle is at or before the marker and whose trailer
+  // is due after it is cut, whether or not it carries an event. Words due
+  // after the marker leave the buffer from CUT_LEAD cycles after the marker
+  // is seen, when the frame's checks close and the tail takes over its rows.
+  // A resync with the marker cuts nothing, and an event dropped by an
+  // earlier resync is cut without the flag.
+  wire cut_start = phase_jump & ~tmg_resync_i & (frm_pos_q >= ROW_WORD0)
+      & (frm_pos_q <= CUT_POS_LAST);
 
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_pipe_q  <= {CUT_LEAD{1'b0}};
+      tail_live_q <= 1'b0;
+      tail_flag_q <= 1'b0;
+    end else begin
+      cut_pipe_q <= {cut_pipe_q[CUT_LEAD-2:0], cut_start};
+      if (cut_start) begin
+        tail_live_q <= evt_live_q;
+        tail_flag_q <= evt_live_q & ~evt_resync_q;
+      end
+    end
+  end
+
+  // EVENT STARTED
+  // Rows and the error record follow only a link record that left, from a
+  // window that started its frame.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       evt_live_q   <= 1'b0;
       evt_resync_q <= 1'b0;
-    end else if (record_cycle & ~cut_frame_running & ~cut_start) begin
+    end else if (record_cycle & win_framed_q) begin
       evt_live_q   <= lnk_evt_valid_o;
       evt_resync_q <= 1'b0;
     end else if (tmg_resync_i) begin
       evt_resync_q <= 1'b1;
-    end
-  end
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cut_pipe_q <= {CUT_LEAD{1'b0}};
-      frm_cut_q  <= 1'b0;
-    end else begin
-      cut_pipe_q <= {cut_pipe_q[CUT_LEAD-2:0], cut_start};
-      if (cut_pipe_q[CUT_LEAD-1]) begin
-        frm_cut_q <= 1'b1;
-      end else if (frm_end_q) begin
-        frm_cut_q <= 1'b0;
-      end
     end
   end
 
@@ -351,8 +389,8 @@ module amu_lnk (
           .lnk_ctrl_i    (lnk_ctrl_i[lane]),
           .win_open_i    (win_open),
           .win_first_i   (win_first),
-          .win_pos_i     (raw_pos_q[POS_W-1:0]),
-          .exp_bcid_i    (exp_bcid_q),
+          .win_pos_i     (scan_pos[POS_W-1:0]),
+          .exp_bcid_i    (exp_bcid_now),
           .wptr_i        (wptr_q),
           .rd_base_i     (rd_base_q),
           .frm_word0_i   (frm_word0_q),
@@ -360,8 +398,9 @@ module amu_lnk (
           .frm_check_i   (frm_check_q),
           .frm_trailer_i (frm_trailer_q),
           .frm_end_i     (frm_end_q),
-          .frm_cut_i     (frm_cut_q),
-          .row_en_i      (frm_row_q & evt_live_q),
+          .cut_close_i   (cut_close),
+          .row_cut_i     (tail_row),
+          .row_en_i      (row_live),
           .evt_emit_i    (lnk_evt_valid_o),
           .evt_live_i    (evt_live_q),
           .evt_masked_i  (lnk_evt_masked_o[lane]),
@@ -406,6 +445,11 @@ module amu_lnk (
   wire [EVT_NUM_W-1:0] last_event;
   wire [NUM_LINKS-1:0] last_masked;
 
+  // A window takes a number only while events run, and starts an event only
+  // once its frame has started
+  wire record_run = tmg_run_i & slot_run & vote_live_q & ~win_kill
+      & (win_framed_q | slot_number_only);
+
   amu_lnk_count u_count (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -416,10 +460,9 @@ module amu_lnk (
       .loss_i         (loss),
       .masked_i       (link_masked),
       .exp_bcid_i     (exp_bcid_q),
-      .tmg_run_i      (tmg_run_i & slot_run & vote_live_q & ~win_kill),
+      .tmg_run_i      (record_run),
       .tmg_resync_i   (tmg_resync_i),
       .number_only_i  (slot_number_only),
-      .skip_number_i  (slot0_unvoted),
       .evt_valid_o    (lnk_evt_valid_o),
       .evt_num_o      (lnk_evt_num_o),
       .evt_bcid_o     (lnk_evt_bcid_o),
@@ -442,16 +485,19 @@ module amu_lnk (
       lnk_err_valid_o <= 1'b0;
       lnk_err_cut_o   <= 1'b0;
     end else begin
-      lnk_row_valid_o <= frm_row_q & evt_live_q;
+      lnk_row_valid_o <= row_live;
       lnk_row_first_o <= frm_row_q & evt_live_q & (frm_pos_q == ROW_WORD0);
-      lnk_row_last_o  <= frm_row_q & evt_live_q & (frm_pos_q == TRAILER_POS - 1'b1);
-      if (frm_row_q & (frm_pos_q != ROW_WORD0)) begin
+      lnk_row_last_o  <= (frm_row_q & evt_live_q & (frm_pos_q == TRAILER_POS - 1'b1))
+          | (tail_live_q & (tail_pos_q == TRAILER_POS - 1'b1));
+      if (frm_row_live) begin
+        lnk_row_eta_o <= (frm_pos_q == ROW_WORD0) ? {ETA_W{1'b0}} : lnk_row_eta_o + 1'b1;
+      end else if (tail_row_live) begin
         lnk_row_eta_o <= lnk_row_eta_o + 1'b1;
       end else begin
         lnk_row_eta_o <= {ETA_W{1'b0}};
       end
-      lnk_err_valid_o <= frm_end_q & evt_live_q;
-      lnk_err_cut_o   <= frm_end_q & evt_live_q & frm_cut_q;
+      lnk_err_valid_o <= (frm_end_q & evt_live_q) | tail_end;
+      lnk_err_cut_o   <= tail_end & tail_flag_q;
     end
   end
 

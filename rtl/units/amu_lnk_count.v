@@ -12,7 +12,6 @@ module amu_lnk_count (
     tmg_run_i,
     tmg_resync_i,
     number_only_i,
-    skip_number_i,
     evt_valid_o,
     evt_num_o,
     evt_bcid_o,
@@ -44,7 +43,6 @@ module amu_lnk_count (
   input wire tmg_run_i;
   input wire tmg_resync_i;
   input wire number_only_i;  // the window takes a number and starts no event
-  input wire skip_number_i;  // a number is used up with no vote
   output wire evt_valid_o;
   output reg [EVT_NUM_W-1:0] evt_num_o;
   output reg [BCID_W-1:0] evt_bcid_o;
@@ -224,9 +222,6 @@ module amu_lnk_count (
       next_num_q     <= {EVT_NUM_W{1'b0}};
       prev_differs_q <= 1'b0;
       restart_q      <= 1'b1;
-    end else if (skip_number_i) begin
-      next_num_q     <= next_num_q + 1'b1;
-      prev_differs_q <= 1'b0;
     end else if (number_used) begin
       loaded_q         <= rec_loaded_q;
       next_num_q       <= rec_num_q + 1'b1;

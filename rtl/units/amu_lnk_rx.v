@@ -15,7 +15,8 @@ module amu_lnk_rx (
     frm_check_i,
     frm_trailer_i,
     frm_end_i,
-    frm_cut_i,
+    cut_close_i,
+    row_cut_i,
     row_en_i,
     evt_emit_i,
     evt_live_i,
@@ -70,7 +71,8 @@ module amu_lnk_rx (
   input wire frm_check_i;  // rows and trailer
   input wire frm_trailer_i;
   input wire frm_end_i;
-  input wire frm_cut_i;  // words after a marker that moved the phase, to the frame's end
+  input wire cut_close_i;  // the frame's checks end at a marker that moved the phase
+  input wire row_cut_i;  // row due after such a marker
   input wire row_en_i;
   input wire evt_emit_i;
   input wire evt_live_i;
@@ -224,7 +226,7 @@ module amu_lnk_rx (
   // Masked links, cut rows and words with the control flag set read as zero
   // towers.
   always @(posedge clk_i) begin
-    row_word_o <= (row_en_i & ~evt_masked_i & ~frame_ctrl & ~frm_cut_i) ? frame_data
+    row_word_o <= (row_en_i & ~evt_masked_i & ~frame_ctrl & ~row_cut_i) ? frame_data
         : {LINK_W{1'b0}};
     raw_word_o <= row_en_i ? frame_data : {LINK_W{1'b0}};
     raw_ctrl_o <= row_en_i & frame_ctrl;
@@ -288,28 +290,28 @@ module amu_lnk_rx (
       ctrl_err_q    <= 1'b0;
       crc_err_q     <= 1'b0;
     end else begin
-      // Cut words are not checked. A trailer with the control flag set is a
-      // missing word, not a CRC error.
-      if (frm_check_i & frame_ctrl & ~frm_cut_i) begin
+      if (frm_check_i & frame_ctrl) begin
         ctrl_err_q <= 1'b1;
       end
+      // A trailer with the control flag set is a missing word, not a CRC error
       if (frm_trailer_i) begin
-        crc_err_q <= ~frame_ctrl & ~frm_cut_i & (frame_data != ~crc_q);
+        crc_err_q <= ~frame_ctrl & (frame_data != ~crc_q);
       end
     end
   end
 
   // FRAME OUTCOME
-  // A number mismatch counts only for an event that was started. A cut frame
-  // is never good, but only the errors found before the cut break it.
+  // A number mismatch counts only for an event that was started. A cut
+  // frame closes early with the errors found before the cut, its trailer is
+  // never checked, and it is not good.
   wire mismatch = evt_live_i & evt_mismatch_i;
   wire frame_broken = frm_tracked_q & (ctrl_err_q | crc_err_q);
-  wire frame_good = frm_tracked_q & ~frame_broken & ~mismatch & ~frm_cut_i;
+  wire frame_good = frm_tracked_q & ~frame_broken & ~mismatch;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_o <= 1'b0;
-    end else if (frm_end_i) begin
+    end else if (frm_end_i | cut_close_i) begin
       err_o <= frm_loss_q | mismatch | frame_broken;
     end
   end
@@ -328,6 +330,11 @@ module amu_lnk_rx (
     end else if (align_loss) begin
       masked_q <= 1'b1;
       good_q   <= {GOOD_W{1'b0}};
+    end else if (cut_close_i & frm_tracked_q) begin
+      good_q <= {GOOD_W{1'b0}};
+      if (frame_broken) begin
+        masked_q <= 1'b1;
+      end
     end else if (frm_end_i & frm_tracked_q) begin
       if (frame_good & (lock_state_q == LOCK_LOCKED)) begin
         if (good_q != LNK_RECOVER_FRAMES[GOOD_W-1:0]) begin
