@@ -20,5 +20,5 @@ bind amu_lnk amu_lnk_chk u_amu_lnk_chk (
     .link_masked_i   (link_masked),
     .link_good_i     (link_good),
     .phase_jump_i    (phase_jump),
-    .frm_cut_i       (frm_cut_q)
+    .row_cut_i       (tail_row)
 );

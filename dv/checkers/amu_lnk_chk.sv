@@ -19,7 +19,7 @@ module amu_lnk_chk (
     link_masked_i,
     link_good_i,
     phase_jump_i,
-    frm_cut_i
+    row_cut_i
 );
 
   `include "amu_defs.vh"
@@ -46,7 +46,7 @@ module amu_lnk_chk (
   input logic [NUM_LINKS-1:0] link_masked_i;  // mask state that the next record will use
   input logic [NUM_LINKS*GOOD_W-1:0] link_good_i;  // good frames in a row
   input logic phase_jump_i;  // a marker moved the slot phase
-  input logic frm_cut_i;  // words leaving the deskew buffer are cut
+  input logic row_cut_i;  // the row leaving the deskew buffer is cut
 
   logic in_reset;
   assign in_reset = !rst_ni;
@@ -214,7 +214,7 @@ module amu_lnk_chk (
 
   a_cut_rows_zero :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      lnk_row_valid_o && $past(frm_cut_i) |-> lnk_row_data_o == '0)
+      lnk_row_valid_o && $past(row_cut_i) |-> lnk_row_data_o == '0)
   else $error("amu_lnk: a cut row has non-zero towers");
 
   a_no_record_at_move :
