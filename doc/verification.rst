@@ -27,7 +27,7 @@ Benches
    * - lnk
      - amu_lnk
      - link-state and event-count reference
-     - lock, skew 0 to 16, every link fault, recovery after 16 frames, vote and reload, resync, WINDOW changes, registers
+     - lock, skew 0 to 16, every link fault, recovery after 16 frames, vote and reload, resync, WINDOW changes, registers (the phase never moves here, so the cut flag of the error record is only checked clear, and cuts are covered by the top-level orbit tests)
    * - cfg
      - amu_cfg
      - register and commit reference with fake units
