@@ -21,9 +21,9 @@
   // Reads of every counter and status register, each compared by the monitor
   task automatic read_registers();
     bit [31:0] data;
-    string names[12] = '{"EVENTS", "FRAMES", "COMMITS", "REFUSED_WRITE_PENDING", "REFUSED_BUSY",
+    string names[13] = '{"EVENTS", "FRAMES", "COMMITS", "REFUSED_WRITE_PENDING", "REFUSED_BUSY",
                          "REFUSED_TOO_LATE", "REFUSED_CRC", "ACCEPTS", "RESYNCS", "ORBIT_ERRORS",
-                         "SATURATIONS", "DROPPED"};
+                         "SATURATIONS", "DROPPED", "ROWS_CUT"};
     int rate = accept_per_mille;
     // accept strobes would move ACCEPTS during the reads
     accept_per_mille = 0;
@@ -105,13 +105,8 @@
 
   task automatic test_latency();
     // figures of the latency table in interface.rst
-`ifdef AMU_BUILD_LARGE
-    int table_fixed = 47;
-    int table_actual = 63;
-`else
-    int table_fixed = 45;
-    int table_actual = 61;
-`endif
+    int table_fixed = 42;
+    int table_actual = 58;
     bring_up(identity_bank(15'h0042, 1, 0), LNK_SKEW_MAX);
     wait_slots(22);
     $display("LATENCY fixed=%0d actual=%0d", latency_fixed, latency_actual);
