@@ -185,8 +185,8 @@
       endcase
       cut  = (round != 3);
       next = number + ((marker > start + SLOT_CYCLES - 2) ? 3 : 2);
-      $display("round %0d: event 0x%08h, marker at slot phase %0d, next event 0x%08h", round,
-               number, marker - start, next);
+      $display("round %0d: event 0x%08h, marker in cycle %0d at slot phase %0d, next event 0x%08h",
+               round, number, marker, marker - start, next);
       marker_at(marker);
       wait_slots(6);
       if (cut) begin
@@ -388,8 +388,8 @@
     while (cycle < start - 10) @(posedge clk);
     for (int r = NUM_ROWS - 12; r < NUM_ROWS; r++) put_tower(r, 3 * r, 300);
     resync_at = resync;
-    $display("event D 0x%08h, resync at slot phase %0d, marker at %0d", number, resync - start,
-             marker - start);
+    $display("event D 0x%08h, slot start %0d, resync at slot phase %0d, marker at %0d", number,
+             start, resync - start, marker - start);
     marker_at(marker);
     // slot 0 has been sent; the restart slot and later ones carry the small tower only
     clear_grid();
