@@ -364,6 +364,11 @@
   // A resync drops event D, whose late rows carry large towers, and the
   // restart marker four cycles later moves the phase. The events around the
   // restart carry one small tower, so any energy of D shows as a second jet.
+  // Then a resync and a marker that moves the phase in one cycle, four cycles
+  // before the latest trailer of event n: nothing is cut, so the input spy
+  // keeps no cut flag for n, and the next marker restarts in its slot 0. The
+  // marker comes late enough for the frames of n to end before those of the
+  // new slot 0 begin.
   task automatic test_resync_then_phase_marker();
     longint start;
     longint resync;
@@ -372,7 +377,13 @@
     bit [31:0] restart_number;
     bit [31:0] dropped_before;
     bit [31:0] dropped;
+    bit [31:0] rows_cut_before;
+    bit [31:0] rows_cut;
     bit [63:0] header;
+    bit [31:0] status;
+    amu_axi_burst burst;
+    int entry;
+    watchdog_cycles = 1500000;
     clear_grid();
     put_tower(2, 5, 20);
     bring_up(identity_bank(15'h0F00, 1, 0));
@@ -409,8 +420,46 @@
     expect_jet_at(restart_number, 0, 2, 5);
     header = header0_for(restart_number + 1);
     expect_value("restart flag after", header[HDR0_RESTART_BIT], 0);
+
+    // resync and marker together
+    wait_slots(10);
+    read_counter("DROPPED", dropped_before);
+    read_rows_cut(rows_cut_before);
+    start = slot_start_ahead(3);
+    number = number_at(start);
+    resync = trailer_of(start) - 4;
+    resync_at = resync;
+    $display("event 0x%08h, resync and marker in cycle %0d", number, resync);
+    marker_at(resync);
+    marker = tx_anchor + ((cycle - tx_anchor) / SLOT_CYCLES + 2) * SLOT_CYCLES - 1;
+    marker_at(marker);
+    restart_number = number_at(marker + 1);
+    wait_slots(6);
+    read_counter("DROPPED", dropped);
+    if (dropped == dropped_before) fail("no event dropped by the resync");
+    read_rows_cut(rows_cut);
+    expect_value("ROWS_CUT after a resync with a marker", rows_cut, rows_cut_before);
+    expect_no_frame(number, "event in its rows at the resync");
+    for (bit [31:0] seen = number - 3; seen != restart_number + 3; seen++) begin
+      if (frame_of.exists(seen)) expect_cut(seen, 0);
+    end
+    header = header0_for(restart_number);
+    expect_value("restart flag in slot 0 of the next marker", header[HDR0_RESTART_BIT], 1);
+    expect_value("crossing ID of the restart event", header[43:32], 0);
+    write_reg_at("SPY_CTRL", 1 << SPY_CTRL_FREEZE_INPUT);
+    wait_spy_frozen("ISPY_STATUS", status);
+    if (!spy_inputs.exists(number) || spy_inputs[number].entry < 0) begin
+      fail("event of the resync not in the input spy reference");
+    end else begin
+      entry = spy_inputs[number].entry;
+      expect_value("cut flag in the model", spy_inputs[number].record[2][RECORD_CUT_BIT], 0);
+      check_input_entry(entry, number);
+      spy_read(20'(SPY_IN_ENTRY_BYTES * entry + SPY_IN_RECORD_OFFSET + 16), 1, burst);
+      if (burst.data.size() == 1)
+        expect_value("record word 2 bit 36 with the resync", burst.data[0][RECORD_CUT_BIT], 0);
+    end
     read_registers();
-    finish_test(20);
+    dbg_finish(20);
   endtask
 
   // A marker at tag + 5 of event n, and the input spy frozen on n
