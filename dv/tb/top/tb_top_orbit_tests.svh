@@ -228,10 +228,12 @@
     finish_test(60);
   endtask
 
-  // A marker 30 cycles past the old phase, at tag + 10 of event n. WINDOW 14
-  // puts that cycle on a crossing strobe.
+  // A marker at tag + 10 of event n. Under WINDOW 16 it starts slot 0 32
+  // cycles after the slot start of n. With +window=14 it starts it 30 cycles
+  // after, on a crossing strobe, and WINDOW 14 is written before the first
+  // marker after the sweep.
   task automatic test_orbit_move_numbering();
-    int window = 14;
+    int window = LNK_WINDOW_RESET;
     longint start;
     longint marker;
     bit [31:0] number;
@@ -242,13 +244,16 @@
     int losses[NUM_LINKS];
     int crc_errors[NUM_LINKS];
     int outcome;
+    void'($value$plusargs("window=%d", window));
     // the transmitters place a start-of-frame word at most one cycle before its slot
     all_links(1);
-    foreach (link_skew[l]) link_skew[l] = $urandom_range(window + 1);
+    foreach (link_skew[l]) if (link_skew[l] > window + 1) link_skew[l] = window + 1;
     reset_dut();
     wait_sweep();
-    write_reg("LNK_WINDOW", window);
-    tx_window = window;
+    if (window != LNK_WINDOW_RESET) begin
+      write_reg("LNK_WINDOW", window);
+      tx_window = window;
+    end
     fill_shadow(identity_bank(15'h0E00, 1, 0));
     commit(tx_base);
     wait_armed();
@@ -274,10 +279,11 @@
         wait_armed();
       end
       marker = tag_of(start) + 10;
-      expect_value("new slot 0 past the old slot start", marker + 1 - start, 30);
-      expect_value("marker on a crossing strobe", (marker - bc_phase) % CYCLES_PER_CROSSING, 0);
+      expect_value("new slot 0 past the old slot start", marker + 1 - start, window + 16);
+      if (window == 14)
+        expect_value("marker on a crossing strobe", (marker - bc_phase) % CYCLES_PER_CROSSING, 0);
       marker_at(marker);
-      wait_slots(5);
+      wait_slots(8);
 
       expect_cut(number, 1);
       expect_no_frame(number + 1, "slot 0 of the new phase");
@@ -308,8 +314,10 @@
   endtask
 
   // Reset released at ten phases of the free-running slot counter. Every
-  // link is off in slot 0, so event 0 is predicted.
+  // link is off in slot 0, so event 0 is predicted. With +window=W every
+  // round runs under WINDOW W, written before the marker.
   task automatic test_sweep_first_marker();
+    int window = LNK_WINDOW_RESET;
     longint marker;
     longint first_start;
     longint expected_start;
@@ -317,7 +325,10 @@
     int frames_before;
     bit [63:0] header;
     watchdog_cycles = 1500000;
+    void'($value$plusargs("window=%d", window));
     all_links(1);
+    // the transmitters place a start-of-frame word at most one cycle before its slot
+    foreach (link_skew[l]) if (link_skew[l] > window + 1) link_skew[l] = window + 1;
     for (int round = 0; round < 10; round++) begin
       traffic_enable = 0;
       tx_anchored = 0;
@@ -326,6 +337,11 @@
       faults.delete();
       reset_dut();
       wait_sweep();
+      tx_window = LNK_WINDOW_RESET;
+      if (window != LNK_WINDOW_RESET) begin
+        write_reg("LNK_WINDOW", window);
+        tx_window = window;
+      end
       for (int l = 0; l < NUM_LINKS; l++) begin
         fault_t fault;
         fault.slot = tx_slot;

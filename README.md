@@ -176,11 +176,11 @@ clocks, no uncertainty, port delays of 500 ps):
   trailer of the cut event, the link unit does not count them as good
   frames. LINK_STATUS then shows one good frame fewer than the reference
   model, and a recovering link is unmasked one event late.
-- top/orbit_move_numbering (expected to fail): with WINDOW 14, whose arrival
-  window of slot 0 begins two cycles before the marker, the first event
-  after the sweep starts in slot 1 and not in the slot that begins at the
-  first marker, and the links are unmasked one event later than the
-  reference model predicts.
+- top/sweep_first_marker_window14 and top/orbit_move_numbering_window14
+  (expected to fail): with WINDOW 14, whose arrival window of slot 0 begins
+  two cycles before the marker, the first event after the sweep starts in
+  slot 1 and not in the slot that begins at the first marker, and the links
+  are unmasked one event later than the reference model predicts.
 - top/resync_then_phase_marker, large build (expected to fail): a restart
   marker that moves the phase four cycles after a resync breaks off the
   rows of the dropped event, which the unit checkers report from amu_lnk
