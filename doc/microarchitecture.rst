@@ -1038,27 +1038,33 @@ acts on the windows and frames in progress.
 * A window whose link record has not left (window position up to the record
   cycle) is closed. Its vote gives no record and changes no count state, and
   its frame is stopped if it had started.
-* The event whose record has left and whose frame position lies between row
-  0 and the last row is cut, unless a resync is seen in the same cycle or
-  came after the event's record. The cut reaches the deskew buffer output
-  four cycles later, which is where the first word due after the marker
-  leaves it, and holds to the end of the frame. Cut words read as zero
-  towers, are not checked for the control flag, and the trailer is not
-  compared with the CRC. The frame is not good for recovery. The rows keep
-  their schedule, and the error record carries the cut flag.
-* While a cut frame runs, no newer window may start a frame or replace the
-  event's started state, so slot 0 of the new phase is not checked when its
-  frame would overlap the cut one.
+* A frame whose position lies between row 0 and the last row is cut, unless
+  a resync is seen in the same cycle. Frames of started events, of slots
+  without an event and of events dropped by an earlier resync are cut alike,
+  and only a started event that no resync dropped gets the cut flag.
+* The first word due after the marker leaves the deskew buffer four cycles
+  after the marker is seen. There the frame's checks close: each link's
+  error bit takes the errors found so far, the frame counts as not good, and
+  the trailer is never compared. A tail position then carries the remaining
+  rows, which read as zero towers, and the error record to their usual
+  cycles, and the frame position is free for the next window.
 * Slot 0 of the new phase takes a number and starts no event. Its window
-  votes as usual, but the record fields and the mismatch vector keep the
-  values of the earlier event, and only the count state (loaded, next
-  number, reload pair) is advanced. The restart flag and LAST_EVENT are not
-  touched. With WINDOW below LNK_SKEW_MAX the slot has no window of its own,
-  and the number is used up in the marker's cycle as by a slot in which no
-  link votes.
+  votes as usual and its frame is checked, but the record fields and the
+  mismatch vector keep the values of the earlier event, and only the count
+  state (loaded, next number, reload pair) is advanced. The restart flag and
+  LAST_EVENT are not touched.
+* With WINDOW below LNK_SKEW_MAX the window of slot 0 would have opened
+  before the marker. It opens at the marker instead, at the window position
+  of the marker's own cycle, so a link whose start-of-frame word arrived
+  before that cycle is not seen in slot 0.
 * The first marker after the sweep (no event has run since reset) is exempt
   from the slot 0 rule. A marker in the same cycle as a resync finds the run
   state already low, so it neither cuts nor uses a number.
+
+A window that finds the frame position still busy with an event that was
+not cut starts no frame and no event. This happens when WINDOW is written
+while events run, and after a marker that comes with a resync, whose slot 0
+runs no event anyway.
 
 Resync inside the pipeline
 --------------------------
