@@ -41,8 +41,8 @@ its event ran under.
   7×7 isolation table indexed by η and ET.
 - Scalar ET and HT, and missing ET and HT from generated cosine and sine
   tables with magnitude and phase (144 bins) by a pipelined CORDIC. Every sum
-  saturates and flags its overflow, which also sets the frame's saturation
-  flag.
+  saturates and flags its overflow, which also sets the saturation bit of
+  the frame's CRC word.
 - Streaming top-N of jets and of e/γ clusters by rank selection and rank
   merge.
 - Hitless bank switching: the host fills the shadow bank over AXI4-Lite,
@@ -51,6 +51,10 @@ its event ran under.
   progress or the event has already entered.
 - Resync drops the events whose frame has not begun and restarts at the next
   orbit marker, keeping an armed commit.
+- An orbit marker that moves the slot phase cuts the event in progress at
+  the marker: its later rows read as zero, its frame is sent on time with a
+  rows cut flag and counted in ROWS_CUT, and the slot that begins at the
+  marker uses up one event number without an event.
 - Debug plane after the pattern of the debug block in "DTP debug and
   cross-trigger overview" (sections 1 to 3): an IEEE 1149.1 TAP with a
   JTAG-to-AXI4-Lite bridge that reaches the host's register window through a
@@ -101,8 +105,8 @@ The targets are those of the requirements.
 
 | Figure | Target | Large | Small | Measured by |
 |---|---|---|---|---|
-| Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 47 | 45 | `make test` (top/latency) |
-| Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 63 | 61 | `make test` (top/latency) |
+| Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 42 | 42 | `make test` (top/latency) |
+| Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 58 | 58 | `make test` (top/latency) |
 | Throughput at full link occupancy | one event per slot | one frame per slot | one frame per slot | `make test` (top/throughput) |
 | Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (354 switched, 105 too late, 41 CRC mismatch), 24,859 frames, no error | 500 commits (326, 110, 64), 28,596 frames, no error | `make reconfig-long` |
 | Calibrated jet ET against a double-precision model | within 1 LSB | 7,245 jets, largest error 0.50 LSB | 3,747 jets, largest error 0.50 LSB | `make accuracy` |
@@ -157,20 +161,29 @@ clocks, no uncertainty, port delays of 500 ps):
 - amu_sum misses 400 MHz. Its tower and jet product parts and its two-step
   CORDIC stages fail by 324 ps in whole-design synthesis (74 ps beyond the
   clock before the 250 ps uncertainty) and by 29 ps in unit synthesis. Two
-  rounds of restructuring moved the failure without closing it, and a
-  further stage would take the latency to the limit of 48 cycles.
-- The latency keeps one cycle of margin to each limit (47 of 48 and 63 of
-  64 in the large build), because the header waits seven cycles for the sum
-  words whose overflow bits enter its saturation flag.
+  rounds of restructuring moved the failure without closing it.
+- The latency figures above are those of the tree with SUM_DLY = 13. The
+  frame start follows the jet list, and the sums bound only the last payload
+  word, so the fixed latency is 29 + SUM_DLY cycles in both builds while
+  SUM_DLY is at least 11 (47 of 48 at SUM_DLY = 18).
+- top/latency and every top-level test that checks a frame report errors in
+  the missing ET and missing HT words (one LSB of the magnitude) and the CRC
+  word, because the reference model takes ten vectoring steps and amu_sum
+  still takes twelve. The frame fields outside the sum words match.
+- top/orbit_move_numbering (small build) checks the frame of event n + 4
+  five slots after the marker, a few cycles before that frame is sent, and
+  fails on its absence.
 - The handshake payload of the JTAG bridge crosses between the core clock and
   TCK untimed, because the two clocks are asynchronous groups in the
   constraints. Its delay must be checked after layout against two core
   cycles.
 - The TCK domain has no reset of its own but TRST. TRST must be pulsed after
   power-up, with TMS high over the two TCK edges that release it.
-- A marker that moves the slot phase while events run (an orbit error) ends
-  the arrival window on the old phase. An event whose link record already
-  left before that marker can lose its later rows.
+- Under a WINDOW below 16, the window of the slot that begins at a marker
+  that moves the phase can only open at the marker. A link whose
+  start-of-frame word for that slot arrives before the marker's cycle is
+  not seen in that slot, so it neither votes nor locks there, while the
+  reference model reads it from the link history.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - jet/jet_plateau_claim (expected to fail): the requirement that a plateau
