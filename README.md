@@ -184,20 +184,11 @@ clocks, no uncertainty, port delays of 500 ps):
   start-of-frame word for that slot arrives before the marker's cycle is
   not seen in that slot, so it neither votes nor locks there, while the
   reference model reads it from the link history.
-- top/orbit_cut, large build (expected to fail): when the frames of slot 0
-  after a marker that moves the phase are due before the latest allowed
-  trailer of the cut event, the link unit does not count them as good
-  frames. LINK_STATUS then shows one good frame fewer than the reference
-  model, and a recovering link is unmasked one event late.
-- top/sweep_first_marker_window14 and top/orbit_move_numbering_window14
-  (expected to fail): with WINDOW 14, whose arrival window of slot 0 begins
-  two cycles before the marker, the first event after the sweep starts in
-  slot 1 and not in the slot that begins at the first marker, and the links
-  are unmasked one event later than the reference model predicts.
-- top/resync_then_phase_marker, large build (expected to fail): a restart
-  marker that moves the phase four cycles after a resync breaks off the
-  rows of the dropped event, which the unit checkers report from amu_lnk
-  on. The frames and counters equal the reference model.
+- top/sweep_first_marker_window14, large build (expected to fail): under
+  WINDOW 14 the first event after the sweep starts in the slot of the first
+  marker, but in one of the ten resets (the marker 181 cycles after the
+  reset release) its frame carries crossing ID 18, that of slot 2, where
+  the specification gives 0.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - jet/jet_plateau_claim (expected to fail): the requirement that a plateau
