@@ -384,7 +384,9 @@
   // before the latest trailer of event n: nothing is cut, so the input spy
   // keeps no cut flag for n, and the next marker restarts in its slot 0. The
   // marker comes late enough for the frames of n to end before those of the
-  // new slot 0 begin.
+  // new slot 0 begin. With +overlap it comes at tag + 8 of n instead, so that
+  // in the large build the frames of slot 0 begin before the latest trailer
+  // of n, which is still checked.
   task automatic test_resync_then_phase_marker();
     longint start;
     longint resync;
@@ -443,7 +445,7 @@
     read_rows_cut(rows_cut_before);
     start = slot_start_ahead(3);
     number = number_at(start);
-    resync = trailer_of(start) - 4;
+    resync = $test$plusargs("overlap") ? tag_of(start) + 8 : trailer_of(start) - 4;
     resync_at = resync;
     $display("event 0x%08h, resync and marker in cycle %0d", number, resync);
     marker_at(resync);

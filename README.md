@@ -189,6 +189,11 @@ clocks, no uncertainty, port delays of 500 ps):
   marker, but in one of the ten resets (the marker 181 cycles after the
   reset release) its frame carries crossing ID 18, that of slot 2, where
   the specification gives 0.
+- top/resync_then_phase_marker_overlap, large build (expected to fail): a
+  resync and a marker that moves the phase in one cycle, at tag + 8 of an
+  event, make every link fail the check of that event's frame, which the
+  transmitters ended at the marker. The links are then unmasked one event
+  later than the reference model predicts.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - jet/jet_plateau_claim (expected to fail): the requirement that a plateau
