@@ -185,8 +185,8 @@
       endcase
       cut  = (round != 3);
       next = number + ((marker > start + SLOT_CYCLES - 2) ? 3 : 2);
-      $display("round %0d: event 0x%08h, marker at slot phase %0d, next event 0x%08h", round,
-               number, marker - start, next);
+      $display("round %0d: event 0x%08h, marker in cycle %0d at slot phase %0d, next event 0x%08h",
+               round, number, marker, marker - start, next);
       marker_at(marker);
       wait_slots(6);
       if (cut) begin
@@ -228,10 +228,12 @@
     finish_test(60);
   endtask
 
-  // A marker 30 cycles past the old phase, at tag + 10 of event n. WINDOW 14
-  // puts that cycle on a crossing strobe.
+  // A marker at tag + 10 of event n. Under WINDOW 16 it starts slot 0 32
+  // cycles after the slot start of n. With +window=14 it starts it 30 cycles
+  // after, on a crossing strobe, and WINDOW 14 is written before the first
+  // marker after the sweep.
   task automatic test_orbit_move_numbering();
-    int window = 14;
+    int window = LNK_WINDOW_RESET;
     longint start;
     longint marker;
     bit [31:0] number;
@@ -242,13 +244,16 @@
     int losses[NUM_LINKS];
     int crc_errors[NUM_LINKS];
     int outcome;
+    void'($value$plusargs("window=%d", window));
     // the transmitters place a start-of-frame word at most one cycle before its slot
     all_links(1);
-    foreach (link_skew[l]) link_skew[l] = $urandom_range(window + 1);
+    foreach (link_skew[l]) if (link_skew[l] > window + 1) link_skew[l] = window + 1;
     reset_dut();
     wait_sweep();
-    write_reg("LNK_WINDOW", window);
-    tx_window = window;
+    if (window != LNK_WINDOW_RESET) begin
+      write_reg("LNK_WINDOW", window);
+      tx_window = window;
+    end
     fill_shadow(identity_bank(15'h0E00, 1, 0));
     commit(tx_base);
     wait_armed();
@@ -274,10 +279,11 @@
         wait_armed();
       end
       marker = tag_of(start) + 10;
-      expect_value("new slot 0 past the old slot start", marker + 1 - start, 30);
-      expect_value("marker on a crossing strobe", (marker - bc_phase) % CYCLES_PER_CROSSING, 0);
+      expect_value("new slot 0 past the old slot start", marker + 1 - start, window + 16);
+      if (window == 14)
+        expect_value("marker on a crossing strobe", (marker - bc_phase) % CYCLES_PER_CROSSING, 0);
       marker_at(marker);
-      wait_slots(5);
+      wait_slots(8);
 
       expect_cut(number, 1);
       expect_no_frame(number + 1, "slot 0 of the new phase");
@@ -308,8 +314,10 @@
   endtask
 
   // Reset released at ten phases of the free-running slot counter. Every
-  // link is off in slot 0, so event 0 is predicted.
+  // link is off in slot 0, so event 0 is predicted. With +window=W every
+  // round runs under WINDOW W, written before the marker.
   task automatic test_sweep_first_marker();
+    int window = LNK_WINDOW_RESET;
     longint marker;
     longint first_start;
     longint expected_start;
@@ -317,7 +325,10 @@
     int frames_before;
     bit [63:0] header;
     watchdog_cycles = 1500000;
+    void'($value$plusargs("window=%d", window));
     all_links(1);
+    // the transmitters place a start-of-frame word at most one cycle before its slot
+    foreach (link_skew[l]) if (link_skew[l] > window + 1) link_skew[l] = window + 1;
     for (int round = 0; round < 10; round++) begin
       traffic_enable = 0;
       tx_anchored = 0;
@@ -326,6 +337,11 @@
       faults.delete();
       reset_dut();
       wait_sweep();
+      tx_window = LNK_WINDOW_RESET;
+      if (window != LNK_WINDOW_RESET) begin
+        write_reg("LNK_WINDOW", window);
+        tx_window = window;
+      end
       for (int l = 0; l < NUM_LINKS; l++) begin
         fault_t fault;
         fault.slot = tx_slot;
@@ -364,6 +380,11 @@
   // A resync drops event D, whose late rows carry large towers, and the
   // restart marker four cycles later moves the phase. The events around the
   // restart carry one small tower, so any energy of D shows as a second jet.
+  // Then a resync and a marker that moves the phase in one cycle, four cycles
+  // before the latest trailer of event n: nothing is cut, so the input spy
+  // keeps no cut flag for n, and the next marker restarts in its slot 0. The
+  // marker comes late enough for the frames of n to end before those of the
+  // new slot 0 begin.
   task automatic test_resync_then_phase_marker();
     longint start;
     longint resync;
@@ -372,7 +393,13 @@
     bit [31:0] restart_number;
     bit [31:0] dropped_before;
     bit [31:0] dropped;
+    bit [31:0] rows_cut_before;
+    bit [31:0] rows_cut;
     bit [63:0] header;
+    bit [31:0] status;
+    amu_axi_burst burst;
+    int entry;
+    watchdog_cycles = 1500000;
     clear_grid();
     put_tower(2, 5, 20);
     bring_up(identity_bank(15'h0F00, 1, 0));
@@ -388,8 +415,8 @@
     while (cycle < start - 10) @(posedge clk);
     for (int r = NUM_ROWS - 12; r < NUM_ROWS; r++) put_tower(r, 3 * r, 300);
     resync_at = resync;
-    $display("event D 0x%08h, resync at slot phase %0d, marker at %0d", number, resync - start,
-             marker - start);
+    $display("event D 0x%08h, slot start %0d, resync at slot phase %0d, marker at %0d", number,
+             start, resync - start, marker - start);
     marker_at(marker);
     // slot 0 has been sent; the restart slot and later ones carry the small tower only
     clear_grid();
@@ -409,8 +436,46 @@
     expect_jet_at(restart_number, 0, 2, 5);
     header = header0_for(restart_number + 1);
     expect_value("restart flag after", header[HDR0_RESTART_BIT], 0);
+
+    // resync and marker together
+    wait_slots(10);
+    read_counter("DROPPED", dropped_before);
+    read_rows_cut(rows_cut_before);
+    start = slot_start_ahead(3);
+    number = number_at(start);
+    resync = trailer_of(start) - 4;
+    resync_at = resync;
+    $display("event 0x%08h, resync and marker in cycle %0d", number, resync);
+    marker_at(resync);
+    marker = tx_anchor + ((cycle - tx_anchor) / SLOT_CYCLES + 2) * SLOT_CYCLES - 1;
+    marker_at(marker);
+    restart_number = number_at(marker + 1);
+    wait_slots(6);
+    read_counter("DROPPED", dropped);
+    if (dropped == dropped_before) fail("no event dropped by the resync");
+    read_rows_cut(rows_cut);
+    expect_value("ROWS_CUT after a resync with a marker", rows_cut, rows_cut_before);
+    expect_no_frame(number, "event in its rows at the resync");
+    for (bit [31:0] seen = number - 3; seen != restart_number + 3; seen++) begin
+      if (frame_of.exists(seen)) expect_cut(seen, 0);
+    end
+    header = header0_for(restart_number);
+    expect_value("restart flag in slot 0 of the next marker", header[HDR0_RESTART_BIT], 1);
+    expect_value("crossing ID of the restart event", header[43:32], 0);
+    write_reg_at("SPY_CTRL", 1 << SPY_CTRL_FREEZE_INPUT);
+    wait_spy_frozen("ISPY_STATUS", status);
+    if (!spy_inputs.exists(number) || spy_inputs[number].entry < 0) begin
+      fail("event of the resync not in the input spy reference");
+    end else begin
+      entry = spy_inputs[number].entry;
+      expect_value("cut flag in the model", spy_inputs[number].record[2][RECORD_CUT_BIT], 0);
+      check_input_entry(entry, number);
+      spy_read(20'(SPY_IN_ENTRY_BYTES * entry + SPY_IN_RECORD_OFFSET + 16), 1, burst);
+      if (burst.data.size() == 1)
+        expect_value("record word 2 bit 36 with the resync", burst.data[0][RECORD_CUT_BIT], 0);
+    end
     read_registers();
-    finish_test(20);
+    dbg_finish(20);
   endtask
 
   // A marker at tag + 5 of event n, and the input spy frozen on n

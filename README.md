@@ -184,6 +184,11 @@ clocks, no uncertainty, port delays of 500 ps):
   start-of-frame word for that slot arrives before the marker's cycle is
   not seen in that slot, so it neither votes nor locks there, while the
   reference model reads it from the link history.
+- top/sweep_first_marker_window14, large build (expected to fail): under
+  WINDOW 14 the first event after the sweep starts in the slot of the first
+  marker, but in one of the ten resets (the marker 181 cycles after the
+  reset release) its frame carries crossing ID 18, that of slot 2, where
+  the specification gives 0.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - jet/jet_plateau_claim (expected to fail): the requirement that a plateau
