@@ -142,6 +142,7 @@ module amu_lnk (
   // A marker that moves the phase starts its slot two IDs on and clears the
   // run state of the ID skipped, because a window opened on the old phase
   // may already hold that ID and must not start an event.
+  reg [RAW_POS_W-1:0] raw_pos_q;  // window position, from the sequencers below
   reg [SLOT_ID_W-1:0] slot_id_q;
   reg [SLOT_ID_W-1:0] win_slot_q;
   reg win_slot_valid_q;
@@ -208,13 +209,22 @@ module amu_lnk (
   wire [BCID_W-1:0] next_bcid = bcid_wraps ? tmg_bcid_i + SLOT_CROSSINGS[BCID_W-1:0]
       - ORBIT_CROSSINGS[BCID_W-1:0] : tmg_bcid_i + SLOT_CROSSINGS[BCID_W-1:0];
   reg [BCID_W-1:0] exp_bcid_q;
-  wire [BCID_W-1:0] exp_bcid_now = win_late ? tmg_bcid_i : exp_bcid_q;  // late window scans at once
+
+  // A window opened in the previous slot takes the crossing ID again when
+  // its slot starts, because a marker that keeps the phase still resets the
+  // ID. The late window and this one scan with the new ID at once.
+  wire win_rebase = slot_start & ~win_in_slot_q & ~win_late & win_slot_valid_q
+      & (win_slot_q == slot_id_now) & (raw_pos_q <= WIN_LAST_POS);
+  wire exp_bcid_take = win_late | win_rebase;
+  wire [BCID_W-1:0] exp_bcid_now = exp_bcid_take ? tmg_bcid_i : exp_bcid_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       exp_bcid_q <= {BCID_W{1'b0}};
+    end else if (exp_bcid_take) begin
+      exp_bcid_q <= tmg_bcid_i;
     end else if (win_open_pin) begin
-      exp_bcid_q <= (win_in_slot_q | win_late) ? tmg_bcid_i : next_bcid;
+      exp_bcid_q <= win_in_slot_q ? tmg_bcid_i : next_bcid;
     end
   end
 
@@ -224,7 +234,6 @@ module amu_lnk (
   // position drives the checks and the rows of an event. After a cut the
   // rows and the error record of the cut event follow the tail position,
   // and the frame position is free for the next window.
-  reg [RAW_POS_W-1:0] raw_pos_q;
   reg [FRM_POS_W-1:0] frm_pos_q;
   reg [FRM_POS_W-1:0] tail_pos_q;
   reg tail_live_q;  // the tail carries the rows of a started event
