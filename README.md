@@ -184,11 +184,6 @@ clocks, no uncertainty, port delays of 500 ps):
   start-of-frame word for that slot arrives before the marker's cycle is
   not seen in that slot, so it neither votes nor locks there, while the
   reference model reads it from the link history.
-- top/sweep_first_marker_window14, large build (expected to fail): under
-  WINDOW 14 the first event after the sweep starts in the slot of the first
-  marker, but in one of the ten resets (the marker 181 cycles after the
-  reset release) its frame carries crossing ID 18, that of slot 2, where
-  the specification gives 0.
 - top/resync_then_phase_marker_overlap, large build (expected to fail): a
   resync and a marker that moves the phase in one cycle, at tag + 8 of an
   event, make every link fail the check of that event's frame, which the
