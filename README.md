@@ -170,9 +170,6 @@ clocks, no uncertainty, port delays of 500 ps):
   the missing ET and missing HT words (one LSB of the magnitude) and the CRC
   word, because the reference model takes ten vectoring steps and amu_sum
   still takes twelve. The frame fields outside the sum words match.
-- top/orbit_move_numbering (small build) checks the frame of event n + 4
-  five slots after the marker, a few cycles before that frame is sent, and
-  fails on its absence.
 - The handshake payload of the JTAG bridge crosses between the core clock and
   TCK untimed, because the two clocks are asynchronous groups in the
   constraints. Its delay must be checked after layout against two core
@@ -184,11 +181,11 @@ clocks, no uncertainty, port delays of 500 ps):
   start-of-frame word for that slot arrives before the marker's cycle is
   not seen in that slot, so it neither votes nor locks there, while the
   reference model reads it from the link history.
-- top/sweep_first_marker_window14, large build (expected to fail): under
-  WINDOW 14 the first event after the sweep starts in the slot of the first
-  marker, but in one of the ten resets (the marker 181 cycles after the
-  reset release) its frame carries crossing ID 18, that of slot 2, where
-  the specification gives 0.
+- top/sweep_first_marker_window14, large build, is still marked as expected
+  to fail, and the runner reports it as XPASS. Its failure (crossing ID 18
+  on the first event when the first marker did not move the phase) is gone
+  since a window opened in the previous slot takes the crossing ID of its
+  slot when the slot starts.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - jet/jet_plateau_claim (expected to fail): the requirement that a plateau
