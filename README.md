@@ -170,9 +170,6 @@ clocks, no uncertainty, port delays of 500 ps):
   the missing ET and missing HT words (one LSB of the magnitude) and the CRC
   word, because the reference model takes ten vectoring steps and amu_sum
   still takes twelve. The frame fields outside the sum words match.
-- top/orbit_move_numbering (small build) checks the frame of event n + 4
-  five slots after the marker, a few cycles before that frame is sent, and
-  fails on its absence.
 - The handshake payload of the JTAG bridge crosses between the core clock and
   TCK untimed, because the two clocks are asynchronous groups in the
   constraints. Its delay must be checked after layout against two core
