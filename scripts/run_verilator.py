@@ -15,46 +15,16 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
-BUILDS = ("large", "small")
+from testlist import BUILDS, read_tests
+
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED|^\s*%(Error|Fatal)", re.MULTILINE)
-RANDOM_START = "random-start="
 OUT = "build/verilator"
 
 # The C++ of the top-level bench is large, and gcc spends most of the build on
 # it. Without optimization its build took 4 CPU-minutes instead of 12 at the
 # default -Os, and its smoke test ran about four times as long.
 MAKE_FLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
-
-
-def read_tests(bench, problems):
-    path = f"dv/tb/{bench}/tests"
-    if not os.path.isfile(path) or not os.path.isfile(f"dv/tb/{bench}/bench.f"):
-        problems.append(f"{bench}: missing {path} or bench.f")
-        return []
-    tests = []
-    for number, line in enumerate(open(path), 1):
-        line = line.split("#", 1)[0]
-        xfail = ""
-        if "xfail:" in line:
-            line, xfail = line.split("xfail:", 1)
-            xfail = xfail.strip() or "no reason given"
-        words = line.split()
-        if not words:
-            continue
-        if len(words) < 4 or words[1] not in BUILDS + ("both",) or not words[2].isdigit():
-            problems.append(f"{path}:{number}: bad line")
-            continue
-        random_start = any(word.startswith(RANDOM_START) for word in words[4:])
-        plusargs = [word for word in words[4:] if not word.startswith(RANDOM_START)]
-        if any(not word.startswith("+") for word in plusargs):
-            problems.append(f"{path}:{number}: bad line")
-            continue
-        for build in BUILDS if words[1] == "both" else (words[1],):
-            tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
-                              top=words[3], plusargs=plusargs, xfail=xfail,
-                              random_start=random_start))
-    return tests
 
 
 def bench_files(bench):

@@ -1,0 +1,43 @@
+import os
+
+BUILDS = ("large", "small")
+
+# Field that starts the named modules from random two-state values
+RANDOM_START = "random-start="
+
+
+def read_tests(bench, problems, tests_file="tests"):
+    """Tests of one bench, one entry a build. Bad lines are added to problems."""
+    path = f"dv/tb/{bench}/{tests_file}"
+    if not os.path.isfile(path) or not os.path.isfile(f"dv/tb/{bench}/bench.f"):
+        problems.append(f"{bench}: missing {path} or bench.f")
+        return []
+    tests = []
+    with open(path) as listing:
+        lines = listing.readlines()
+    for number, line in enumerate(lines, 1):
+        line = line.split("#", 1)[0]
+        xfail = ""
+        if "xfail:" in line:
+            line, xfail = line.split("xfail:", 1)
+            xfail = xfail.strip() or "no reason given"
+        words = line.split()
+        if not words:
+            continue
+        if len(words) < 4 or words[1] not in BUILDS + ("both",) or not words[2].isdigit():
+            problems.append(f"{path}:{number}: bad line")
+            continue
+        fields = words[4:]
+        random_start = [word for word in fields if word.startswith(RANDOM_START)]
+        plusargs = [word for word in fields if not word.startswith(RANDOM_START)]
+        modules = random_start[0][len(RANDOM_START):].split(",") if random_start else []
+        if len(random_start) > 1 or "" in modules \
+                or any(not word.startswith("+") for word in plusargs):
+            problems.append(f"{path}:{number}: bad line")
+            continue
+        builds = BUILDS if words[1] == "both" else (words[1],)
+        for build in builds:
+            tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
+                              top=words[3], plusargs=plusargs, random_start=modules,
+                              xfail=xfail))
+    return tests
