@@ -14,7 +14,10 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
-BUILDS = ("large", "small")
+# The reader of the tests lists is shared with the other runners.
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+from testlist import BUILDS, read_tests  # noqa: E402
+
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 
 
@@ -26,44 +29,7 @@ def zlib_library():
     return path[: -len(".so")]
 
 
-# Field of a tests line that starts the named module from random two-state values
-RANDOM_START = "random-start="
-
 FIGURE_LINE = re.compile(r"^\s*(LATENCY|FIGURE)\b.*$", re.MULTILINE)
-
-
-def read_tests(bench, problems, tests_file="tests"):
-    path = f"dv/tb/{bench}/{tests_file}"
-    if not os.path.isfile(path) or not os.path.isfile(f"dv/tb/{bench}/bench.f"):
-        problems.append(f"{bench}: missing {path} or bench.f")
-        return []
-    tests = []
-    for number, line in enumerate(open(path), 1):
-        line = line.split("#", 1)[0]
-        xfail = ""
-        if "xfail:" in line:
-            line, xfail = line.split("xfail:", 1)
-            xfail = xfail.strip() or "no reason given"
-        words = line.split()
-        if not words:
-            continue
-        if len(words) < 4 or words[1] not in BUILDS + ("both",) or not words[2].isdigit():
-            problems.append(f"{path}:{number}: bad line")
-            continue
-        random_start = [word for word in words[4:] if word.startswith(RANDOM_START)]
-        plusargs = [word for word in words[4:] if not word.startswith(RANDOM_START)]
-        if len(random_start) > 1 or any("" in word[len(RANDOM_START):].split(",")
-                                        for word in random_start) \
-                or any(not word.startswith("+") for word in plusargs):
-            problems.append(f"{path}:{number}: bad line")
-            continue
-        modules = random_start[0][len(RANDOM_START):].split(",") if random_start else []
-        builds = BUILDS if words[1] == "both" else (words[1],)
-        for build in builds:
-            tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
-                              top=words[3], plusargs=plusargs, random_start=modules,
-                              xfail=xfail))
-    return tests
 
 
 MODULE_LINE = re.compile(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_$]*)", re.MULTILINE)
