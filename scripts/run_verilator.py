@@ -9,13 +9,12 @@ import argparse
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
-from testlist import BUILDS, read_tests
+from testlist import BUILDS, read_tests, wait_with_cpu
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED|^\s*%(Error|Fatal)", re.MULTILINE)
@@ -25,6 +24,8 @@ OUT = "build/verilator"
 # it. Without optimization its build took 4 CPU-minutes instead of 12 at the
 # default -Os, and its smoke test ran about four times as long.
 MAKE_FLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+
+BUILD_TIMEOUT = 3600
 
 
 def bench_files(bench):
@@ -42,6 +43,14 @@ def bench_files(bench):
     return sources, c_files
 
 
+def run_logged(command, log):
+    log.write(" ".join(command) + "\n")
+    log.flush()
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    return wait_with_cpu(process, BUILD_TIMEOUT)
+
+
 def build(key, log_lines):
     bench, build_name, top = key
     folder = os.path.join(OUT, bench, build_name, top)
@@ -53,6 +62,7 @@ def build(key, log_lines):
         listing.write("\n".join(sources) + "\n")
     start = time.monotonic()
     ok = True
+    cpu = 0.0
     with open(log_path, "w") as log:
         # DPI files are C, and Verilator would compile them as C++
         objects = []
@@ -60,9 +70,9 @@ def build(key, log_lines):
             # make links from the object folder, so the path must be absolute
             target = os.path.abspath(os.path.join(folder, os.path.basename(path)[:-2] + ".o"))
             command = ["gcc", "-c", "-O2", "-fPIC", "-o", target, path]
-            log.write(" ".join(command) + "\n")
-            log.flush()
-            if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
+            code, seconds = run_logged(command, log)
+            cpu += seconds
+            if code != 0:
                 ok = False
                 break
             objects.append(target)
@@ -83,13 +93,14 @@ def build(key, log_lines):
                 "--build-jobs", "1",
                 "-MAKEFLAGS", MAKE_FLAGS,
             ]
-            log.write(" ".join(command) + "\n")
-            log.flush()
-            ok = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+            code, seconds = run_logged(command, log)
+            cpu += seconds
+            ok = code == 0
     seconds = time.monotonic() - start
     binary = os.path.join(folder, "obj", top)
     ok = ok and os.path.isfile(binary)
-    line = f"{'BUILT' if ok else 'FAIL':<6} {bench}/{build_name}/{top} build ({seconds:.0f} s)"
+    line = (f"{'BUILT' if ok else 'FAIL':<6} {bench}/{build_name}/{top} build "
+            f"({seconds:.0f} s, {cpu:.0f} s CPU)")
     if not ok:
         line += f", see {log_path}"
     print(line, flush=True)
@@ -111,12 +122,8 @@ def run(test, binary, timeout):
         log.flush()
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                    start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        code, cpu = wait_with_cpu(process, timeout)
+        if code is None:
             log.write(f"\nrun_verilator: timed out after {timeout} s\n")
     seconds = time.monotonic() - start
     with open(log_path) as log:
@@ -127,7 +134,7 @@ def run(test, binary, timeout):
     else:
         verdict = "PASS" if passed else "FAIL"
     exit_text = "time-out" if code is None else f"exit {code}"
-    line = f"{verdict:<6} {label} ({seconds:.1f} s, {exit_text})"
+    line = f"{verdict:<6} {label} ({seconds:.1f} s, {cpu:.1f} s CPU, {exit_text})"
     if test["xfail"]:
         line += f" xfail: {test['xfail']}"
     print(line, flush=True)

@@ -1,4 +1,6 @@
 import os
+import signal
+import time
 
 BUILDS = ("large", "small")
 
@@ -41,3 +43,25 @@ def read_tests(bench, problems, tests_file="tests"):
                               top=words[3], plusargs=plusargs, random_start=modules,
                               xfail=xfail))
     return tests
+
+
+def wait_with_cpu(process, timeout):
+    """Exit code and CPU seconds of a started test, or None for the code at the time-out.
+
+    The CPU time is read at the reaping, so that it counts every thread and
+    every waited-for child of the test.
+    """
+    deadline = time.monotonic() + timeout
+    delay = 0.01
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            pid, status, usage = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(delay)
+        delay = min(delay * 2, 0.2)
