@@ -8,7 +8,6 @@ import argparse
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
@@ -16,7 +15,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 # The reader of the tests lists is shared with the other runners.
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
-from testlist import BUILDS, read_tests  # noqa: E402
+from testlist import BUILDS, read_tests, wait_with_cpu  # noqa: E402
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 
@@ -84,18 +83,15 @@ def run(test, zlib, timeout, out, rtl_dir):
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
+        cpu = 0.0
         if missing:
             code = 2
             log.write(f"run_tests: random-start module {', '.join(missing)} not in the sources\n")
         else:
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                        start_new_session=True)
-            try:
-                code = process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                code = None
+            code, cpu = wait_with_cpu(process, timeout)
+            if code is None:
                 log.write(f"\nrun_tests: timed out after {timeout} s\n")
     seconds = time.monotonic() - start
     with open(log_path) as log:
@@ -108,7 +104,7 @@ def run(test, zlib, timeout, out, rtl_dir):
         verdict = "PASS" if passed else "FAIL"
     exit_text = "time-out" if code is None else f"exit {code}"
     line = (f"{verdict:<6} {test['bench']}/{test['build']}/{test['name']} "
-            f"({seconds:.1f} s, {exit_text})")
+            f"({seconds:.1f} s, {cpu:.1f} s CPU, {exit_text})")
     if test["xfail"]:
         line += f" xfail: {test['xfail']}"
     for figure in figures:
