@@ -7,6 +7,12 @@ BUILDS = ("large", "small")
 # Field that starts the named modules from random two-state values
 RANDOM_START = "random-start="
 
+# Word that puts a random-start line into the sample that every test pass runs
+SAMPLE = "sample"
+
+# Random-start lines taken by a run: the sample, all, or all and nothing else
+RANDOM_START_CHOICES = ("sample", "all", "only")
+
 
 def read_tests(bench, problems, tests_file="tests"):
     """Tests of one bench, one entry a build. Bad lines are added to problems."""
@@ -31,9 +37,12 @@ def read_tests(bench, problems, tests_file="tests"):
             continue
         fields = words[4:]
         random_start = [word for word in fields if word.startswith(RANDOM_START)]
-        plusargs = [word for word in fields if not word.startswith(RANDOM_START)]
+        sample = fields.count(SAMPLE)
+        plusargs = [word for word in fields
+                    if not word.startswith(RANDOM_START) and word != SAMPLE]
         modules = random_start[0][len(RANDOM_START):].split(",") if random_start else []
-        if len(random_start) > 1 or "" in modules \
+        if len(random_start) > 1 or "" in modules or sample > 1 \
+                or (sample and not random_start) \
                 or any(not word.startswith("+") for word in plusargs):
             problems.append(f"{path}:{number}: bad line")
             continue
@@ -41,7 +50,24 @@ def read_tests(bench, problems, tests_file="tests"):
         for build in builds:
             tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
                               top=words[3], plusargs=plusargs, random_start=modules,
-                              xfail=xfail))
+                              sample=sample == 1, xfail=xfail))
+    return tests
+
+
+def select(tests, only="", builds="both", random_start="sample"):
+    """Tests picked by build, then by name or by their random-start marking.
+
+    Names given in only are taken whatever their marking.
+    """
+    if builds != "both":
+        tests = [test for test in tests if test["build"] == builds]
+    if only:
+        names = set(only.split(","))
+        return [test for test in tests if test["name"] in names]
+    if random_start == "sample":
+        return [test for test in tests if not test["random_start"] or test["sample"]]
+    if random_start == "only":
+        return [test for test in tests if test["random_start"]]
     return tests
 
 
