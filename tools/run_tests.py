@@ -15,7 +15,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 # The reader of the tests lists is shared with the other runners.
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
-from testlist import BUILDS, read_tests, wait_with_cpu  # noqa: E402
+from testlist import BUILDS, RANDOM_START_CHOICES, read_tests, select, wait_with_cpu  # noqa: E402
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 
@@ -124,6 +124,9 @@ def main():
     parser.add_argument("--out", default="build/test", help="log folder (default: build/test)")
     parser.add_argument("--only", default="", help="comma-separated test names to run")
     parser.add_argument("--builds", default="both", choices=BUILDS + ("both",))
+    parser.add_argument("--random-start", default="sample", choices=RANDOM_START_CHOICES,
+                        help="random-start lines to run: those marked sample (default), all, "
+                             "or only random-start lines (all of them)")
     parser.add_argument("benches", nargs="*")
     options = parser.parse_args()
 
@@ -137,13 +140,11 @@ def main():
         name for name in os.listdir("dv/tb")
         if os.path.isfile(f"dv/tb/{name}/{options.tests_file}"))
     problems = []
-    tests = [test for bench in benches
-             for test in read_tests(bench, problems, options.tests_file)]
-    if options.only:
-        names = set(options.only.split(","))
-        tests = [test for test in tests if test["name"] in names]
-    if options.builds != "both":
-        tests = [test for test in tests if test["build"] == options.builds]
+    listed = [test for bench in benches
+              for test in read_tests(bench, problems, options.tests_file)]
+    tests = select(listed, options.only, options.builds, options.random_start)
+    left = len(select(listed, "", options.builds, "only")) - sum(
+        bool(test["random_start"]) for test in tests) if not options.only else 0
     for problem in problems:
         print(f"FAIL   {problem}")
 
@@ -157,6 +158,8 @@ def main():
     if not tests:
         print("run_tests: no test listed")
         failed += 1
+    if left:
+        print(f"{left} random-start runs not in the sample, left to make test-random")
     if xfailed:
         print(f"{xfailed} expected failures (known issues)")
     print(f"{passed} passed, {failed} failed")
