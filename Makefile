@@ -20,19 +20,24 @@ WRAPPER_SHAPES := \
 	amu_ram_1r1w:64:100 \
 	amu_ram_1r1w:200:64
 
-.PHONY: all lint test test-verilator elab synth synth-unit reconfig-long accuracy mutants formal clean
+.PHONY: all lint test test-random test-verilator elab synth synth-unit reconfig-long accuracy mutants formal clean
 
 all: lint test elab
 
 lint:
 	scripts/lint.sh "$(WRAPPER_SHAPES)" $(BENCH)
 
-# The planted faults of units whose own tests pass run with the full suite.
+# Fixed-start tests and the random-start lines marked sample. The planted
+# faults of units whose own tests pass run with the full suite.
 test:
 	$(TEST_RUNNER) -j $(JOBS) $(BENCH)
 ifeq ($(BENCH),)
 	dv/mutants/run.sh --joined
 endif
+
+# every random-start line, sampled or not
+test-random:
+	$(TEST_RUNNER) -j $(JOBS) --random-start only $(BENCH)
 
 # every bench built and run in Verilator, both builds
 test-verilator:
