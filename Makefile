@@ -20,7 +20,7 @@ WRAPPER_SHAPES := \
 	amu_ram_1r1w:64:100 \
 	amu_ram_1r1w:200:64
 
-.PHONY: all lint test test-random test-verilator elab synth synth-unit reconfig-long accuracy mutants formal clean
+.PHONY: all lint test test-random test-verilator coverage elab synth synth-unit reconfig-long accuracy mutants formal clean
 
 all: lint test elab
 
@@ -42,6 +42,26 @@ test-random:
 # every bench built and run in Verilator, both builds
 test-verilator:
 	scripts/run_verilator.py -j $(JOBS) $(BENCH)
+
+# Line and branch coverage of rtl/ in Verilator. The unit benches run on the
+# large build only, because the small build's top-level tests reach the
+# parameter branches of the small build. The debug models' bench holds no RTL.
+COVERAGE_MIN := 90
+COVERAGE_RUNS := top cfg:large common_tb:large jet:large lnk:large srt:large sum:large --skip-top tb_dbg_models
+
+coverage:
+	@rm -rf build/coverage
+	@status=0; start=$$(date +%s); \
+	scripts/run_verilator.py -j $(JOBS) --coverage build/coverage $(COVERAGE_RUNS) || status=1; \
+	verilator_coverage --write build/coverage/merged.dat build/coverage/data/*.dat || status=1; \
+	verilator_coverage --annotate build/coverage/annotated build/coverage/merged.dat \
+	  > build/coverage/annotate.log 2>&1 || status=1; \
+	scripts/coverage_report.py build/coverage/merged.dat build/coverage/report.txt \
+	  --exclusions dv/coverage/exclusions --min $(COVERAGE_MIN) rtl/amu_large.f rtl/amu_small.f || status=1; \
+	python3 dv/scripts/cover_points.py build/coverage/merged.dat dv/coverage/cover_points.txt || status=1; \
+	echo "coverage: $$(( $$(date +%s) - start )) s wall time, CPU time user and system (this shell, then all it ran):"; \
+	times; \
+	exit $$status
 
 # 500 commits at random times under traffic with link faults, both builds
 reconfig-long:

@@ -2,7 +2,8 @@
 """Build every testbench with Verilator and run its tests.
 
 Usage, from the repository root:
-  scripts/run_verilator.py [-j JOBS] [--only NAME[,NAME]] [--builds large|small] [BENCH ...]
+  scripts/run_verilator.py [-j JOBS] [--only NAME[,NAME]] [--builds large|small]
+                           [--coverage DIR] [--skip-top TOP] [BENCH[:BUILD] ...]
 """
 
 import argparse
@@ -14,11 +15,12 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
-from testlist import BUILDS, read_tests, wait_with_cpu
+from testlist import BUILDS, read_tests, select, wait_with_cpu
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED|^\s*%(Error|Fatal)", re.MULTILINE)
 OUT = "build/verilator"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/rtl_only.vlt"]
 
 # The C++ of the top-level bench is large, and gcc spends most of the build on
 # it. Without optimization its build took 4 CPU-minutes instead of 12 at the
@@ -51,9 +53,9 @@ def run_logged(command, log):
     return wait_with_cpu(process, BUILD_TIMEOUT)
 
 
-def build(key, log_lines):
+def build(key, out, coverage, cpu_times):
     bench, build_name, top = key
-    folder = os.path.join(OUT, bench, build_name, top)
+    folder = os.path.join(out, bench, build_name, top)
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     log_path = os.path.join(folder, "build.log")
@@ -79,6 +81,7 @@ def build(key, log_lines):
         if ok:
             command = [
                 "verilator", "--binary", "--timing", "--assert",
+            ] + (COVERAGE_FLAGS if coverage else []) + [
                 "--timescale", "1ns/1ps",
                 "-Wno-fatal", "-Wno-lint", "-Wno-style",
                 "-f", f"rtl/amu_{build_name}.f",
@@ -104,18 +107,21 @@ def build(key, log_lines):
     if not ok:
         line += f", see {log_path}"
     print(line, flush=True)
-    log_lines.append(line)
+    cpu_times.append(("build", cpu))
     return binary if ok else None
 
 
-def run(test, binary, timeout):
-    folder = os.path.join(OUT, test["bench"], test["build"])
+def run(test, binary, timeout, out, coverage, cpu_times):
+    folder = os.path.join(out, test["bench"], test["build"])
     log_path = os.path.join(folder, test["name"] + ".log")
     label = f"{test['bench']}/{test['build']}/{test['name']}"
     if binary is None:
         print(f"FAIL   {label} (no build)", flush=True)
         return "FAIL"
     command = [binary, f"+verilator+seed+{test['seed']}"] + test["plusargs"]
+    if coverage:
+        data = os.path.join(out, "data", f"{test['bench']}.{test['build']}.{test['name']}.dat")
+        command.append(f"+verilator+coverage+file+{data}")
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
@@ -138,6 +144,7 @@ def run(test, binary, timeout):
     if test["xfail"]:
         line += f" xfail: {test['xfail']}"
     print(line, flush=True)
+    cpu_times.append(("test", cpu))
     return verdict
 
 
@@ -147,7 +154,12 @@ def main():
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
     parser.add_argument("--only", default="", help="comma-separated test names to run")
     parser.add_argument("--builds", default="both", choices=BUILDS + ("both",))
-    parser.add_argument("benches", nargs="*")
+    parser.add_argument("--coverage", metavar="DIR", default="",
+                        help="build with line and user coverage, and write builds, logs "
+                             "and DIR/data/<bench>.<build>.<test>.dat there")
+    parser.add_argument("--skip-top", action="append", default=[], metavar="TOP",
+                        help="leave out the tests of this bench top (may be repeated)")
+    parser.add_argument("benches", nargs="*", help="BENCH or BENCH:BUILD")
     options = parser.parse_args()
 
     if not os.path.isfile("rtl/amu_large.f"):
@@ -155,16 +167,21 @@ def main():
     for tool in ("verilator", "gcc"):
         if shutil.which(tool) is None:
             sys.exit(f"run_verilator: {tool} not found")
+    out = options.coverage or OUT
 
-    benches = options.benches or sorted(
+    picks = options.benches or sorted(
         name for name in os.listdir("dv/tb") if os.path.isfile(f"dv/tb/{name}/tests"))
     problems = []
-    tests = [test for bench in benches for test in read_tests(bench, problems)]
-    if options.only:
-        names = set(options.only.split(","))
-        tests = [test for test in tests if test["name"] in names]
-    if options.builds != "both":
-        tests = [test for test in tests if test["build"] == options.builds]
+    tests = []
+    for pick in picks:
+        bench, _, build_name = pick.partition(":")
+        if build_name and build_name not in BUILDS:
+            problems.append(f"{pick}: unknown build")
+            continue
+        tests += [test for test in read_tests(bench, problems)
+                  if not build_name or test["build"] == build_name]
+    tests = select(tests, options.only, options.builds, "all")
+    tests = [test for test in tests if test["top"] not in options.skip_top]
     for problem in problems:
         print(f"FAIL   {problem}")
 
@@ -175,13 +192,26 @@ def main():
 
     keys = sorted({(test["bench"], test["build"], test["top"]) for test in tests})
     for key in keys:
-        os.makedirs(os.path.join(OUT, key[0], key[1]), exist_ok=True)
-    build_lines = []
+        os.makedirs(os.path.join(out, key[0], key[1]), exist_ok=True)
+    if options.coverage:
+        os.makedirs(os.path.join(out, "data"), exist_ok=True)
+
+    # Each build queues its own tests, so that a bench runs while others build.
+    # The top-level builds go first because they take longest.
+    keys.sort(key=lambda key: key[0] != "top")
+    cpu_times = []
+    verdict_futures = []
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        binaries = dict(zip(keys, pool.map(lambda key: build(key, build_lines), keys)))
-        verdicts = list(pool.map(
-            lambda test: run(test, binaries[(test["bench"], test["build"], test["top"])],
-                             options.timeout), tests))
+        def build_and_queue(key):
+            binary = build(key, out, options.coverage, cpu_times)
+            for test in tests:
+                if (test["bench"], test["build"], test["top"]) == key:
+                    verdict_futures.append(pool.submit(
+                        run, test, binary, options.timeout, out, options.coverage, cpu_times))
+
+        for future in [pool.submit(build_and_queue, key) for key in keys]:
+            future.result()
+        verdicts = [future.result() for future in list(verdict_futures)]
 
     passed = sum(verdict in ("PASS", "XPASS") for verdict in verdicts)
     xfailed = verdicts.count("XFAIL")
@@ -191,6 +221,10 @@ def main():
         failed += 1
     if skipped:
         print(f"{len(skipped)} random-start runs not run here (simulator only)")
+    build_cpu = sum(cpu for what, cpu in cpu_times if what == "build")
+    test_cpu = sum(cpu for what, cpu in cpu_times if what == "test")
+    print(f"CPU time: {build_cpu / 60:.1f} min in {len(keys)} builds, "
+          f"{test_cpu / 60:.1f} min in {len(verdicts)} tests")
     if xfailed:
         print(f"{xfailed} expected failures (known issues)")
     print(f"{passed} passed, {failed} failed")
