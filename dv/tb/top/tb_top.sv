@@ -924,6 +924,7 @@ module tb_top;
 `include "tb_top_tests.svh"
 `include "tb_top_dbg_tests.svh"
 `include "tb_top_eg_sum.svh"
+`include "tb_top_cov_tests.svh"
 
   initial begin
     int seed;
@@ -937,7 +938,8 @@ module tb_top;
     #1 jtag_trst_n = 0;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
-    if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
+    if (cov_test(test_name)) run_cov_test(test_name);
+    else if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
     else run_test(test_name);
   end
 
