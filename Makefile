@@ -43,21 +43,18 @@ test-random:
 test-verilator:
 	scripts/run_verilator.py -j $(JOBS) $(BENCH)
 
-# Line and branch coverage of rtl/ in Verilator. The unit benches run on the
-# large build only, because the small build's top-level tests reach the
-# parameter branches of the small build. The debug models' bench holds no RTL.
+# Line and branch coverage of rtl/ in Verilator, over the tests of dv/coverage/runs
 COVERAGE_MIN := 90
-COVERAGE_RUNS := top cfg:large common_tb:large jet:large lnk:large srt:large sum:large --skip-top tb_dbg_models
 
 coverage:
 	@rm -rf build/coverage
 	@status=0; start=$$(date +%s); \
-	scripts/run_verilator.py -j $(JOBS) --coverage build/coverage $(COVERAGE_RUNS) || status=1; \
+	scripts/run_verilator.py -j $(JOBS) --coverage build/coverage --runs dv/coverage/runs || status=1; \
 	verilator_coverage --write build/coverage/merged.dat build/coverage/data/*.dat || status=1; \
 	verilator_coverage --annotate build/coverage/annotated build/coverage/merged.dat \
 	  > build/coverage/annotate.log 2>&1 || status=1; \
 	scripts/coverage_report.py build/coverage/merged.dat build/coverage/report.txt \
-	  --exclusions dv/coverage/exclusions --min $(COVERAGE_MIN) rtl/amu_large.f rtl/amu_small.f || status=1; \
+	  --exclusions dv/coverage/exclusions --builds build/coverage --min $(COVERAGE_MIN) rtl/amu_large.f rtl/amu_small.f || status=1; \
 	python3 dv/scripts/cover_points.py build/coverage/merged.dat dv/coverage/cover_points.txt || status=1; \
 	echo "coverage: $$(( $$(date +%s) - start )) s wall time, CPU time user and system (this shell, then all it ran):"; \
 	times; \

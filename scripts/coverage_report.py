@@ -2,11 +2,13 @@
 """Line and branch coverage of the RTL from a merged Verilator coverage file.
 
 Usage, from the repository root:
-  scripts/coverage_report.py MERGED_DAT REPORT --exclusions FILE --min PERCENT LIST.f [LIST.f ...]
+  scripts/coverage_report.py MERGED_DAT REPORT --exclusions FILE --builds DIR --min PERCENT
+                             LIST.f [LIST.f ...]
 """
 
 import argparse
 import collections
+import glob
 import os
 import re
 import sys
@@ -73,8 +75,19 @@ def read_points(path, problems):
     return points, user
 
 
+def read_sources(folder):
+    """Source files that the coverage builds under folder read."""
+    sources = set()
+    for path in glob.glob(os.path.join(folder, "**", "obj", "*__verFiles.dat"), recursive=True):
+        with open(path) as listing:
+            for line in listing:
+                if line.startswith("S "):
+                    sources.add(line.rstrip("\n").rsplit('"', 2)[-2])
+    return sources
+
+
 def read_exclusions(path, problems):
-    """Exclusions as (file, line, kind, arm, reason, line number)."""
+    """Exclusions as (file, first line, last line, kind, arm, reason, line number)."""
     exclusions = []
     if not os.path.isfile(path):
         problems.append(f"{path}: missing")
@@ -86,11 +99,14 @@ def read_exclusions(path, problems):
                 continue
             words = line.split(None, 2)
             place = words[0].rsplit(":", 1) if words else []
+            first, _, last = place[1].partition("-") if len(place) == 2 else ("", "", "")
+            last = last or first
             kind, _, arm = words[1].partition(":") if len(words) > 1 else ("", "", "")
-            if len(words) < 3 or len(place) != 2 or not place[1].isdigit() or kind not in KINDS:
-                problems.append(f"{path}:{number}: bad exclusion (FILE:LINE line|branch[:ARM] REASON)")
+            if len(words) < 3 or not first.isdigit() or not last.isdigit() or kind not in KINDS:
+                problems.append(f"{path}:{number}: bad exclusion "
+                                "(FILE:LINE[-LINE] line|branch[:ARM] REASON)")
                 continue
-            exclusions.append((place[0], int(place[1]), kind, arm, words[2], number))
+            exclusions.append((place[0], int(first), int(last), kind, arm, words[2], number))
     return exclusions
 
 
@@ -114,6 +130,8 @@ def main():
     parser.add_argument("merged")
     parser.add_argument("report")
     parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--builds", required=True, metavar="DIR",
+                        help="folder of the coverage builds, whose file lists show what was read")
     parser.add_argument("--min", type=float, required=True, help="least line and branch percent")
     parser.add_argument("lists", nargs="+")
     options = parser.parse_args()
@@ -127,9 +145,9 @@ def main():
 
     # EXCLUSIONS
     excluded = set()
-    for path, line, kind, arm, reason, number in exclusions:
+    for path, first, last, kind, arm, reason, number in exclusions:
         matched = [key for key in points
-                   if key[0] == path and key[1] == line and key[3] == kind
+                   if key[0] == path and first <= key[1] <= last and key[3] == kind
                    and (not arm or key[4] == arm)]
         if not matched:
             problems.append(f"{options.exclusions}:{number}: no such point in the data")
@@ -154,10 +172,11 @@ def main():
             totals[path][kind][0] += 1
         else:
             holes[path].append((line, kind, arm))
+    # A file of wires and instances alone has no point, but must have been read.
+    sources = read_sources(options.builds)
     for path in files:
-        if not any(totals[path][kind][1] for kind in KINDS) \
-                and not any(key[0] == path for key in excluded):
-            problems.append(f"{path}: no coverage point in the data")
+        if path not in sources:
+            problems.append(f"{path}: read by no coverage build")
 
     units = collections.defaultdict(lambda: {kind: [0, 0] for kind in KINDS})
     for path, counts in totals.items():

@@ -3,13 +3,14 @@
 
 Usage, from the repository root:
   scripts/run_verilator.py [-j JOBS] [--only NAME[,NAME]] [--builds large|small]
-                           [--coverage DIR] [--skip-top TOP] [BENCH[:BUILD] ...]
+                           [--coverage DIR] [--runs FILE] [BENCH[:BUILD] ...]
 """
 
 import argparse
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -45,12 +46,34 @@ def bench_files(bench):
     return sources, c_files
 
 
+# Builds and tests run in sessions of their own, so that a time-out ends the
+# whole tree. The runner ends them too when it is stopped.
+LIVE = set()
+
+
+def start(command, log):
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    LIVE.add(process)
+    return process
+
+
+def stop_all(signum, frame):
+    for process in list(LIVE):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
 def run_logged(command, log):
     log.write(" ".join(command) + "\n")
     log.flush()
-    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                               start_new_session=True)
-    return wait_with_cpu(process, BUILD_TIMEOUT)
+    process = start(command, log)
+    result = wait_with_cpu(process, BUILD_TIMEOUT)
+    LIVE.discard(process)
+    return result
 
 
 def build(key, out, coverage, cpu_times):
@@ -126,9 +149,9 @@ def run(test, binary, timeout, out, coverage, cpu_times):
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
+        process = start(command, log)
         code, cpu = wait_with_cpu(process, timeout)
+        LIVE.discard(process)
         if code is None:
             log.write(f"\nrun_verilator: timed out after {timeout} s\n")
     seconds = time.monotonic() - start
@@ -148,6 +171,25 @@ def run(test, binary, timeout, out, coverage, cpu_times):
     return verdict
 
 
+def read_runs(path, problems):
+    """(bench, build, test) of every run named in a list of BENCH BUILD TEST... lines."""
+    runs = set()
+    if not os.path.isfile(path):
+        problems.append(f"{path}: missing")
+        return runs
+    with open(path) as listing:
+        for number, line in enumerate(listing, 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) < 3 or words[1] not in BUILDS + ("both",):
+                problems.append(f"{path}:{number}: bad line (BENCH BUILD TEST...)")
+                continue
+            for build_name in BUILDS if words[1] == "both" else (words[1],):
+                runs.update((words[0], build_name, name) for name in words[2:])
+    return runs
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
@@ -157,10 +199,12 @@ def main():
     parser.add_argument("--coverage", metavar="DIR", default="",
                         help="build with line and user coverage, and write builds, logs "
                              "and DIR/data/<bench>.<build>.<test>.dat there")
-    parser.add_argument("--skip-top", action="append", default=[], metavar="TOP",
-                        help="leave out the tests of this bench top (may be repeated)")
+    parser.add_argument("--runs", metavar="FILE", default="",
+                        help="run only the tests named in FILE, lines of BENCH BUILD TEST...")
     parser.add_argument("benches", nargs="*", help="BENCH or BENCH:BUILD")
     options = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
 
     if not os.path.isfile("rtl/amu_large.f"):
         sys.exit("run_verilator: run from the repository root")
@@ -181,7 +225,13 @@ def main():
         tests += [test for test in read_tests(bench, problems)
                   if not build_name or test["build"] == build_name]
     tests = select(tests, options.only, options.builds, "all")
-    tests = [test for test in tests if test["top"] not in options.skip_top]
+    if options.runs:
+        wanted = read_runs(options.runs, problems)
+        found = {(test["bench"], test["build"], test["name"]) for test in tests}
+        problems += [f"{options.runs}: {'/'.join(run)} is not a listed test"
+                     for run in sorted(wanted - found)]
+        tests = [test for test in tests
+                 if (test["bench"], test["build"], test["name"]) in wanted]
     for problem in problems:
         print(f"FAIL   {problem}")
 
@@ -193,6 +243,8 @@ def main():
     keys = sorted({(test["bench"], test["build"], test["top"]) for test in tests})
     for key in keys:
         os.makedirs(os.path.join(out, key[0], key[1]), exist_ok=True)
+        # Benches write their dumps beside the simulator's logs by default.
+        os.makedirs(os.path.join("build/test", key[0], key[1]), exist_ok=True)
     if options.coverage:
         os.makedirs(os.path.join(out, "data"), exist_ok=True)
 
