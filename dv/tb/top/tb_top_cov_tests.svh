@@ -72,9 +72,23 @@
     dbg_finish(10);
   endtask
 
+  // Jet calibration at the steepest slope and the largest offset, so that
+  // every calibrated jet passes the ET limit and is clipped to it
+  task automatic test_jet_cal_limit();
+    amu_bank image = identity_bank(15'h0C11, 1, 0);
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      image.set(reg_address("B_JCAL_SEG0", r, 7), amu_regs_jcal_seg0(0, 4095));
+      image.set(reg_address("B_JCAL_SEG1", r, 7), 16'hFFFF);
+    end
+    bring_up(image);
+    wait_slots(24);
+    read_registers();
+    finish_test(20);
+  endtask
+
   function automatic bit cov_test(string name);
     case (name)
-      "jtag_pause": return 1;
+      "jtag_pause", "jet_cal_limit": return 1;
       default: return 0;
     endcase
   endfunction
@@ -82,6 +96,7 @@
   task automatic run_cov_test(string name);
     case (name)
       "jtag_pause": test_jtag_pause();
+      "jet_cal_limit": test_jet_cal_limit();
       default: ;
     endcase
   endtask
