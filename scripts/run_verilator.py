@@ -51,7 +51,7 @@ def bench_files(bench):
 LIVE = set()
 
 
-def start(command, log):
+def launch(command, log):
     process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                start_new_session=True)
     LIVE.add(process)
@@ -70,7 +70,7 @@ def stop_all(signum, frame):
 def run_logged(command, log):
     log.write(" ".join(command) + "\n")
     log.flush()
-    process = start(command, log)
+    process = launch(command, log)
     result = wait_with_cpu(process, BUILD_TIMEOUT)
     LIVE.discard(process)
     return result
@@ -149,7 +149,7 @@ def run(test, binary, timeout, out, coverage, cpu_times):
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        process = start(command, log)
+        process = launch(command, log)
         code, cpu = wait_with_cpu(process, timeout)
         LIVE.discard(process)
         if code is None:
