@@ -86,6 +86,13 @@ seed). The device under test and everything below it, RAM models included,
 starts from random two-state values, while the bench stays in four states.
 The model bench has no design and no such run.
 
+``make test`` runs the random-start lines marked ``sample``, two or three a
+unit bench and eight of the top-level bench: the reset tests
+(reset_midtraffic, reset_midway, jtag_core_reset, jtag_stopped_reset,
+jtag_tck_reset, spy_reset, sync_reset), smoke, startup_solo, reconfig, and
+one or two random-traffic tests of each unit. ``make test-random`` runs every
+random-start line.
+
 Every bench asserts its reset from time zero. Such a reset gives the
 simulator no edge, so a flop takes its reset value only at the first clock
 edge, where the chip's asynchronous reset would act at once. The checks of
@@ -104,6 +111,137 @@ Verilator error also fails. Verilator cannot start one module alone from
 random values, so the random-start lines run in the simulator only, and the
 target lists their count. The builds are compiled without C++ optimization,
 which cuts the build of the top-level bench to about a third.
+
+Coverage
+--------
+
+``make coverage`` builds the benches again in Verilator with
+``--coverage-line --coverage-user`` and runs the fixed-start tests listed in
+``dv/coverage/runs``, each writing its own data file to
+``build/coverage/data/``. The list holds eight top-level tests on the large
+build, smoke on the small build, and short tests of the cfg, lnk, sum and
+common_tb benches on the large build. It was chosen from coverage runs of
+every unit test on the large build, 36 of the 58 top-level tests on the
+large build and five on the small build, keeping a test where it hit points
+that the cheaper tests left, because the coverage builds run
+four to six times slower than the simulator. The top-level builds alone take
+about 9 CPU-minutes each. ``dv/coverage/rtl_only.vlt``
+turns line coverage off for everything under ``dv/``, so that the benches,
+checkers and RAM models carry no counters, while their cover properties and
+covergroups are still counted. The target then
+
+* merges the data of every test with ``verilator_coverage --write`` into
+  ``build/coverage/merged.dat``,
+* annotates the sources into ``build/coverage/annotated/``, where a line
+  whose points were not all hit is marked ``%000000``,
+* writes the line and branch figures of every file of ``rtl/amu_large.f``
+  and ``rtl/amu_small.f``, per unit and in total, to
+  ``build/coverage/report.txt`` (``scripts/coverage_report.py``),
+* checks the test plan's cover points with ``dv/scripts/cover_points.py``
+  against ``dv/coverage/cover_points.txt``.
+
+Verilator 5.052 gives three kinds of point here: line points (``v_line``),
+each a block of statements, branch points (``v_branch``), each arm of an
+``if`` or of a conditional operator, and user points (``v_user`` for cover
+properties, ``v_covergroup`` for bins). A case item is a line point. The
+report counts a point by its source position, so a point is covered when any
+instance in either build hit it. The line figure is the share of line points
+hit, and the branch figure the share of branch points hit.
+
+The target fails when the total line or branch figure of ``rtl/`` is below
+90 %, when a build or a test fails (an expected failure does not), when a
+file of either list has no point in the data, when a line of the data cannot
+be read, when an exclusion names no point or a point that was hit, or when
+the cover-point check fails or is missing. A test that fails writes no
+coverage data, because Verilator stops at ``$fatal`` without writing it.
+
+Exclusions
+~~~~~~~~~~
+
+Points that no test can reach are listed in ``dv/coverage/exclusions``, one
+range a line, as ``FILE:LINE[-LINE] KIND REASON``. ``KIND`` is ``line``,
+``branch`` (every arm) or ``branch:ARM`` with the arm's name as Verilator
+gives it (``if``, ``else``, ``cond_then``, ``cond_else``). Every exclusion
+carries its reason, for example an arm that a full case makes unreachable,
+a parameter branch that neither build takes, or a constant function that
+only sets a parameter and so runs at elaboration alone.
+
+Figures
+~~~~~~~
+
+Measured by ``make coverage``, with the exclusions of
+``dv/coverage/exclusions`` taken out of the counts. The required figure is
+90 % of lines and 90 % of branches in total.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines
+     - Branches
+   * - cal
+     - 21 of 23 (91.3 %)
+     - 46 of 46 (100 %)
+   * - cfg
+     - 143 of 144 (99.3 %)
+     - 145 of 146 (99.3 %)
+   * - common (RAM wrappers, CRC, synchronizers)
+     - 10 of 10 (100 %)
+     - 30 of 30 (100 %)
+   * - dbg
+     - 149 of 159 (93.7 %)
+     - 289 of 306 (94.4 %)
+   * - eg
+     - 25 of 25 (100 %)
+     - 34 of 34 (100 %)
+   * - jet
+     - 14 of 14 (100 %)
+     - 8 of 8 (100 %)
+   * - lbf
+     - 2 of 2 (100 %)
+     - 4 of 4 (100 %)
+   * - lnk
+     - 71 of 73 (97.3 %)
+     - 112 of 114 (98.2 %)
+   * - ofm
+     - 15 of 15 (100 %)
+     - 36 of 36 (100 %)
+   * - pus
+     - 30 of 31 (96.8 %)
+     - 34 of 38 (89.5 %)
+   * - srt
+     - 22 of 22 (100 %)
+     - 19 of 19 (100 %)
+   * - sum
+     - 119 of 119 (100 %)
+     - 60 of 60 (100 %)
+   * - total
+     - 621 of 637 (97.5 %)
+     - 817 of 841 (97.1 %)
+
+amu_top.v, amu_dbg.v, amu_dbg_access.v and
+amu_dbg_cdc.v hold wires and instances alone and have no points. The points
+left are these.
+
+* amu_cal.v lines 167 and 185, amu_pus_table.v lines 172 to 193: the reread
+  of a ring word when the pipeline takes the bank between the read and the
+  merged write of a host write. The host writes only the shadow bank, so
+  the pipeline would have to start reading that bank the cycle after the
+  write was taken.
+* amu_dbg_bridge_core.v, amu_dbg_bridge_tck.v: a request that meets the
+  debug disable or a core reset while the bridge waits for the other
+  domain, and a request withdrawn while its access is on the bus.
+* amu_dbg_spy_ctl.v: a freeze for the next event requested before that
+  event is tagged and resolved later, and a freeze that shows the previous
+  entry.
+* amu_cfg_axil.v line 277: a host write held by a full unit queue.
+* amu_cfg_regs.v line 163, amu_lnk_regs.v lines 142 and 158,
+  amu_dbg_port.v line 111: default arms of decodes and states.
+* amu_dbg_axi.v line 159, amu_dbg_port.v line 108, amu_dbg_regs.v line
+  203, amu_dbg_tap.v line 132, amu_lnk.v line 182, amu_lnk_rx.v line 333:
+  single branches that no test of the list takes.
+
+None of them is excluded, because none was shown unreachable.
 
 Planted faults
 --------------
@@ -153,5 +291,4 @@ drive them check their values.
 Not yet run
 -----------
 
-Line and branch coverage in Verilator, the test plan's cover points, gate
-level simulation and formal proofs in CI.
+Gate level simulation, and ``make coverage`` and ``make formal`` in CI.
