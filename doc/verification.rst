@@ -123,12 +123,13 @@ build, smoke on the small build, and short tests of the cfg, lnk, sum and
 common_tb benches on the large build. It was chosen from coverage runs of
 every unit test on the large build, 36 of the 58 top-level tests on the
 large build and five on the small build, keeping a test where it hit points
-that the cheaper tests left, because the coverage builds run
-four to six times slower than the simulator. The top-level builds alone take
-about 9 CPU-minutes each. ``dv/coverage/rtl_only.vlt``
-turns line coverage off for everything under ``dv/``, so that the benches,
-checkers and RAM models carry no counters, while their cover properties and
-covergroups are still counted. The target then
+that the cheaper tests left. A coverage run takes up to six times the
+simulator's CPU time (the JTAG tests), and each top-level build took 8 to 10
+CPU-minutes on a loaded machine, so the list is kept short.
+``dv/coverage/rtl_only.vlt`` turns line coverage off for everything under
+``dv/``, so that the benches, checkers and RAM models carry no counters,
+while their cover properties and covergroups are still counted. The target
+then
 
 * merges the data of every test with ``verilator_coverage --write`` into
   ``build/coverage/merged.dat``,
@@ -150,9 +151,9 @@ hit, and the branch figure the share of branch points hit.
 
 The target fails when the total line or branch figure of ``rtl/`` is below
 90 %, when a build or a test fails (an expected failure does not), when a
-file of either list has no point in the data, when a line of the data cannot
-be read, when an exclusion names no point or a point that was hit, or when
-the cover-point check fails or is missing. A test that fails writes no
+file of either list was read by no coverage build, when a line of the data
+cannot be read, when an exclusion names no point or a point that was hit,
+or when the cover-point check fails or is missing. A test that fails writes no
 coverage data, because Verilator stops at ``$fatal`` without writing it.
 
 Exclusions
