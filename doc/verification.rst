@@ -172,7 +172,13 @@ Figures
 
 Measured by ``make coverage``, with the exclusions of
 ``dv/coverage/exclusions`` taken out of the counts. The required figure is
-90 % of lines and 90 % of branches in total.
+90 % of lines and 90 % of branches in total. The run took 30.7 CPU-minutes
+(22.0 in the six builds, 8.6 in the 21 tests) and 15 minutes at ``JOBS=4``
+on a machine shared with other work. It was made with the reference model
+of twelve vectoring steps, which amu_sum still has. Against the model of ten
+steps the top-level tests fail on the sum words and write no coverage data.
+The cover-point check was not run, because ``dv/scripts/cover_points.py``
+was not yet in the tree, so the target failed at that step.
 
 .. list-table::
    :header-rows: 1
