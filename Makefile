@@ -20,23 +20,45 @@ WRAPPER_SHAPES := \
 	amu_ram_1r1w:64:100 \
 	amu_ram_1r1w:200:64
 
-.PHONY: all lint test test-verilator elab synth synth-unit reconfig-long accuracy mutants formal clean
+.PHONY: all lint test test-random test-verilator coverage elab synth synth-unit reconfig-long accuracy mutants formal clean
 
 all: lint test elab
 
 lint:
 	scripts/lint.sh "$(WRAPPER_SHAPES)" $(BENCH)
 
-# The planted faults of units whose own tests pass run with the full suite.
+# Fixed-start tests and the random-start lines marked sample. The planted
+# faults of units whose own tests pass run with the full suite.
 test:
 	$(TEST_RUNNER) -j $(JOBS) $(BENCH)
 ifeq ($(BENCH),)
 	dv/mutants/run.sh --joined
 endif
 
+# every random-start line, sampled or not
+test-random:
+	$(TEST_RUNNER) -j $(JOBS) --random-start only $(BENCH)
+
 # every bench built and run in Verilator, both builds
 test-verilator:
 	scripts/run_verilator.py -j $(JOBS) $(BENCH)
+
+# Line and branch coverage of rtl/ in Verilator, over the tests of dv/coverage/runs
+COVERAGE_MIN := 90
+
+coverage:
+	@rm -rf build/coverage
+	@status=0; start=$$(date +%s); \
+	scripts/run_verilator.py -j $(JOBS) --coverage build/coverage --runs dv/coverage/runs || status=1; \
+	verilator_coverage --write build/coverage/merged.dat build/coverage/data/*.dat || status=1; \
+	verilator_coverage --annotate build/coverage/annotated build/coverage/merged.dat \
+	  > build/coverage/annotate.log 2>&1 || status=1; \
+	scripts/coverage_report.py build/coverage/merged.dat build/coverage/report.txt \
+	  --exclusions dv/coverage/exclusions --builds build/coverage --min $(COVERAGE_MIN) rtl/amu_large.f rtl/amu_small.f || status=1; \
+	python3 dv/scripts/cover_points.py build/coverage/merged.dat dv/coverage/cover_points.txt || status=1; \
+	echo "coverage: $$(( $$(date +%s) - start )) s wall time, CPU time user and system (this shell, then all it ran):"; \
+	times; \
+	exit $$status
 
 # 500 commits at random times under traffic with link faults, both builds
 reconfig-long:

@@ -2,7 +2,8 @@
 """Build every testbench with Verilator and run its tests.
 
 Usage, from the repository root:
-  scripts/run_verilator.py [-j JOBS] [--only NAME[,NAME]] [--builds large|small] [BENCH ...]
+  scripts/run_verilator.py [-j JOBS] [--only NAME[,NAME]] [--builds large|small]
+                           [--coverage DIR] [--runs FILE] [BENCH[:BUILD] ...]
 """
 
 import argparse
@@ -15,46 +16,19 @@ import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
-BUILDS = ("large", "small")
+from testlist import BUILDS, read_tests, select, wait_with_cpu
+
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 FAIL_LINE = re.compile(r"^\s*TEST FAILED|^\s*%(Error|Fatal)", re.MULTILINE)
-RANDOM_START = "random-start="
 OUT = "build/verilator"
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/rtl_only.vlt"]
 
 # The C++ of the top-level bench is large, and gcc spends most of the build on
 # it. Without optimization its build took 4 CPU-minutes instead of 12 at the
 # default -Os, and its smoke test ran about four times as long.
 MAKE_FLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
-
-def read_tests(bench, problems):
-    path = f"dv/tb/{bench}/tests"
-    if not os.path.isfile(path) or not os.path.isfile(f"dv/tb/{bench}/bench.f"):
-        problems.append(f"{bench}: missing {path} or bench.f")
-        return []
-    tests = []
-    for number, line in enumerate(open(path), 1):
-        line = line.split("#", 1)[0]
-        xfail = ""
-        if "xfail:" in line:
-            line, xfail = line.split("xfail:", 1)
-            xfail = xfail.strip() or "no reason given"
-        words = line.split()
-        if not words:
-            continue
-        if len(words) < 4 or words[1] not in BUILDS + ("both",) or not words[2].isdigit():
-            problems.append(f"{path}:{number}: bad line")
-            continue
-        random_start = any(word.startswith(RANDOM_START) for word in words[4:])
-        plusargs = [word for word in words[4:] if not word.startswith(RANDOM_START)]
-        if any(not word.startswith("+") for word in plusargs):
-            problems.append(f"{path}:{number}: bad line")
-            continue
-        for build in BUILDS if words[1] == "both" else (words[1],):
-            tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
-                              top=words[3], plusargs=plusargs, xfail=xfail,
-                              random_start=random_start))
-    return tests
+BUILD_TIMEOUT = 3600
 
 
 def bench_files(bench):
@@ -72,9 +46,39 @@ def bench_files(bench):
     return sources, c_files
 
 
-def build(key, log_lines):
+# Builds and tests run in sessions of their own, so that a time-out ends the
+# whole tree. The runner ends them too when it is stopped.
+LIVE = set()
+
+
+def launch(command, log):
+    process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
+                               start_new_session=True)
+    LIVE.add(process)
+    return process
+
+
+def stop_all(signum, frame):
+    for process in list(LIVE):
+        try:
+            os.killpg(process.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
+
+
+def run_logged(command, log):
+    log.write(" ".join(command) + "\n")
+    log.flush()
+    process = launch(command, log)
+    result = wait_with_cpu(process, BUILD_TIMEOUT)
+    LIVE.discard(process)
+    return result
+
+
+def build(key, out, coverage, cpu_times):
     bench, build_name, top = key
-    folder = os.path.join(OUT, bench, build_name, top)
+    folder = os.path.join(out, bench, build_name, top)
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     log_path = os.path.join(folder, "build.log")
@@ -83,6 +87,7 @@ def build(key, log_lines):
         listing.write("\n".join(sources) + "\n")
     start = time.monotonic()
     ok = True
+    cpu = 0.0
     with open(log_path, "w") as log:
         # DPI files are C, and Verilator would compile them as C++
         objects = []
@@ -90,15 +95,16 @@ def build(key, log_lines):
             # make links from the object folder, so the path must be absolute
             target = os.path.abspath(os.path.join(folder, os.path.basename(path)[:-2] + ".o"))
             command = ["gcc", "-c", "-O2", "-fPIC", "-o", target, path]
-            log.write(" ".join(command) + "\n")
-            log.flush()
-            if subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
+            code, seconds = run_logged(command, log)
+            cpu += seconds
+            if code != 0:
                 ok = False
                 break
             objects.append(target)
         if ok:
             command = [
                 "verilator", "--binary", "--timing", "--assert",
+            ] + (COVERAGE_FLAGS if coverage else []) + [
                 "--timescale", "1ns/1ps",
                 "-Wno-fatal", "-Wno-lint", "-Wno-style",
                 "-f", f"rtl/amu_{build_name}.f",
@@ -113,40 +119,40 @@ def build(key, log_lines):
                 "--build-jobs", "1",
                 "-MAKEFLAGS", MAKE_FLAGS,
             ]
-            log.write(" ".join(command) + "\n")
-            log.flush()
-            ok = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT).returncode == 0
+            code, seconds = run_logged(command, log)
+            cpu += seconds
+            ok = code == 0
     seconds = time.monotonic() - start
     binary = os.path.join(folder, "obj", top)
     ok = ok and os.path.isfile(binary)
-    line = f"{'BUILT' if ok else 'FAIL':<6} {bench}/{build_name}/{top} build ({seconds:.0f} s)"
+    line = (f"{'BUILT' if ok else 'FAIL':<6} {bench}/{build_name}/{top} build "
+            f"({seconds:.0f} s, {cpu:.0f} s CPU)")
     if not ok:
         line += f", see {log_path}"
     print(line, flush=True)
-    log_lines.append(line)
+    cpu_times.append(("build", cpu))
     return binary if ok else None
 
 
-def run(test, binary, timeout):
-    folder = os.path.join(OUT, test["bench"], test["build"])
+def run(test, binary, timeout, out, coverage, cpu_times):
+    folder = os.path.join(out, test["bench"], test["build"])
     log_path = os.path.join(folder, test["name"] + ".log")
     label = f"{test['bench']}/{test['build']}/{test['name']}"
     if binary is None:
         print(f"FAIL   {label} (no build)", flush=True)
         return "FAIL"
     command = [binary, f"+verilator+seed+{test['seed']}"] + test["plusargs"]
+    if coverage:
+        data = os.path.join(out, "data", f"{test['bench']}.{test['build']}.{test['name']}.dat")
+        command.append(f"+verilator+coverage+file+{data}")
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
-                                   start_new_session=True)
-        try:
-            code = process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
+        process = launch(command, log)
+        code, cpu = wait_with_cpu(process, timeout)
+        LIVE.discard(process)
+        if code is None:
             log.write(f"\nrun_verilator: timed out after {timeout} s\n")
     seconds = time.monotonic() - start
     with open(log_path) as log:
@@ -157,11 +163,31 @@ def run(test, binary, timeout):
     else:
         verdict = "PASS" if passed else "FAIL"
     exit_text = "time-out" if code is None else f"exit {code}"
-    line = f"{verdict:<6} {label} ({seconds:.1f} s, {exit_text})"
+    line = f"{verdict:<6} {label} ({seconds:.1f} s, {cpu:.1f} s CPU, {exit_text})"
     if test["xfail"]:
         line += f" xfail: {test['xfail']}"
     print(line, flush=True)
+    cpu_times.append(("test", cpu))
     return verdict
+
+
+def read_runs(path, problems):
+    """(bench, build, test) of every run named in a list of BENCH BUILD TEST... lines."""
+    runs = set()
+    if not os.path.isfile(path):
+        problems.append(f"{path}: missing")
+        return runs
+    with open(path) as listing:
+        for number, line in enumerate(listing, 1):
+            words = line.split("#", 1)[0].split()
+            if not words:
+                continue
+            if len(words) < 3 or words[1] not in BUILDS + ("both",):
+                problems.append(f"{path}:{number}: bad line (BENCH BUILD TEST...)")
+                continue
+            for build_name in BUILDS if words[1] == "both" else (words[1],):
+                runs.update((words[0], build_name, name) for name in words[2:])
+    return runs
 
 
 def main():
@@ -170,24 +196,42 @@ def main():
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("TEST_TIMEOUT", 900)))
     parser.add_argument("--only", default="", help="comma-separated test names to run")
     parser.add_argument("--builds", default="both", choices=BUILDS + ("both",))
-    parser.add_argument("benches", nargs="*")
+    parser.add_argument("--coverage", metavar="DIR", default="",
+                        help="build with line and user coverage, and write builds, logs "
+                             "and DIR/data/<bench>.<build>.<test>.dat there")
+    parser.add_argument("--runs", metavar="FILE", default="",
+                        help="run only the tests named in FILE, lines of BENCH BUILD TEST...")
+    parser.add_argument("benches", nargs="*", help="BENCH or BENCH:BUILD")
     options = parser.parse_args()
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
 
     if not os.path.isfile("rtl/amu_large.f"):
         sys.exit("run_verilator: run from the repository root")
     for tool in ("verilator", "gcc"):
         if shutil.which(tool) is None:
             sys.exit(f"run_verilator: {tool} not found")
+    out = options.coverage or OUT
 
-    benches = options.benches or sorted(
+    picks = options.benches or sorted(
         name for name in os.listdir("dv/tb") if os.path.isfile(f"dv/tb/{name}/tests"))
     problems = []
-    tests = [test for bench in benches for test in read_tests(bench, problems)]
-    if options.only:
-        names = set(options.only.split(","))
-        tests = [test for test in tests if test["name"] in names]
-    if options.builds != "both":
-        tests = [test for test in tests if test["build"] == options.builds]
+    tests = []
+    for pick in picks:
+        bench, _, build_name = pick.partition(":")
+        if build_name and build_name not in BUILDS:
+            problems.append(f"{pick}: unknown build")
+            continue
+        tests += [test for test in read_tests(bench, problems)
+                  if not build_name or test["build"] == build_name]
+    tests = select(tests, options.only, options.builds, "all")
+    if options.runs:
+        wanted = read_runs(options.runs, problems)
+        found = {(test["bench"], test["build"], test["name"]) for test in tests}
+        problems += [f"{options.runs}: {'/'.join(run)} is not a listed test"
+                     for run in sorted(wanted - found)]
+        tests = [test for test in tests
+                 if (test["bench"], test["build"], test["name"]) in wanted]
     for problem in problems:
         print(f"FAIL   {problem}")
 
@@ -198,13 +242,28 @@ def main():
 
     keys = sorted({(test["bench"], test["build"], test["top"]) for test in tests})
     for key in keys:
-        os.makedirs(os.path.join(OUT, key[0], key[1]), exist_ok=True)
-    build_lines = []
+        os.makedirs(os.path.join(out, key[0], key[1]), exist_ok=True)
+        # Benches write their dumps beside the simulator's logs by default.
+        os.makedirs(os.path.join("build/test", key[0], key[1]), exist_ok=True)
+    if options.coverage:
+        os.makedirs(os.path.join(out, "data"), exist_ok=True)
+
+    # Each build queues its own tests, so that a bench runs while others build.
+    # The top-level builds go first because they take longest.
+    keys.sort(key=lambda key: key[0] != "top")
+    cpu_times = []
+    verdict_futures = []
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        binaries = dict(zip(keys, pool.map(lambda key: build(key, build_lines), keys)))
-        verdicts = list(pool.map(
-            lambda test: run(test, binaries[(test["bench"], test["build"], test["top"])],
-                             options.timeout), tests))
+        def build_and_queue(key):
+            binary = build(key, out, options.coverage, cpu_times)
+            for test in tests:
+                if (test["bench"], test["build"], test["top"]) == key:
+                    verdict_futures.append(pool.submit(
+                        run, test, binary, options.timeout, out, options.coverage, cpu_times))
+
+        for future in [pool.submit(build_and_queue, key) for key in keys]:
+            future.result()
+        verdicts = [future.result() for future in list(verdict_futures)]
 
     passed = sum(verdict in ("PASS", "XPASS") for verdict in verdicts)
     xfailed = verdicts.count("XFAIL")
@@ -214,6 +273,10 @@ def main():
         failed += 1
     if skipped:
         print(f"{len(skipped)} random-start runs not run here (simulator only)")
+    build_cpu = sum(cpu for what, cpu in cpu_times if what == "build")
+    test_cpu = sum(cpu for what, cpu in cpu_times if what == "test")
+    print(f"CPU time: {build_cpu / 60:.1f} min in {len(keys)} builds, "
+          f"{test_cpu / 60:.1f} min in {len(verdicts)} tests")
     if xfailed:
         print(f"{xfailed} expected failures (known issues)")
     print(f"{passed} passed, {failed} failed")

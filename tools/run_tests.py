@@ -8,13 +8,15 @@ import argparse
 import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
 
-BUILDS = ("large", "small")
+# The reader of the tests lists is shared with the other runners.
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
+from testlist import BUILDS, RANDOM_START_CHOICES, read_tests, select, wait_with_cpu  # noqa: E402
+
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 
 
@@ -26,44 +28,7 @@ def zlib_library():
     return path[: -len(".so")]
 
 
-# Field of a tests line that starts the named module from random two-state values
-RANDOM_START = "random-start="
-
 FIGURE_LINE = re.compile(r"^\s*(LATENCY|FIGURE)\b.*$", re.MULTILINE)
-
-
-def read_tests(bench, problems, tests_file="tests"):
-    path = f"dv/tb/{bench}/{tests_file}"
-    if not os.path.isfile(path) or not os.path.isfile(f"dv/tb/{bench}/bench.f"):
-        problems.append(f"{bench}: missing {path} or bench.f")
-        return []
-    tests = []
-    for number, line in enumerate(open(path), 1):
-        line = line.split("#", 1)[0]
-        xfail = ""
-        if "xfail:" in line:
-            line, xfail = line.split("xfail:", 1)
-            xfail = xfail.strip() or "no reason given"
-        words = line.split()
-        if not words:
-            continue
-        if len(words) < 4 or words[1] not in BUILDS + ("both",) or not words[2].isdigit():
-            problems.append(f"{path}:{number}: bad line")
-            continue
-        random_start = [word for word in words[4:] if word.startswith(RANDOM_START)]
-        plusargs = [word for word in words[4:] if not word.startswith(RANDOM_START)]
-        if len(random_start) > 1 or any("" in word[len(RANDOM_START):].split(",")
-                                        for word in random_start) \
-                or any(not word.startswith("+") for word in plusargs):
-            problems.append(f"{path}:{number}: bad line")
-            continue
-        modules = random_start[0][len(RANDOM_START):].split(",") if random_start else []
-        builds = BUILDS if words[1] == "both" else (words[1],)
-        for build in builds:
-            tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
-                              top=words[3], plusargs=plusargs, random_start=modules,
-                              xfail=xfail))
-    return tests
 
 
 MODULE_LINE = re.compile(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_$]*)", re.MULTILINE)
@@ -118,18 +83,15 @@ def run(test, zlib, timeout, out, rtl_dir):
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
+        cpu = 0.0
         if missing:
             code = 2
             log.write(f"run_tests: random-start module {', '.join(missing)} not in the sources\n")
         else:
             process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT,
                                        start_new_session=True)
-            try:
-                code = process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                code = None
+            code, cpu = wait_with_cpu(process, timeout)
+            if code is None:
                 log.write(f"\nrun_tests: timed out after {timeout} s\n")
     seconds = time.monotonic() - start
     with open(log_path) as log:
@@ -142,7 +104,7 @@ def run(test, zlib, timeout, out, rtl_dir):
         verdict = "PASS" if passed else "FAIL"
     exit_text = "time-out" if code is None else f"exit {code}"
     line = (f"{verdict:<6} {test['bench']}/{test['build']}/{test['name']} "
-            f"({seconds:.1f} s, {exit_text})")
+            f"({seconds:.1f} s, {cpu:.1f} s CPU, {exit_text})")
     if test["xfail"]:
         line += f" xfail: {test['xfail']}"
     for figure in figures:
@@ -162,6 +124,9 @@ def main():
     parser.add_argument("--out", default="build/test", help="log folder (default: build/test)")
     parser.add_argument("--only", default="", help="comma-separated test names to run")
     parser.add_argument("--builds", default="both", choices=BUILDS + ("both",))
+    parser.add_argument("--random-start", default="sample", choices=RANDOM_START_CHOICES,
+                        help="random-start lines to run: those marked sample (default), all, "
+                             "or only random-start lines (all of them)")
     parser.add_argument("benches", nargs="*")
     options = parser.parse_args()
 
@@ -175,13 +140,11 @@ def main():
         name for name in os.listdir("dv/tb")
         if os.path.isfile(f"dv/tb/{name}/{options.tests_file}"))
     problems = []
-    tests = [test for bench in benches
-             for test in read_tests(bench, problems, options.tests_file)]
-    if options.only:
-        names = set(options.only.split(","))
-        tests = [test for test in tests if test["name"] in names]
-    if options.builds != "both":
-        tests = [test for test in tests if test["build"] == options.builds]
+    listed = [test for bench in benches
+              for test in read_tests(bench, problems, options.tests_file)]
+    tests = select(listed, options.only, options.builds, options.random_start)
+    left = len(select(listed, "", options.builds, "only")) - sum(
+        bool(test["random_start"]) for test in tests) if not options.only else 0
     for problem in problems:
         print(f"FAIL   {problem}")
 
@@ -195,6 +158,8 @@ def main():
     if not tests:
         print("run_tests: no test listed")
         failed += 1
+    if left:
+        print(f"{left} random-start runs not in the sample, left to make test-random")
     if xfailed:
         print(f"{xfailed} expected failures (known issues)")
     print(f"{passed} passed, {failed} failed")
