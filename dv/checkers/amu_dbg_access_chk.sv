@@ -17,6 +17,7 @@ module amu_dbg_access_chk (
     input logic        core_ack,
     input logic [ 1:0] resp_code,
     input logic [31:0] resp_data,
+    input logic        core_issue_state,
     // bridge master
     input logic        dbg_awvalid,
     input logic        dbg_awready,
@@ -26,27 +27,48 @@ module amu_dbg_access_chk (
     input logic [31:0] dbg_wdata,
     input logic        dbg_bvalid,
     input logic        dbg_bready,
+    input logic [ 1:0] dbg_bresp,
     input logic        dbg_arvalid,
     input logic        dbg_arready,
     input logic [15:0] dbg_araddr,
     input logic        dbg_rvalid,
     input logic        dbg_rready,
+    input logic [31:0] dbg_rdata,
+    input logic [ 1:0] dbg_rresp,
+    input logic [ 3:0] dbg_wstrb,
     // host port and amu_cfg's port
     input logic        s_axil_awvalid_i,
     input logic        s_axil_awready_o,
+    input logic [15:0] s_axil_awaddr_i,
+    input logic [ 2:0] s_axil_awprot_i,
     input logic        s_axil_wvalid_i,
     input logic        s_axil_wready_o,
+    input logic [31:0] s_axil_wdata_i,
+    input logic [ 3:0] s_axil_wstrb_i,
     input logic        s_axil_bvalid_o,
     input logic        s_axil_bready_i,
     input logic        s_axil_arvalid_i,
     input logic        s_axil_arready_o,
+    input logic [15:0] s_axil_araddr_i,
+    input logic [ 2:0] s_axil_arprot_i,
     input logic        s_axil_rvalid_o,
     input logic        s_axil_rready_i,
+    input logic        m_axil_awvalid_o,
     input logic        m_axil_awready_i,
+    input logic [15:0] m_axil_awaddr_o,
+    input logic [ 2:0] m_axil_awprot_o,
+    input logic        m_axil_wvalid_o,
     input logic        m_axil_wready_i,
+    input logic [31:0] m_axil_wdata_o,
+    input logic [ 3:0] m_axil_wstrb_o,
     input logic        m_axil_bvalid_i,
+    input logic        m_axil_bready_o,
+    input logic        m_axil_arvalid_o,
     input logic        m_axil_arready_i,
-    input logic        m_axil_rvalid_i
+    input logic [15:0] m_axil_araddr_o,
+    input logic [ 2:0] m_axil_arprot_o,
+    input logic        m_axil_rvalid_i,
+    input logic        m_axil_rready_o
 );
 
   `include "amu_defs.vh"
@@ -143,24 +165,24 @@ module amu_dbg_access_chk (
   end
 
   // ARBITER
-  a_one_writer :
+  p_write_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !((host_aw_take || host_w_take) && (dbg_aw_take || dbg_w_take))
       && !(wr_open_q && (wr_dbg_q ? (host_aw_take || host_w_take) : (dbg_aw_take || dbg_w_take))))
   else $error("amu_dbg_access: write channel taken by both masters");
 
-  a_one_reader :
+  p_read_one_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(host_ar_take && dbg_ar_take) && !(rd_open_q && (rd_dbg_q ? host_ar_take : dbg_ar_take)))
   else $error("amu_dbg_access: read channel taken by both masters");
 
-  a_b_to_owner :
+  p_b_to_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axil_bvalid_i |-> wr_open_q && (wr_dbg_q ? dbg_bvalid && !s_axil_bvalid_o
       : s_axil_bvalid_o && !dbg_bvalid))
   else $error("amu_dbg_access: write response not routed to the master that issued the write");
 
-  a_r_to_owner :
+  p_r_to_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       m_axil_rvalid_i |-> rd_open_q && (rd_dbg_q ? dbg_rvalid && !s_axil_rvalid_o
       : s_axil_rvalid_o && !dbg_rvalid))
@@ -179,5 +201,227 @@ module amu_dbg_access_chk (
       !$past(dbg_arvalid) && !(rd_open_q && rd_dbg_q)
       |-> s_axil_arready_o == m_axil_arready_i && s_axil_rvalid_o == m_axil_rvalid_i)
   else $error("amu_dbg_access: host read channel delayed while the bridge was idle");
+
+  // CROSSING RULES OF THE FORMAL HARNESS
+  // Epochs count the raised requests. The core side's accesses, resets and
+  // answers are stamped with the epoch they belong to.
+  localparam integer ANSWER_EDGES = 7;
+  localparam integer SETTLE_EDGES = 11;
+  localparam integer START_CYCLES = 4;
+
+  int unsigned        raises = 0;
+  int unsigned        core_resets = 0;
+  int unsigned        raise_resets = 0;  // core resets counted at the latest raise
+  bit                 raise_in_start = 1'b0;  // the latest raise met the core side's start phase
+  int unsigned        core_up_cycles;
+  int unsigned        issued_epoch;  // epoch of the latest access, 0 for none
+  int unsigned        done_epoch;  // epoch of the latest completed access
+  bit          [ 1:0] done_code;
+  bit          [31:0] done_data;
+  logic               issue_valid_q;
+
+  always @(negedge rst_ni) core_resets <= core_resets + 1;
+
+  always @(posedge tck_req) begin
+    raises         <= raises + 1;
+    raise_resets   <= core_resets;
+    raise_in_start <= !rst_ni || core_up_cycles < START_CYCLES;
+  end
+
+  logic issue, complete;
+  assign issue = (dbg_awvalid || dbg_arvalid) && !issue_valid_q;
+  assign complete = (dbg_bvalid && dbg_bready) || (dbg_rvalid && dbg_rready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      core_up_cycles <= 0;
+      issue_valid_q  <= 1'b0;
+    end else begin
+      if (core_up_cycles < START_CYCLES) core_up_cycles <= core_up_cycles + 1;
+      issue_valid_q <= dbg_awvalid || dbg_arvalid;
+    end
+  end
+
+  // An answer given before a core reset may still be taken after it.
+  always_ff @(posedge clk_i) begin
+    if (rst_ni && issue) issued_epoch <= raises;
+    if (rst_ni && complete) begin
+      done_epoch <= issued_epoch;
+      done_code  <= (dbg_bvalid ? dbg_bresp : dbg_rresp) == 2'b00 ? DBG_ST_DONE : DBG_ST_FAILED;
+      done_data  <= dbg_rvalid && dbg_rresp == 2'b00 ? dbg_rdata : 32'h0;
+    end
+  end
+
+  p_access_after_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> raises != 0)
+  else $error("amu_dbg_access: bridge access issued with no request raised");
+
+  p_access_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> raises != issued_epoch)
+  else $error("amu_dbg_access: second bridge access for one request");
+
+  p_access_not_after_core_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> raise_resets == core_resets)
+  else $error("amu_dbg_access: bridge access issued for a request raised before a core reset");
+
+  p_access_payload :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue |-> (req_write ? dbg_awvalid && dbg_wvalid && dbg_awaddr == req_addr
+      && dbg_wdata == req_wdata && dbg_wstrb == 4'hF : dbg_arvalid && dbg_araddr == req_addr))
+  else $error("amu_dbg_access: bridge access does not carry the raised request");
+
+  p_request_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      issue |-> $past({req_write, req_addr, req_wdata})
+      == $past({req_write, req_addr, req_wdata}, 2))
+  else $error("amu_dbg_access: request payload changed in the core cycle before it was taken");
+
+  // An answer is taken at the TCK edge at which the request is high and the
+  // answer is seen high.
+  logic answer_matches;
+  assign answer_matches = (done_epoch == raises && resp_code == done_code
+      && (done_code != DBG_ST_DONE || resp_data == done_data))
+      || (resp_code == DBG_ST_FAILED && (raise_resets != core_resets || raise_in_start))
+      || (resp_code == DBG_ST_DISABLED && issued_epoch != raises);
+
+  p_answer_outcome :
+  assert property (@(posedge tck_i) disable iff (!tck_rst_ni) tck_req && tck_ack |-> answer_matches)
+  else $error("amu_dbg_access: answer taken is not the outcome of the raised request");
+
+  // A change of one status bit is taken whole, either way. Any other change
+  // in the TCK period before the take can tear.
+  p_answer_held :
+  assert property (@(posedge tck_i) disable iff (!tck_rst_ni)
+      tck_req && tck_ack |-> resp_data == $past(resp_data)
+      && $countones(resp_code ^ $past(resp_code)) <= 1)
+  else $error("amu_dbg_access: answer payload changed in the TCK period before it was taken");
+
+  // Bounds of the crossing's own share. TCK edges at which the core side
+  // has its AXI4-Lite access open are not counted, because the slave's time
+  // is not bounded here.
+  int unsigned busy_edges;
+  int unsigned quiet_edges;
+  int unsigned resets_seen;
+  logic quiet;
+  assign quiet = !tck_req && !tck_ack && !core_req && !core_ack && tck_core_up && !core_issue_state;
+
+  always_ff @(posedge tck_i or negedge tck_rst_ni) begin
+    if (!tck_rst_ni) begin
+      busy_edges  <= 0;
+      quiet_edges <= 0;
+      resets_seen <= core_resets;
+    end else begin
+      resets_seen <= core_resets;
+      if (!tck_req) busy_edges <= 0;
+      else if (!core_issue_state) busy_edges <= busy_edges + 1;
+      if (tck_req || !rst_ni || resets_seen != core_resets) quiet_edges <= 0;
+      else if (!core_issue_state && quiet_edges < SETTLE_EDGES) quiet_edges <= quiet_edges + 1;
+    end
+  end
+
+  p_answer_bound :
+  assert property (@(posedge tck_i) disable iff (!tck_rst_ni) busy_edges <= ANSWER_EDGES)
+  else $error("amu_dbg_access: bridge request open for more TCK edges than the crossing needs");
+
+  p_settle_bound :
+  assert property (@(posedge tck_i) disable iff (!tck_rst_ni)
+      quiet_edges >= SETTLE_EDGES && !tck_req |-> quiet)
+  else $error("amu_dbg_access: handshake not back to rest after a request or a reset");
+
+  // ARBITER RULES OF THE FORMAL HARNESS
+  logic m_aw_take, m_w_take, m_ar_take;
+  assign m_aw_take = m_axil_awvalid_o && m_axil_awready_i;
+  assign m_w_take  = m_axil_wvalid_o && m_axil_wready_i;
+  assign m_ar_take = m_axil_arvalid_o && m_axil_arready_i;
+
+  p_aw_passed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_aw_take == (host_aw_take || dbg_aw_take) && !(host_aw_take && dbg_aw_take)
+      && (!host_aw_take || (m_axil_awaddr_o == s_axil_awaddr_i
+      && m_axil_awprot_o == s_axil_awprot_i))
+      && (!dbg_aw_take || (m_axil_awaddr_o == dbg_awaddr && m_axil_awprot_o == 3'd0)))
+  else $error("amu_dbg_access: AW at amu_cfg does not match exactly one master's AW");
+
+  p_w_passed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_w_take == (host_w_take || dbg_w_take) && !(host_w_take && dbg_w_take)
+      && (!host_w_take || (m_axil_wdata_o == s_axil_wdata_i && m_axil_wstrb_o == s_axil_wstrb_i))
+      && (!dbg_w_take || (m_axil_wdata_o == dbg_wdata && m_axil_wstrb_o == dbg_wstrb)))
+  else $error("amu_dbg_access: W at amu_cfg does not match exactly one master's W");
+
+  p_ar_passed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_ar_take == (host_ar_take || dbg_ar_take) && !(host_ar_take && dbg_ar_take)
+      && (!host_ar_take || (m_axil_araddr_o == s_axil_araddr_i
+      && m_axil_arprot_o == s_axil_arprot_i))
+      && (!dbg_ar_take || (m_axil_araddr_o == dbg_araddr && m_axil_arprot_o == 3'd0)))
+  else $error("amu_dbg_access: AR at amu_cfg does not match exactly one master's AR");
+
+  p_b_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_done |-> wr_open_q)
+  else $error("amu_dbg_access: write response without a write in progress");
+
+  p_r_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) r_done |-> rd_open_q)
+  else $error("amu_dbg_access: read response without a read in progress");
+
+  // The offer: one master at a time, through amu_cfg's ready, and a valid
+  // shown to amu_cfg stays with its payload until it is taken.
+  p_write_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(s_axil_awready_o && dbg_awready) && !(s_axil_wready_o && dbg_wready)
+      && (!(s_axil_awready_o || dbg_awready) || m_axil_awready_i)
+      && (!(s_axil_wready_o || dbg_wready) || m_axil_wready_i))
+  else $error("amu_dbg_access: write channel offered against the arbiter rules");
+
+  p_write_offer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axil_awvalid_o && !m_axil_awready_i |=> m_axil_awvalid_o && $stable(m_axil_awaddr_o))
+  else $error("amu_dbg_access: AW valid at amu_cfg withdrawn or changed before it was taken");
+
+  p_write_data_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axil_wvalid_o && !m_axil_wready_i |=> m_axil_wvalid_o && $stable(m_axil_wdata_o))
+  else $error("amu_dbg_access: W valid at amu_cfg withdrawn or changed before it was taken");
+
+  p_read_offer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(s_axil_arready_o && dbg_arready)
+      && (!(s_axil_arready_o || dbg_arready) || m_axil_arready_i))
+  else $error("amu_dbg_access: read channel offered against the arbiter rules");
+
+  p_read_offer_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      m_axil_arvalid_o && !m_axil_arready_i |=> m_axil_arvalid_o && $stable(m_axil_araddr_o))
+  else $error("amu_dbg_access: read valid at amu_cfg withdrawn or changed before it was taken");
+
+  // A waiting request lets at most one transaction of the other master
+  // complete on its channel. The cycle bound of the proof needs a slave that
+  // answers in time, which amu_cfg does not promise.
+  int unsigned host_wr_passed, dbg_wr_passed, host_rd_passed, dbg_rd_passed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_wr_passed <= 0;
+      dbg_wr_passed  <= 0;
+      host_rd_passed <= 0;
+      dbg_rd_passed  <= 0;
+    end else begin
+      if (!(s_axil_awvalid_i || s_axil_wvalid_i) || host_aw_take || host_w_take)
+        host_wr_passed <= 0;
+      else if (dbg_bvalid && dbg_bready) host_wr_passed <= host_wr_passed + 1;
+      if (!(dbg_awvalid || dbg_wvalid) || dbg_aw_take || dbg_w_take) dbg_wr_passed <= 0;
+      else if (s_axil_bvalid_o && s_axil_bready_i) dbg_wr_passed <= dbg_wr_passed + 1;
+      if (!s_axil_arvalid_i || host_ar_take) host_rd_passed <= 0;
+      else if (dbg_rvalid && dbg_rready) host_rd_passed <= host_rd_passed + 1;
+      if (!dbg_arvalid || dbg_ar_take) dbg_rd_passed <= 0;
+      else if (s_axil_rvalid_o && s_axil_rready_i) dbg_rd_passed <= dbg_rd_passed + 1;
+    end
+  end
+
+  p_grant_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_wr_passed <= 1 && dbg_wr_passed <= 1 && host_rd_passed <= 1 && dbg_rd_passed <= 1)
+  else $error("amu_dbg_access: a waiting request saw two transactions of the other master");
 
 endmodule
