@@ -349,6 +349,58 @@
     dbg_finish(18);
   endtask
 
+  // Core reset just after the core side has answered a bridge read, while
+  // the answer is still on its way to TCK. The reset falls one more cycle
+  // after the answer in each round, so some rounds meet the TCK edge that
+  // takes it.
+  task automatic test_jtag_answer_reset();
+    bit [31:0] data;
+    bit [31:0] value;
+    bit [DBG_STATUS_W-1:0] status;
+    int own = 0;
+    int failed = 0;
+    watchdog_cycles = 1500000;
+    bring_up(random_bank());
+    jtag_after_reset();
+    for (int round = 0; round < 16; round++) begin
+      value = {16'hA5C3, 16'(round)} | 32'h1;
+      wait_slots(2);
+      write_reg("BANK_CRC", value);
+      jtag_issue(0, reg_address("BANK_CRC"), 0);
+      fork
+        jtag_wait(reg_address("BANK_CRC"), status, data);
+        begin
+          @(posedge dut.u_dbg_access.core_ack);
+          repeat (round) @(posedge clk);
+          accept_per_mille = 0;
+          rst_n <= 0;
+          @(posedge clk);
+          rst_n <= 1;
+          reset_release = cycle + 1;
+        end
+      join
+      if (status == DBG_ST_DONE) begin
+        own++;
+        expect_value("bridge read answered before the reset", data, value);
+      end else if (status == DBG_ST_FAILED) begin
+        failed++;
+        expect_value("bridge read failed by the reset", data, 0);
+      end else begin
+        fail($sformatf("bridge read across a core reset ended %0d", status));
+      end
+      read_reg("BANK_CRC", data);
+      expect_value("BANK_CRC after the reset", data, 0);
+      fill_shadow(identity_bank(15'h0D00 + 15'(round), 1, 0), 0);
+      commit(tx_base + 32'(tx_slot) + 2);
+      wait_armed();
+      start_orbit();
+    end
+    $display("read across a core reset: %0d own outcomes, %0d FAILED", own, failed);
+    wait_slots(22);
+    read_registers();
+    dbg_finish(18);
+  endtask
+
   // A write raised, TCK stopped, core reset and released: the write is
   // never performed after the reset
   task automatic test_jtag_stopped_reset();

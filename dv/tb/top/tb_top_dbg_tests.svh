@@ -210,6 +210,7 @@
       "jtag_host_mix": test_jtag_host_mix();
       "jtag_core_reset": test_jtag_core_reset();
       "jtag_stopped_reset": test_jtag_stopped_reset();
+      "jtag_answer_reset": test_jtag_answer_reset();
       "jtag_tck_reset": test_jtag_tck_reset();
       "jtag_disable": test_jtag_disable();
       "spy_link_error": test_spy_link_error();
