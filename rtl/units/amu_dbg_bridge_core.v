@@ -105,7 +105,6 @@ module amu_dbg_bridge_core (
     end
     if (found_raised) begin
       resp_code_q <= DBG_ST_FAILED;
-      resp_data_q <= {DBG_DATA_W{1'b0}};
     end else if (take & disable_i) begin
       resp_code_q <= DBG_ST_DISABLED;
       resp_data_q <= {DBG_DATA_W{1'b0}};

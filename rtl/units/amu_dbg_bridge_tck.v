@@ -60,6 +60,7 @@ module amu_dbg_bridge_tck (
 
   wire                    busy = state_q != IDLE;
   wire [DBG_STATUS_W-1:0] status_now = busy ? DBG_ST_BUSY : status_q;
+  wire [  DBG_DATA_W-1:0] captured_data = status_q == DBG_ST_DONE ? data_q : {DBG_DATA_W{1'b0}};
 
   // DATA REGISTERS
   reg  [DBG_ACCESS_W-1:0] access_shift_q;
@@ -68,7 +69,7 @@ module amu_dbg_bridge_tck (
 
   always @(posedge tck_i) begin
     if (access_sel_i & capture_dr_i) begin
-      access_shift_q <= {status_now, data_q, addr_q, {DBG_OP_W{1'b0}}};
+      access_shift_q <= {status_now, captured_data, addr_q, {DBG_OP_W{1'b0}}};
     end else if (access_sel_i & shift_dr_i) begin
       access_shift_q <= {tdi_i, access_shift_q[DBG_ACCESS_W-1:1]};
     end
