@@ -52,7 +52,8 @@ half=$((count / 2))
 # OPERATORS
 # The first operator of this fixed list that matches the line is applied to
 # its first match.
-next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+# Ids continue from the highest one, since rows may have left the table.
+next_id=$(($(tail -n +2 "$table" | cut -f1 | tr -d m | sed 's/^0*//' | sort -n | tail -n 1) + 1))
 while IFS=$'\t' read -r class file line text; do
   new=$(python3 - "$text" <<'PY'
 import re, sys
