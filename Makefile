@@ -53,8 +53,9 @@ accuracy:
 mutants:
 	dv/mutants/run.sh
 
-# Bounded and inductive proofs of the sorter and the commit logic
+# Bounded and inductive proofs of the sorter, the commit logic and the debug access path
 FORMAL_JOBS := amu_srt:list2 amu_srt:list3 amu_srt:free2 amu_cfg_commit:wrap amu_cfg_commit:zero
+FORMAL_JOBS += amu_dbg_access:cross amu_dbg_access:cross_cover amu_dbg_access:arb amu_dbg_access:arb_bound
 
 formal:
 	@mkdir -p build/formal
