@@ -92,7 +92,7 @@ Other targets:
 | `make synth` | synthesis of the whole of amu_top at 400 MHz at the ASAP7 slow corner, `BUILD=large` or `small` |
 | `make synth-unit UNIT=<module>` | synthesis of one module at 400 MHz at the ASAP7 slow corner |
 | `make mutants` | every planted fault of `dv/mutants/mutants.tsv` against its tests |
-| `make formal` | bounded and inductive proofs of the sorter and the commit logic at small sizes (about eight minutes) |
+| `make formal` | bounded and inductive proofs of the sorter, the commit logic and the debug access path at small sizes |
 | `make test-verilator` | every bench built and run in Verilator, the base for coverage |
 
 ## Measured results
@@ -186,6 +186,20 @@ clocks, no uncertainty, port delays of 500 ps):
   Verilator runs the benches from a fixed start only.
 - The precedence of BUSY over WRITE_PENDING is covered only by the formal
   proof, because the two conditions cannot hold together from the host port.
+- Every top-level test fails on this tree on the energy-sum words of the
+  frames, so `dv/mutants/run.sh` counts every top-level row as killed. For
+  the rows on the JTAG bridge and the arbiter (m47 to m54) the logs were
+  read: m47, m49, m50, m52 and m53 show their own failures, while m48, m51
+  and m54 show none beyond the sum words in any test named for them. m54
+  fails `p_write_offer` of the arbiter proof. m48 moves the request
+  payload only after the core side has taken it, and m51 differs only when
+  the core side sees the request low without the TCK reset, or the reverse,
+  during an access, which the clock and reset rules should prevent. This is
+  argued, not proved. Neither is caught by a test, `prove.sh` cannot show
+  either equal at the module's ports, and no waiver is left for them.
+- The JTAG bridge crossing is checked to a depth of one access from
+  power-up, and the agreement of both sides after a reset of either one is
+  not proved within a bound (`dv/formal/README.rst`).
 - Not run yet: coverage, place and route, hold timing, equivalence of
   netlists, gate-level simulation, and `make synth` of the small build with
   every unit.
