@@ -75,6 +75,10 @@
     // the links are unmasked after their first 16 frames, and every frame from then on
     // carries the overflow
     wait_slots(LNK_RECOVER_FRAMES + 4);
+
+    // the port check starts between two pulses, so that none is seen half
+    do @(posedge clk); while (xtrig.req_o !== '0);
+    repeat (2 * (model.dbg.stretch + 1) + 1) @(posedge clk);
     foreach (pads[p]) pads[p].clear_counts();
     saturated_frames = 0;
     frames_base = frames_checked;
