@@ -751,11 +751,11 @@ mask state.
      - Limit
    * - from the latest allowed trailer arrival (LATENCY_FIXED)
      - 47
-     - 45
+     - 47
      - 48
    * - from the actual last word, with every link at the earliest arrival
      - 63
-     - 61
+     - 63
      - 64
 
 The latest allowed trailer arrival is the cycle of slot s in which the

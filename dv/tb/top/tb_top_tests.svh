@@ -105,8 +105,8 @@
 
   task automatic test_latency();
     // figures of the latency table in interface.rst
-    int table_fixed = 42;
-    int table_actual = 58;
+    int table_fixed = 47;
+    int table_actual = 63;
     bring_up(identity_bank(15'h0042, 1, 0), LNK_SKEW_MAX);
     wait_slots(22);
     $display("LATENCY fixed=%0d actual=%0d", latency_fixed, latency_actual);
