@@ -197,7 +197,7 @@ Orbit markers that move the phase
 A marker sampled in cycle m moves the phase when the phase would not have
 wrapped to 0 in cycle m + 1 anyway. Below, the latest allowed arrivals of
 an event's words are those of its own slot (Arrival window), with the
-WINDOW value in force at the event's tag cycle.
+WINDOW value in force when the event's arrival window opened.
 
 * **Cut.** An event whose tag cycle is at or before cycle m and whose
   trailer's latest allowed arrival is after cycle m is cut. Its rows whose
