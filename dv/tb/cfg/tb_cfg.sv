@@ -93,8 +93,10 @@ module tb_cfg;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   always #1.25 clk = ~clk;
+  // the reset falls before the first clock edge, so that it acts asynchronously
+  initial #1 rst_n = 1'b0;
 
   // DUT PORTS
   logic awvalid = 0;

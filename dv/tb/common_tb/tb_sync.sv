@@ -6,7 +6,7 @@ module tb_sync;
   localparam int STEPS = 2000;
 
   logic             clk;
-  logic             rst_n = 1'b0;
+  logic             rst_n = 1'b1;
   logic             rst_sync_n;
   logic [WIDTH-1:0] d;
   logic [WIDTH-1:0] q;
@@ -48,8 +48,13 @@ module tb_sync;
     d = '0;
 
     // RESET ASSERTION AND RELEASE
-    // A reset asserted from time zero gives no edge, so the simulator applies
-    // it at the first clock edge. The assertion between edges is checked below.
+    // The reset falls before the first clock edge. From a random start a
+    // synchronizer output drawn low has no edge, so the stages behind it take
+    // their reset value only at the first clock edge.
+    #1 rst_n = 1'b0;
+    #1 expect_value("reset before the first edge", WIDTH'(rst_sync_n), '0);
+    if (!$test$plusargs("random_start"))
+      expect_value("sync output in reset before the first edge", q, RESET_VALUE);
     @(posedge clk);
     #1 expect_value("reset after the first edge", WIDTH'(rst_sync_n), '0);
     expect_value("sync output in reset", q, RESET_VALUE);

@@ -10,7 +10,7 @@ module tb_jet;
 
   // DUT
   logic                               clk = 1'b0;
-  logic                               rst_n = 1'b0;
+  logic                               rst_n = 1'b1;
   logic                               win_valid = 1'b0;
   logic                               win_first = 1'b0;
   logic                               win_last = 1'b0;
@@ -31,6 +31,8 @@ module tb_jet;
   logic [              JET_SLOTS-1:0] slot_sat;
 
   always #1.25 clk = ~clk;
+  // the reset falls before the first clock edge, so that it acts asynchronously
+  initial #1 rst_n = 1'b0;
 
   amu_jet u_dut (
       .clk_i             (clk),

@@ -31,7 +31,7 @@ module srt_env #(
   } fill_t;
 
   logic                 clk = 1'b0;
-  logic                 rst_n = 1'b0;
+  logic                 rst_n = 1'b1;
   logic                 row_valid = 1'b0;
   logic                 row_first = 1'b0;
   logic                 row_last = 1'b0;
@@ -40,6 +40,8 @@ module srt_env #(
   list_t                list;
 
   always #1.25 clk = ~clk;
+  // the reset falls before the first clock edge, so that it acts asynchronously
+  initial #1 rst_n = 1'b0;
 
   amu_srt #(
       .SLOTS (SLOTS),

@@ -19,7 +19,7 @@ module tb_sum;
 
   // DUT
   logic                        clk = 1'b0;
-  logic                        rst_n = 1'b0;
+  logic                        rst_n = 1'b1;
   logic                        cal_valid = 1'b0;
   logic                        cal_first = 1'b0;
   logic                        cal_last = 1'b0;
@@ -38,6 +38,8 @@ module tb_sum;
   logic [SUM_WORDS*CAND_W-1:0] sum_words;
 
   always #1.25 clk = ~clk;
+  // the reset falls before the first clock edge, so that it acts asynchronously
+  initial #1 rst_n = 1'b0;
 
   amu_sum u_dut (
       .clk_i          (clk),
