@@ -27,6 +27,7 @@ class amu_axi_master;
   int rready_per_mille = 600;
   int bready_delay_max = 4;
   longint cycle = 0;
+  bit random_start = 0;         // reset values checked from the second edge
 
   amu_axi_burst reads[$];       // address taken, response open
   amu_axi_burst writes[$];
@@ -126,10 +127,11 @@ class amu_axi_master;
     cycle++;
     if (vif.rst_n !== 1'b1) begin
       if (reads.size() + writes.size() + ar_queue.size() + aw_queue.size() > 0) reset();
-      // A reset asserted from time zero gives no edge, so the flops are reset
-      // only at the first clock edge. The readies are checked from the second.
-      if (cycle > 1 && (vif.arready === 1'b1 || vif.awready === 1'b1 || vif.wready === 1'b1))
-        dbg_fail("axi: ready during core reset");
+      if ((!random_start || cycle > 1) &&
+          (vif.arready !== 1'b0 || vif.awready !== 1'b0 || vif.wready !== 1'b0 ||
+           vif.rvalid !== 1'b0 || vif.bvalid !== 1'b0))
+        dbg_fail($sformatf("axi: ready or valid during core reset (ar %b aw %b w %b r %b b %b)",
+                           vif.arready, vif.awready, vif.wready, vif.rvalid, vif.bvalid));
       return;
     end
     sample_read();

@@ -59,6 +59,8 @@ class amu_jtag_driver;
   tap_state_e state = TAP_RESET;
   bit state_known = 0;
   bit check_oe = 1;
+  bit random_start = 0;         // TDO checked from the first falling edge
+  bit tck_fell = 1'b0;
 
   function new(virtual amu_jtag_if vif);
     this.vif = vif;
@@ -76,8 +78,6 @@ class amu_jtag_driver;
       #(real'($urandom_range(0, stop_max_ns)));
   endtask
 
-  bit tck_fell = 1'b0;
-
   // One TCK period. TDO and its enable are taken before the rising edge.
   task clock(bit tms, bit tdi, output bit tdo);
     logic sampled;
@@ -88,9 +88,7 @@ class amu_jtag_driver;
     if (vif.trst_n !== 1'b1) state = TAP_RESET;
     sampled = vif.tdo;
     enabled = vif.tdo_oe;
-    // A reset asserted from time zero gives the TCK flops no edge until TCK
-    // runs, so TDO and its enable are checked from the first falling edge on.
-    if (state_known && check_oe && tck_fell) begin
+    if (state_known && check_oe && (tck_fell || !random_start)) begin
       bit shifting = (state == TAP_SHIFT_DR || state == TAP_SHIFT_IR);
       if (enabled !== shifting)
         dbg_fail($sformatf("jtag: TDO enable %b in state %s", enabled, state.name()));

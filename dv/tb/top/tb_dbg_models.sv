@@ -9,7 +9,7 @@ module tb_dbg_models;
   localparam integer PEER_USER_W = 40;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint cycle = 0;
   always #2 clk = ~clk;
   always @(posedge clk) cycle <= cycle + 1;
@@ -92,7 +92,7 @@ module tb_dbg_models;
     return {12'hABC, address, 32'(beat)} ^ 64'h5A5A_0000_0000_0000;
   endfunction
 
-  always @(posedge clk) begin
+  always @(posedge clk or negedge rst_n) begin
     peer_burst_t burst;
     spy.arready <= 1'b0;
     spy.awready <= 1'b0;
@@ -295,6 +295,7 @@ module tb_dbg_models;
   endtask
 
   initial begin
+    #1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     fork

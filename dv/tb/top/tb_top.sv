@@ -34,10 +34,12 @@ module tb_top;
 
   // CLOCK, RESET AND CYCLE COUNT
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint cycle = 0;
   longint reset_release = 0;
-  always #2 clk = ~clk;
+  bit clk_run = 1'b1;           // cleared to stop the clock low
+  bit random_start = 1'b0;      // the design starts from random values
+  always #2 clk = clk_run ? ~clk : 1'b0;
 
   // DUT PORTS
   logic tmg_bc = 0;
@@ -538,10 +540,10 @@ module tb_top;
       expected_bresp.delete();
       host_ready_seen = 0;
       read_open = 0;
-      // A reset asserted from time zero gives no edge, so the simulator resets
-      // the flops only at the first clock edge. The readies are checked from
-      // the second edge on.
-      if (c > 0 && (axil_awready === 1'b1 || axil_wready === 1'b1 || axil_arready === 1'b1))
+      // From a random start an internal reset drawn asserted has no edge, so
+      // the flops behind it take their reset value at the first clock edge.
+      if ((!random_start || c > 0) &&
+          (axil_awready !== 1'b0 || axil_wready !== 1'b0 || axil_arready !== 1'b0))
         fail($sformatf("host port ready during reset (aw %b w %b ar %b)", axil_awready,
                        axil_wready, axil_arready));
     end else begin
@@ -931,10 +933,16 @@ module tb_top;
     all_links(1, 0);
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     model.verbose = $test$plusargs("verbose");
+    random_start = $test$plusargs("random_start");
+    spy_master.random_start = random_start;
+    debugger.random_start = random_start;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     bc_phase = 3;
-    // A falling edge on the TAP reset, so that it acts while TCK is still stopped
-    #1 jtag_trst_n = 0;
+    // Both resets fall before the first clock edge, so that they act as
+    // asynchronous resets while the clocks are still to come
+    #1;
+    rst_n = 1'b0;
+    jtag_trst_n = 1'b0;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
     if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
