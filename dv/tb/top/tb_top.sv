@@ -294,6 +294,7 @@ module tb_top;
             : (kind == F_ROW_CTRL) ? $urandom_range(2, NUM_ROWS + 2) : 1 << $urandom_range(31);
       end
       if (kind == F_OFF) continue;
+      if (kind == F_DROP) cover_link_drop(number, l);
 
       word[0] = {LNK_SOF_CODE, 12'h0, bcid};
       if (kind == F_BCID) word[0][11:0] = (bcid + 1) % ORBIT_CROSSINGS;
@@ -342,6 +343,7 @@ module tb_top;
     bit [31:0] expected;
     bit [31:0] care;
     bit [1:0] resp;
+    bit in_flight;
     if (axil_awready || axil_wready || axil_arready) begin
       if (!host_ready_seen) model.sweep_done = 1;
       host_ready_seen = 1;
@@ -358,7 +360,10 @@ module tb_top;
       held_strobe = axil_wstrb;
     end
     if (aw_held && w_held) begin
+      in_flight = commit_names_flight(held_address, held_data);
       expected_bresp.push_back(model.host_write(c, held_address, held_data, held_strobe));
+      if (in_flight && model.outcome == OUTCOME_TOO_LATE) cover_commit_in_flight();
+      cover_host_write(held_address, held_data);
       last_write_accept = c;
       aw_held = 0;
       w_held = 0;
@@ -398,6 +403,7 @@ module tb_top;
       else if (read_resp == RESP_OKAY && !matched)
         fail($sformatf("read 0x%04h gave 0x%08h, expected 0x%08h (bits 0x%08h)", read_address,
                        axil_rdata, read_expected, read_care));
+      cover_host_read(read_address, axil_rdata, axil_rresp);
     end
   endfunction
 
@@ -467,6 +473,7 @@ module tb_top;
           fail($sformatf("event 0x%08h link %0d word %0d: 0x%016h, expected 0x%016h",
                          expected.number, k, w, frame_words[k][w], expected.frame[k][w]));
     if (dump_file != 0) dump_event(expected);
+    cover_frame(expected);
 
     fixed = int'(c - expected.trailer_cycle);
     if (latency_fixed < 0) latency_fixed = fixed;
@@ -540,6 +547,7 @@ module tb_top;
       expected_bresp.delete();
       host_ready_seen = 0;
       read_open = 0;
+      cover_reset();
       // From a random start an internal reset drawn asserted has no edge, so
       // the flops behind it take their reset value at the first clock edge.
       if ((!random_start || c > 0) &&
@@ -548,12 +556,16 @@ module tb_top;
                        axil_wready, axil_arready));
     end else begin
       model.sample_links(c, lnk_data, lnk_ctrl);
+      cover_before_tick();
       model.tick(c);
+      cover_after_tick(c);
       host_monitor(c);
+      cover_timing();
       model.timing(c, tmg_bc, tmg_orbit, tmg_accept, tmg_resync);
       sink(c);
     end
     dbg_cycle(c);
+    cover_cycle();
 
     // transmitters, two cycles ahead so that a frame can lead its slot by 17
     tx_now = c;
@@ -926,6 +938,7 @@ module tb_top;
 `include "tb_top_tests.svh"
 `include "tb_top_dbg_tests.svh"
 `include "tb_top_eg_sum.svh"
+`include "tb_top_cover.svh"
 
   initial begin
     int seed;

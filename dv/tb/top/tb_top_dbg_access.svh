@@ -18,6 +18,7 @@
   endfunction
 
   task automatic jtag_trst_and_idle();
+    cover_tck_reset();
     debugger.trst($urandom_range(20, 200));
     // TMS stays high over the edges that release TRST
     debugger.reset_tms();

@@ -64,6 +64,7 @@
     debugger.scan_ir(jtag_bits_t'(instruction), DBG_IR_W, captured);
     if (captured[DBG_IR_W-1:0] !== DBG_IR_CAPTURE)
       fail($sformatf("IR captured 0x%0h, expected 0x%0h", captured[DBG_IR_W-1:0], DBG_IR_CAPTURE));
+    else cover_tap(instruction);
     jtag_instruction = instruction;
   endtask
 
@@ -97,6 +98,7 @@
       if (status == DBG_ST_BUSY) jtag_busy_retries++;
     end while (status == DBG_ST_BUSY && tries < 200);
     if (status == DBG_ST_BUSY) fail("bridge busy for 200 passes");
+    cover_bridge(1);
     jtag_accesses++;
   endtask
 
@@ -109,6 +111,7 @@
       jtag_pass('0, '0, '0, status, last_address, data);
       passes++;
     end while (status == DBG_ST_BUSY && passes < max_passes);
+    cover_bridge(0);
     if (status == DBG_ST_BUSY) fail($sformatf("bridge access to 0x%04h busy for %0d passes", address, max_passes));
     if (last_address !== address)
       fail($sformatf("bridge reports address 0x%04h, expected 0x%04h", last_address, address));
@@ -132,6 +135,7 @@
       jtag_writes.push_back(write);
     end
     jtag_wait(address, status, ignored);
+    if (status == DBG_ST_DONE) cover_host_write(address, data);
     if (to_model && rst_n && cycle > reset_release) begin
       if (jtag_write_resp.size() == 0) fail("bridge write ended before the model took it");
       else begin
@@ -170,6 +174,7 @@
     if (!matched)
       fail($sformatf("bridge read 0x%04h gave 0x%08h, model 0x%08h", address, data,
                      jtag_seen_data.size() > 0 ? jtag_seen_data[0] : 32'h0));
+    cover_host_read(address, data, RESP_OKAY);
   endtask
 
   task automatic jtag_read_reg(string name, output bit [31:0] data, input int index = 0,

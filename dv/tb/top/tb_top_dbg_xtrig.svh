@@ -625,6 +625,7 @@
       read_dbg("XTRIG_LOST", data, p);
       expect_value($sformatf("XTRIG_LOST(%0d)", p), data, port_lost[p]);
       expect_value($sformatf("port %0d triggers at the remote", p), pads[p].received, port_sent[p]);
+      if (port_sent[p] > 0 && pads[p].received == port_sent[p]) cover_port(0, 0);
     end
     port_check = 0;
     read_registers();
@@ -647,7 +648,10 @@
       pulse_accept();
       repeat (2000) @(posedge clk);
     end
-    foreach (pads[p]) expect_value($sformatf("port %0d requests", p), pads[p].received, 4);
+    foreach (pads[p]) begin
+      expect_value($sformatf("port %0d requests", p), pads[p].received, 4);
+      if (pads[p].received == 4) cover_port(1, 0);
+    end
     // five triggers while port 2 waits for its acknowledge
     pads[2].clear_counts();
     repeat (5) pulse_accept();
@@ -687,6 +691,7 @@
       repeat (4000) @(posedge clk);
       expect_value($sformatf("port %0d requests from port %0d", (p + 1) % XTRIG_PORTS, p),
                    pads[(p+1)%XTRIG_PORTS].received, 1);
+      if (pads[(p+1)%XTRIG_PORTS].received == 1) cover_port(1, 1);
       pads[(p+1)%XTRIG_PORTS].clear_counts();
     end
     read_registers();
@@ -794,20 +799,33 @@
       read_dbg("ISPY_STATUS", status);
       if (status[1:0] == SPY_ARMED) fail($sformatf("lane %0d to input spy freeze: spy armed", i));
       expect_value($sformatf("lane %0d to input spy freeze by lane", i), status[SPY_STATUS_LANE_BIT], 1);
+      if (status[1:0] != SPY_ARMED && status[SPY_STATUS_LANE_BIT])
+        cover_route(i, XTRIG_OUT_FREEZE_INPUT);
       read_dbg("FSPY_STATUS", status);
       if (status[1:0] == SPY_ARMED) fail($sformatf("lane %0d to frame spy freeze: spy armed", i));
       expect_value($sformatf("lane %0d to frame spy freeze by lane", i), status[SPY_STATUS_LANE_BIT], 1);
+      if (status[1:0] != SPY_ARMED && status[SPY_STATUS_LANE_BIT])
+        cover_route(i, XTRIG_OUT_FREEZE_FRAME);
       // lane 2 output: a snapshot was taken
       read_reg("EVENTS", snapshot, 1);
       if (snapshot == snapshot_before)
         fail($sformatf("lane %0d to snapshot: EVENTS snapshot unchanged", i));
+      else cover_route(i, XTRIG_OUT_SNAPSHOT);
       // lane 3 output: interrupt
       read_dbg("IRQ_STATUS", data);
       expect_value($sformatf("lane %0d to interrupt", i), data, 1);
+      if (data == 1) cover_route(i, XTRIG_OUT_IRQ);
       // lanes 4 to 7: one trigger on each port
-      foreach (pads[p])
-        expect_value($sformatf("lane %0d to port %0d", i, p), pads[p].received,
-                     (i == XTRIG_IN_SATURATION) ? saturated_frames : 1);
+      foreach (pads[p]) begin
+        int expected = (i == XTRIG_IN_SATURATION) ? saturated_frames : 1;
+        expect_value($sformatf("lane %0d to port %0d", i, p), pads[p].received, expected);
+        if (expected > 0 && pads[p].received == expected) begin
+          cover_route(i, XTRIG_PORT_LANE0 + p);
+          cover_port(model.dbg.mode[p], 0);
+          if (i >= XTRIG_PORT_LANE0)
+            cover_port(model.dbg.mode[i-XTRIG_PORT_LANE0], 1);
+        end
+      end
     end
     dbg_finish(40);
   endtask
