@@ -938,6 +938,7 @@ module tb_top;
 `include "tb_top_tests.svh"
 `include "tb_top_dbg_tests.svh"
 `include "tb_top_eg_sum.svh"
+`include "tb_top_plan_tests.svh"
 `include "tb_top_cover.svh"
 
   initial begin
@@ -959,6 +960,7 @@ module tb_top;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
     if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
+    else if (plan_test(test_name)) run_plan_test(test_name);
     else run_test(test_name);
   end
 
