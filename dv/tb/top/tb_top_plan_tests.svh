@@ -98,7 +98,9 @@
           @(posedge clk);
           edges++;
         end while (spy.arready !== 1'b1 && edges < 100);
-        if (edges < 3) fail($sformatf("spy arready at rising edge %0d after the release", edges));
+        // seen at edge n, so raised at edge n - 1
+        if (edges <= 3)
+          fail($sformatf("spy arready raised at rising edge %0d after the release", edges - 1));
       end
       axil_read(reg_address("ID"), data, resp);
       begin
