@@ -197,7 +197,6 @@
       masked_run[l] = 0;
       errored_since_unmask[l] = 0;
     end
-    bridge_open = 0;
     spy_bursts.delete();
     foreach (spy_status_read[s]) begin
       spy_status_read[s] = SPY_ARMED;
