@@ -295,9 +295,22 @@
     finish_test(8);
   endtask
 
+  // Half the ring at 510 in every row: missing ET beyond 0xFFFF
+  task automatic test_sum_met_overflow();
+    bit [31:0] word;
+    clear_grid();
+    foreach (grid[r, p]) if (p < NUM_PHI / 2) grid[r][p][8:0] = 510;
+    bring_up(sum_bank(15'h0E60, 0, 63, 0, 63, 0));
+    wait_slots(22);
+    word = sum_word_of(latest(), 2);
+    expect_value("missing ET value", word[15:0], 16'hFFFF);
+    expect_value("missing ET overflow", word[SUM_OVF_BIT], 1);
+    finish_test(20);
+  endtask
+
   function automatic bit plan_test(string name);
     return name inside {"reset_noclk", "commit_in_flight", "bank_switch_second", "host_slverr",
-                        "spy_burst_meet"};
+                        "spy_burst_meet", "sum_met_overflow"};
   endfunction
 
   task automatic run_plan_test(string name);
@@ -307,6 +320,7 @@
       "bank_switch_second": test_bank_switch_second();
       "host_slverr": test_host_slverr();
       "spy_burst_meet": test_spy_burst_meet();
+      "sum_met_overflow": test_sum_met_overflow();
       default: ;
     endcase
   endtask
