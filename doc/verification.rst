@@ -262,15 +262,15 @@ exits 1 when a listed point is missing or has a count of 0, when either file
 cannot be read, or when a line of either cannot be parsed.
 
 top/reset_noclk, top/commit_in_flight, top/bank_switch_second,
-top/host_slverr and top/spy_burst_meet reach points that no earlier test
-reached. They keep every tower at zero, so their frames carry no jets,
-clusters or sums.
+top/host_slverr, top/spy_burst_meet and top/sum_met_overflow reach points
+that no earlier test reached. The first five keep every tower at zero, so
+their frames carry no jets, clusters or sums.
 
 The points were tried in Verilator on the small build, with
 ``--coverage-user`` added to a copy of ``scripts/run_verilator.py`` and each
 run writing its own file (``+verilator+coverage+file+``), and merged by
-``verilator_coverage``: top/smoke and 22 more top-level tests (the five
-above, plateau_wrap, saturated_masked, commit_link_drop, resync_commit,
+``verilator_coverage``: top/smoke and 22 more top-level tests (the first
+five above, plateau_wrap, saturated_masked, commit_link_drop, resync_commit,
 resync_high_number, sum_overflow, the three ``xtrig_*`` and five ``spy_*``
 tests, jtag_tap, jtag_tck_reset, jtag_disable and jtag_core_reset) and
 cfg/registers, cfg/slverr and cfg/commit_refusals. The script found 127 of
