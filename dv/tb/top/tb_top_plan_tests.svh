@@ -295,12 +295,13 @@
     finish_test(8);
   endtask
 
-  // Half the ring at 510 in every row: missing ET beyond 0xFFFF
+  // Half the ring at 510 in every row: missing ET beyond 0xFFFF. The HT range
+  // is empty, so the missing vector alone lies on an axis.
   task automatic test_sum_met_overflow();
     bit [31:0] word;
     clear_grid();
     foreach (grid[r, p]) if (p < NUM_PHI / 2) grid[r][p][8:0] = 510;
-    bring_up(sum_bank(15'h0E60, 0, 63, 0, 63, 0));
+    bring_up(sum_bank(15'h0E60, 0, 63, 1, 0, 0));
     wait_slots(22);
     word = sum_word_of(latest(), 2);
     expect_value("missing ET value", word[15:0], 16'hFFFF);
