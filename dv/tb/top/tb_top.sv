@@ -34,10 +34,12 @@ module tb_top;
 
   // CLOCK, RESET AND CYCLE COUNT
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint cycle = 0;
   longint reset_release = 0;
-  always #2 clk = ~clk;
+  bit clk_run = 1'b1;           // cleared to stop the clock low
+  bit random_start = 1'b0;      // the design starts from random values
+  always #2 clk = clk_run ? ~clk : 1'b0;
 
   // DUT PORTS
   logic tmg_bc = 0;
@@ -307,6 +309,7 @@ module tb_top;
             : (kind == F_ROW_CTRL) ? $urandom_range(2, NUM_ROWS + 2) : 1 << $urandom_range(31);
       end
       if (kind == F_OFF) continue;
+      if (kind == F_DROP) cover_link_drop(number, l);
 
       word[0] = {LNK_SOF_CODE, 12'h0, bcid};
       if (kind == F_BCID) word[0][11:0] = (bcid + 1) % ORBIT_CROSSINGS;
@@ -355,6 +358,7 @@ module tb_top;
     bit [31:0] expected;
     bit [31:0] care;
     bit [1:0] resp;
+    bit in_flight;
     if (axil_awready || axil_wready || axil_arready) begin
       if (!host_ready_seen) model.sweep_done = 1;
       host_ready_seen = 1;
@@ -371,7 +375,10 @@ module tb_top;
       held_strobe = axil_wstrb;
     end
     if (aw_held && w_held) begin
+      in_flight = commit_names_flight(held_address, held_data);
       expected_bresp.push_back(model.host_write(c, held_address, held_data, held_strobe));
+      if (in_flight && model.outcome == OUTCOME_TOO_LATE) cover_commit_in_flight();
+      cover_host_write(held_address, held_data);
       last_write_accept = c;
       aw_held = 0;
       w_held = 0;
@@ -411,6 +418,7 @@ module tb_top;
       else if (read_resp == RESP_OKAY && !matched)
         fail($sformatf("read 0x%04h gave 0x%08h, expected 0x%08h (bits 0x%08h)", read_address,
                        axil_rdata, read_expected, read_care));
+      cover_host_read(read_address, axil_rdata, axil_rresp);
     end
   endfunction
 
@@ -482,6 +490,7 @@ module tb_top;
           fail($sformatf("event 0x%08h link %0d word %0d: 0x%016h, expected 0x%016h",
                          expected.number, k, w, frame_words[k][w], expected.frame[k][w]));
     if (dump_file != 0) dump_event(expected);
+    cover_frame(expected);
 
     fixed = int'(c - expected.trailer_cycle);
     if (latency_fixed < 0) latency_fixed = fixed;
@@ -555,20 +564,25 @@ module tb_top;
       expected_bresp.delete();
       host_ready_seen = 0;
       read_open = 0;
-      // A reset asserted from time zero gives no edge, so the simulator resets
-      // the flops only at the first clock edge. The readies are checked from
-      // the second edge on.
-      if (c > 0 && (axil_awready === 1'b1 || axil_wready === 1'b1 || axil_arready === 1'b1))
+      cover_reset();
+      // From a random start an internal reset drawn asserted has no edge, so
+      // the flops behind it take their reset value at the first clock edge.
+      if ((!random_start || c > 0) &&
+          (axil_awready !== 1'b0 || axil_wready !== 1'b0 || axil_arready !== 1'b0))
         fail($sformatf("host port ready during reset (aw %b w %b ar %b)", axil_awready,
                        axil_wready, axil_arready));
     end else begin
       model.sample_links(c, lnk_data, lnk_ctrl);
+      cover_before_tick();
       model.tick(c);
+      cover_after_tick(c);
       host_monitor(c);
+      cover_timing();
       model.timing(c, tmg_bc, tmg_orbit, tmg_accept, tmg_resync);
       sink(c);
     end
     dbg_cycle(c);
+    cover_cycle();
 
     // transmitters, two cycles ahead so that a frame can lead its slot by 17
     tx_now = c;
@@ -945,6 +959,8 @@ module tb_top;
 `include "tb_top_orbit_tests.svh"
 `include "tb_top_frame_tests.svh"
 `include "tb_top_cov_tests.svh"
+`include "tb_top_plan_tests.svh"
+`include "tb_top_cover.svh"
 
   initial begin
     int seed;
@@ -952,16 +968,23 @@ module tb_top;
     all_links(1, 0);
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     model.verbose = $test$plusargs("verbose");
+    random_start = $test$plusargs("random_start");
+    spy_master.random_start = random_start;
+    debugger.random_start = random_start;
     if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
     bc_phase = 3;
-    // A falling edge on the TAP reset, so that it acts while TCK is still stopped
-    #1 jtag_trst_n = 0;
+    // Both resets fall before the first clock edge, so that they act as
+    // asynchronous resets while the clocks are still to come
+    #1;
+    rst_n = 1'b0;
+    jtag_trst_n = 1'b0;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
     if (cov_test(test_name)) run_cov_test(test_name);
     else if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
     else if (orbit_test(test_name)) run_orbit_test(test_name);
     else if (frame_test(test_name)) run_frame_test(test_name);
+    else if (plan_test(test_name)) run_plan_test(test_name);
     else run_test(test_name);
   end
 
