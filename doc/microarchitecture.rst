@@ -765,8 +765,8 @@ starts. The sum words are read only by the last payload word, and the CRC
 word adds their overflow bits to the tower saturation in bit 32. The frame
 therefore starts ``OFM_SUM_WAIT`` cycles after the jet list alone would
 allow, enough for the sums to be loaded by the cycle the last payload word
-is formed (2 cycles in the large build and 4 in the small one with
-``SUM_DLY`` = 13). The lists and sums are held in their units until the last
+is formed (7 cycles in the large build and 9 in the small one with
+``SUM_DLY`` = 18). The lists and sums are held in their units until the last
 payload word. The cut flag of the error record goes to bit 45 of header word
 1. amu_ofm queues up to four tagged records, and two are in flight at a
 time.
@@ -816,7 +816,12 @@ core sees ``req`` high and falls once it sees ``req`` low. The payloads are
 registers held stable by the handshake and read across the boundary without
 a synchronizer: the request (``req_write``, ``req_addr``, ``req_wdata``)
 while ``req`` is high, and the answer (``resp_code``, ``resp_data``) while
-``ack`` is high. ``resp_code`` uses the bridge status codes.
+``ack`` is high. ``resp_code`` uses the bridge status codes. The one
+exception is a core reset during an access: the core side then changes a
+single bit of ``resp_code``, from DONE to FAILED, and leaves ``resp_data``
+alone, so that a TCK side sampling the answer in that cycle sees one of the
+two codes whole. The TCK side takes ``resp_data`` only with DONE and captures
+zero otherwise.
 
 amu_dbg_tap (TCK domain, ``tck_i``, ``trst_ni``):
 
