@@ -817,10 +817,10 @@ registers held stable by the handshake and read across the boundary without
 a synchronizer: the request (``req_write``, ``req_addr``, ``req_wdata``)
 while ``req`` is high, and the answer (``resp_code``, ``resp_data``) while
 ``ack`` is high. ``resp_code`` uses the bridge status codes. The one
-exception is a core reset during an access: the core side then changes a
-single bit of ``resp_code``, from DONE to FAILED, and leaves ``resp_data``
-alone, so that a TCK side sampling the answer in that cycle sees one of the
-two codes whole. The TCK side takes ``resp_data`` only with DONE and captures
+exception is a core reset during an access: the core side then sets
+``resp_code`` to FAILED, which differs from DONE and from DISABLED in one
+bit, and leaves ``resp_data`` alone, so that a TCK side sampling the answer
+in that cycle sees one of the two codes whole. The TCK side takes ``resp_data`` only with DONE and captures
 zero otherwise.
 
 amu_dbg_tap (TCK domain, ``tck_i``, ``trst_ni``):
