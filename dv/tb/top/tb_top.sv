@@ -610,25 +610,31 @@ module tb_top;
 
   // HOST TASKS
   bit host_shuffle = 1;
+  bit host_aw_hold = 0;         // AW of a host write waits while set
 
-  task automatic axil_write(input bit [15:0] address, input bit [31:0] data,
-                            output bit [1:0] resp, input bit [3:0] strobe = 4'hF);
-    int aw_delay = 0;
-    int w_delay = 0;
+  // A delay of 0 or more cycles sets AW or W apart, in place of the shuffle
+  task automatic axil_write(input bit [15:0] address, input bit [31:0] data, output bit [1:0] resp,
+                            input bit [3:0] strobe = 4'hF, input int aw_delay = -1,
+                            input int w_delay = -1);
+    int aw_wait = 0;
+    int w_wait = 0;
     if (host_shuffle) begin
-      aw_delay = $urandom_range(1);
-      w_delay = $urandom_range(1);
+      aw_wait = $urandom_range(1);
+      w_wait = $urandom_range(1);
     end
+    if (aw_delay >= 0) aw_wait = aw_delay;
+    if (w_delay >= 0) w_wait = w_delay;
     fork
       begin
-        repeat (aw_delay) @(posedge clk);
+        repeat (aw_wait) @(posedge clk);
+        while (host_aw_hold) @(posedge clk);
         axil_awaddr <= address;
         axil_awvalid <= 1;
         do @(posedge clk); while (axil_awready !== 1'b1);
         axil_awvalid <= 0;
       end
       begin
-        repeat (w_delay) @(posedge clk);
+        repeat (w_wait) @(posedge clk);
         axil_wdata <= data;
         axil_wstrb <= strobe;
         axil_wvalid <= 1;
