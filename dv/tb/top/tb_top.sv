@@ -951,6 +951,7 @@ module tb_top;
 `include "tb_top_orbit_tests.svh"
 `include "tb_top_frame_tests.svh"
 `include "tb_top_cov_tests.svh"
+`include "tb_top_dbg_wait_tests.svh"
 
   initial begin
     int seed;
@@ -968,6 +969,7 @@ module tb_top;
     else if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
     else if (orbit_test(test_name)) run_orbit_test(test_name);
     else if (frame_test(test_name)) run_frame_test(test_name);
+    else if (dbg_wait_test(test_name)) run_dbg_wait_test(test_name);
     else run_test(test_name);
   end
 
