@@ -204,14 +204,17 @@ clocks, no uncertainty, port delays of 500 ps):
 - Every top-level test fails on this tree on the energy-sum words of the
   frames, so `dv/mutants/run.sh` counts every top-level row as killed. For
   the rows on the JTAG bridge and the arbiter (m47 to m54) the logs were
-  read: m47, m49, m50, m52 and m53 show their own failures, while m48, m51
-  and m54 show none beyond the sum words in any test named for them. m54
-  fails `p_write_offer` of the arbiter proof. m48 moves the request
-  payload only after the core side has taken it, and m51 differs only when
-  the core side sees the request low without the TCK reset, or the reverse,
-  during an access, which the clock and reset rules should prevent. This is
-  argued, not proved. Neither is caught by a test, `prove.sh` cannot show
-  either equal at the module's ports, and no waiver is left for them.
+  read: m47, m49, m50, m52 and m53 show their own failures. m48, m51 and
+  m54 are caught by top/jtag_busy_passes, top/jtag_late_core_reset and
+  top/jtag_host_w_apart (`dv/mutants/run.sh m48 m51 m54`, large build).
+  Their logs show a bridge write that never lands (m48, m51) and the write
+  channel given to both masters, which ends in the cycle watchdog (m54).
+- top/jtag_late_core_reset: a core reset short enough that the TCK domain
+  sees it only after the core side has taken the next bridge write ends
+  that write FAILED, but the write is still performed once the host frees
+  the write channel (every round of the test). The status codes give FAILED
+  after a core reset as refused, so the test accepts the write performed
+  once or not at all and checks the outcome of the write after it.
 - The JTAG bridge crossing is checked to a depth of one access from
   power-up, and the agreement of both sides after a reset of either one is
   not proved within a bound (`dv/formal/README.rst`).
