@@ -87,9 +87,10 @@ starts from random two-state values, while the bench stays in four states.
 The model bench has no design and no such run.
 
 ``make test`` runs the random-start lines marked ``sample``, two or three a
-unit bench and eight of the top-level bench: the reset tests
-(reset_midtraffic, reset_midway, jtag_core_reset, jtag_stopped_reset,
-jtag_tck_reset, spy_reset, sync_reset), smoke, startup_solo, reconfig, and
+unit bench and nine of the top-level bench: the reset tests
+(reset_midtraffic, reset_noclk, reset_midway, jtag_core_reset,
+jtag_stopped_reset, jtag_tck_reset, spy_reset, sync_reset), smoke,
+startup_solo, reconfig, and
 one or two random-traffic tests of each unit. ``make test-random`` runs every
 random-start line.
 
