@@ -75,29 +75,39 @@ register header is [sw/amu_regs.h](sw/amu_regs.h).
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab
+make lint test elab coverage formal
 ```
 
-`lint` runs Verilator `-Wall` and slang on both builds, `test` runs every
-testbench in `dv/tb/` on both builds with assertions on and fixed seeds, each
-top-level and unit test also from a random initial state of the design, and
-the planted faults of the units whose tests pass. `elab` checks the whole design in
-synthesis for latches, loops and undriven or multiply driven nets.
+- `lint` runs Verilator `-Wall` and slang on both builds, and reads every
+  bench top in Verilator.
+- `test` runs every testbench in `dv/tb/` on both builds with assertions on
+  and fixed seeds, the random-start lines marked `sample` (the reset tests,
+  smoke, startup_solo, reconfig and two or three a unit bench), and the
+  planted faults of the units listed in `dv/mutants/joined`.
+- `elab` checks the whole design in synthesis for latches, loops and
+  undriven or multiply driven nets.
+- `coverage` runs the tests of `dv/coverage/runs` in Verilator, merges both
+  builds, and fails below 90 % of the lines or branches of `rtl/` in total,
+  when a file of `rtl/` is missing from the report, or when a cover point of
+  `dv/coverage/cover_points.txt` is not hit.
+- `formal` runs every SymbiYosys task of `FORMAL_JOBS` in parallel. An
+  undecided or timed-out proof fails it.
+
 `make test BENCH=<bench>` runs one bench. The team tools behind these
 targets, their versions and the testbench conventions are described in
 [tools/README.rst](tools/README.rst).
 
-Other targets:
+Other targets, outside CI:
 
 | Target | What it does |
 |---|---|
+| `make test-random` | every random-start line of every bench |
 | `make reconfig-long` | 500 commits at random times under traffic with link faults and the debug plane active, both builds |
 | `make accuracy` | jets, missing ET and missing HT of top-level runs against a double-precision NumPy model |
 | `make synth` | synthesis of the whole of amu_top at 400 MHz at the ASAP7 slow corner, `BUILD=large` or `small` |
 | `make synth-unit UNIT=<module>` | synthesis of one module at 400 MHz at the ASAP7 slow corner |
 | `make mutants` | every planted fault of `dv/mutants/mutants.tsv` against its tests |
-| `make formal` | bounded and inductive proofs of the sorter, the commit logic and the debug access path at small sizes |
-| `make test-verilator` | every bench built and run in Verilator, the base for coverage |
+| `make test-verilator` | every bench built and run in Verilator |
 
 ## Measured results
 
@@ -105,119 +115,139 @@ The targets are those of the requirements.
 
 | Figure | Target | Large | Small | Measured by |
 |---|---|---|---|---|
-| Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 42 | 42 | `make test` (top/latency) |
-| Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 58 | 58 | `make test` (top/latency) |
+| Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 47 | 47 | `make test` (top/latency) |
+| Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 63 | 63 | `make test` (top/latency) |
 | Throughput at full link occupancy | one event per slot | one frame per slot | one frame per slot | `make test` (top/throughput) |
-| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (354 switched, 105 too late, 41 CRC mismatch), 24,859 frames, no error | 500 commits (326, 110, 64), 28,596 frames, no error | `make reconfig-long` |
-| Calibrated jet ET against a double-precision model | within 1 LSB | 7,245 jets, largest error 0.50 LSB | 3,747 jets, largest error 0.50 LSB | `make accuracy` |
-| Missing ET magnitude | within 2 LSB or 0.5% | 1,283 events, largest error 0.51 LSB, 0.12% | 1,283 events, largest error 0.50 LSB, 0.12% | `make accuracy` |
-| Missing HT magnitude | within 2 LSB or 0.5% | 1,002 events, largest error 0.50 LSB, 0.11% | 1,090 events, largest error 0.50 LSB, 0.10% | `make accuracy` |
-| Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (26 events below 4 LSB not counted) | at most 1 bin (20 events below 4 LSB not counted) | `make accuracy` |
-| Planted faults | 30 killed or proved equivalent, at most two waived | 45 rows: 40 killed by their tests, 3 proved equivalent, 2 waived (argued, not proved) | not run (the faults run on the large build) | `make mutants` |
-
-The planted faults are the 29 rows of the first draw that still find their
-line (one left the table when its line was rewritten) and 16 rows drawn on
-the e/γ finder, the sums and the debug plane. The two waivers are in
-`dv/mutants/waived` with their reasons.
+| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (354 switched, 105 too late, 41 CRC mismatch), 24,863 frames, no error | 500 commits (326, 110, 64), 28,608 frames, no error | `make reconfig-long` |
+| Calibrated jet ET against a double-precision model | within 1 LSB | 6,996 jets, largest error 0.50 LSB | 3,667 jets, largest error 0.50 LSB | `make accuracy` |
+| Missing ET magnitude | within 2 LSB or 0.5% | 1,280 events, largest error 0.53 LSB, 0.12% | 1,282 events, largest error 0.52 LSB, 0.12% | `make accuracy` |
+| Missing HT magnitude | within 2 LSB or 0.5% | 995 events, largest error 0.57 LSB, 0.10% | 1,127 events, largest error 0.56 LSB, 0.10% | `make accuracy` |
+| Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (19 events below 4 LSB not counted) | at most 1 bin (35 events below 4 LSB not counted) | `make accuracy` |
+| Line and branch coverage of `rtl/` | 90 % each | 97.0 % of lines (651 of 671), 97.8 % of branches (862 of 881), both builds merged, 37 points excluded with their reasons | | `make coverage` |
+| Cover points of the test plan | every point hit | 130 of 130 hit | | `make coverage` |
+| Planted faults | 30 killed or proved equivalent, at most two waived | 51 rows: 47 killed by their tests, 3 proved equivalent, 1 waived (argued, not proved) | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined`) |
+| Formal proofs | every job proved or passed at its stated depth | 16 tasks pass: 6 proved by k-induction, 8 bounded checks at their stated depths, 2 cover runs reached | | `make formal` |
+| CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 47 minutes on six of the eight cores (one test then failing, since listed, so the planted faults did not run in it). On two cores lint, test and elab took 60 minutes, and the run was stopped in coverage (Known issues) | | `.ci/run` |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
-and the remote trigger ports active beside the host (1,294 bridge accesses
-and 295 spy entries checked in the large build, 740 and 174 in the small).
+and the remote trigger ports active beside the host (1,292 bridge accesses
+and 299 spy entries checked in the large build, 738 and 175 in the small).
 
-The commit proofs of `make formal` pass at the longer check of the e/γ
-table. The sorter proofs, whose RTL is unchanged, passed before and were not
-rerun. The sorter is proved at 4 slots with top 2 and top
-3, bounded at 31 cycles (two whole events) and at 24 cycles with any legal
-schedule. The commit and tag logic (amu_cfg_commit alone) is proved by
-k-induction, with the CRC verdict left free and the port timing of the host
-side assumed. The properties, depths and assumptions are listed in
+The planted faults are the rows of `dv/mutants/mutants.tsv`: the first draw
+across the units, later draws on the e/γ finder, the sums, the debug plane
+and the JTAG bridge handshake and host-port arbiter. Rows whose line was
+rewritten have left the table. The waiver is in `dv/mutants/waived` with its
+reason, and the rows proved equal in `dv/mutants/equivalent`.
+
+The proofs cover the sorter, the commit and tag logic, the framer's record
+queue, the control of a spy buffer with the spy port, the host-port arbiter
+and the JTAG bridge crossing, each at small sizes. Every proof property is
+also a concurrent assertion in its unit's bound checker, run by `make
+test`. The properties, depths and assumptions are listed in
 [dv/formal/README.rst](dv/formal/README.rst).
 
 Whole-design synthesis at 400 MHz (2,500 ps) with the ASAP7 RVT cells of the
 slow corner, ideal clocks, and a setup uncertainty of 250 ps in the
 constraints (`syn/amu_top.sdc`), so a slack of zero keeps 250 ps for layout.
-Measured by `make synth BUILD=large`. Nothing has been placed or routed.
+The constraints time the JTAG bridge payload between TCK and the core clock
+against one core period and cut only the paths into the crossing
+synchronizers. The slack columns are those of the timing report, which
+takes wires by fan-out alone. The last column is the tool's estimate of the
+layout (wires, clock tree, port buffers). Nothing has been placed or
+routed.
 
-| Run | Cells (registers) | Worst setup slack, core clock | Worst setup slack, TCK |
-|---|---|---|---|
-| main path only, as it stood before the e/γ finder, sums and debug plane | 494,544 (118,309) | −47 ps in amu_pus | no path |
-| the same after the amu_pus and amu_lnk fixes | 448,242 (103,026) | +120 ps in amu_ofm | no path |
-| whole design with e/γ, sums and debug plane | 684,869 (148,851) | −324 ps in amu_sum, every other unit positive (amu_eg +151, amu_dbg +391) | +3,900 ps |
+| Run | Cells (registers) | Worst setup slack, core clock | Worst setup slack, TCK | Layout estimate, core clock | Measured by |
+|---|---|---|---|---|---|
+| whole design, sums before the ten-step rework, TCK and core as unrelated groups | 684,869 (148,851) | −324 ps in amu_sum, every other unit positive | +3,900 ps (no path between the clocks) | not recorded | `make synth BUILD=large` |
+| whole design, sums one carry chain a stage, frame free of the sums | 693,848 (152,229) | −342 ps in amu_sum (jet products), every other unit positive (lowest amu_ofm +76, amu_jet +85) | +2,290 ps, payload timed | missed by 22 ps | `make synth BUILD=large` |
+| the same, small build | 663,439 (146,008) | −249 ps in amu_sum (jet products) | +2,288 ps, payload timed | met, 49 ps to spare | `make synth BUILD=small` |
 
-Unit synthesis of the new units, large build, `make synth-unit` (ideal
-clocks, no uncertainty, port delays of 500 ps):
+Unit synthesis of amu_sum, large build, `make synth-unit UNIT=amu_sum`
+(ideal clocks, no uncertainty, port delays of 500 ps):
 
-| Unit | Cells | Worst setup slack (ps) |
-|---|---|---|
-| amu_eg | 104,194 | 574 |
-| amu_srt (36 slots, top 12) | 47,083 | 960 |
-| amu_sum | 81,373 | −29 |
-| amu_dbg | 19,559 | 560 |
-| amu_dbg_access | 1,182 | 1,440 (TCK untimed in the unit constraints) |
+| amu_sum | Cells | Registers | Worst setup slack | Layout estimate |
+|---|---|---|---|---|
+| two CORDIC steps a stage, twelve steps | 81,373 | 9,094 | −29 ps | met, 42 ps to spare |
+| one step a stage, ten steps, split sums | 85,984 | 12,460 | −138 ps | missed by 2 ps |
 
 ## Known issues
 
-- amu_sum misses 400 MHz. Its tower and jet product parts and its two-step
-  CORDIC stages fail by 324 ps in whole-design synthesis (74 ps beyond the
-  clock before the 250 ps uncertainty) and by 29 ps in unit synthesis. Two
-  rounds of restructuring moved the failure without closing it.
-- The latency figures above are those of the tree with SUM_DLY = 13. The
-  frame start follows the jet list, and the sums bound only the last payload
-  word, so the fixed latency is 29 + SUM_DLY cycles in both builds while
-  SUM_DLY is at least 11 (47 of 48 at SUM_DLY = 18).
-- top/latency and every top-level test that checks a frame report errors in
-  the missing ET and missing HT words (one LSB of the magnitude) and the CRC
-  word, because the reference model takes ten vectoring steps and amu_sum
-  still takes twelve. The frame fields outside the sum words match.
-- The handshake payload of the JTAG bridge crosses between the core clock and
-  TCK untimed, because the two clocks are asynchronous groups in the
-  constraints. Its delay must be checked after layout against two core
-  cycles.
+- amu_sum misses 400 MHz. Its stages were split to one carry chain each
+  (one CORDIC step a stage, ten steps, jet-row and column-group sums over two
+  stages), but the jet products (16 × 25 bits in one stage) still fail by
+  342 ps in whole-design synthesis of the large build (92 ps beyond the
+  clock before the 250 ps uncertainty) and 249 ps in the small build, and by
+  138 ps in unit synthesis, where the design before the rework failed by
+  324 ps and 29 ps. Two rounds of restructuring in this rework did not close
+  it. Synthesis sizes each stage down until its own layout estimate just
+  meets the clock, so shorter stages turned into area rather than slack; by
+  that estimate the large build misses by 22 ps and the small build meets
+  the clock.
+- The latency keeps one cycle of margin to each limit (47 of 48 and 63 of
+  64 in both builds). The frame start follows the jet list, the sums bound
+  only the last payload word, and the fixed latency is 29 + SUM_DLY with
+  SUM_DLY = 18.
+- A bridge write that the TCK side ends FAILED because it still sees a short
+  core reset through its synchronizer can be performed by the core side,
+  which had already left reset when the request rose (top/jtag_late_core_reset
+  accepts it performed once or not at all). The specification says an access
+  ended by a core reset is never performed after the reset.
 - The TCK domain has no reset of its own but TRST. TRST must be pulsed after
-  power-up, with TMS high over the two TCK edges that release it.
+  power-up, with TMS high over the two TCK edges that release it. A core
+  reset shorter than a TCK period can be missed by the TCK side.
 - Under a WINDOW below 16, the window of the slot that begins at a marker
   that moves the phase can only open at the marker. A link whose
   start-of-frame word for that slot arrives before the marker's cycle is
   not seen in that slot, so it neither votes nor locks there, while the
-  reference model reads it from the link history.
+  reference model reads it from the link history. The bench does not
+  exercise this.
 - top/resync_then_phase_marker_overlap, large build (expected to fail): a
   resync and a marker that moves the phase in one cycle, at tag + 8 of an
   event, make every link fail the check of that event's frame, which the
   transmitters ended at the marker. The links are then unmasked one event
-  later than the reference model predicts.
+  later than the reference model predicts. The specification does not yet
+  say where the link checks of a dropped frame end at such a marker.
+- Two markers that move the phase within one frame are not specified or
+  tested. The second one restarts the cut of the first.
+- cfg/drain, small build, fixed and random start (expected to fail): a
+  BANK_CRC write that meets the last retire of the old bank, as that retire
+  unlocks the shadow, is refused by the design and accepted by the
+  configuration bench's reference. The specification takes the refusal
+  conditions of a commit in the cycle of acceptance but does not say in
+  which cycle the lock of a shadow write is taken. The case appeared when
+  the bench's random stream changed with the new retire input.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - jet/jet_plateau_claim (expected to fail): the requirement that a plateau
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
   window can give two seeds, and the specification says so.
-- `make formal` is not part of CI. The commit proofs leave the CRC verdict
-  free and assume the host side's port timing, and the sorter proofs are
-  bounded at small sizes.
-- With a random start the simulator resets the flops only at the first
-  clock edge, because a reset asserted from time zero gives it no edge. The
-  checks of readies and TDO in reset therefore start at the second edge.
-  Verilator runs the benches from a fixed start only.
-- The precedence of BUSY over WRITE_PENDING is covered only by the formal
-  proof, because the two conditions cannot hold together from the host port.
-- Every top-level test fails on this tree on the energy-sum words of the
-  frames, so `dv/mutants/run.sh` counts every top-level row as killed. For
-  the rows on the JTAG bridge and the arbiter (m47 to m54) the logs were
-  read: m47, m49, m50, m52 and m53 show their own failures. m48, m51 and
-  m54 are caught by top/jtag_busy_passes, top/jtag_late_core_reset and
-  top/jtag_host_w_apart (`dv/mutants/run.sh m48 m51 m54`, large build).
-  Their logs show a bridge write that never lands (m48, m51) and the write
-  channel given to both masters, which ends in the cycle watchdog (m54).
-- top/jtag_late_core_reset: a core reset short enough that the TCK domain
-  sees it only after the core side has taken the next bridge write ends
-  that write FAILED, but the write is still performed once the host frees
-  the write channel (every round of the test). The status codes give FAILED
-  after a core reset as refused, so the test accepts the write performed
-  once or not at all and checks the outcome of the write after it.
 - The JTAG bridge crossing is checked to a depth of one access from
-  power-up, and the agreement of both sides after a reset of either one is
-  not proved within a bound (`dv/formal/README.rst`).
-- Not run yet: coverage, place and route, hold timing, equivalence of
-  netlists, gate-level simulation, and `make synth` of the small build with
-  every unit.
+  power-up (48 steps), not proved for all depths, and the agreement of both
+  sides within a bound after a reset of either one is not proved
+  (`dv/formal/README.rst`). The sorter proofs are bounded, and the commit
+  proofs leave the CRC verdict free.
+- From a random start, a reset synchronizer output drawn at its asserted
+  value gives the simulator no edge, so the flops behind it take their reset
+  value only at the first clock edge. The random-start lines therefore check
+  readies and TDO in reset one edge later than the four-state runs.
+  Verilator runs the benches from a fixed start only.
+- The reference model has no WRITE_PENDING refusal, so that outcome is
+  predicted and covered only in the configuration-unit bench. The
+  precedence of BUSY over WRITE_PENDING is covered only by the formal proof,
+  because the two conditions cannot hold together from the host port.
+- CI on two cores has not been measured to the end. On two of this
+  machine's cores (JOBS 2), lint, test and elab took 60 minutes, partly
+  beside other work, and coverage (about 60 CPU-minutes, most of it in the
+  Verilator builds and the top-level tests that reach the cover points),
+  formal (about 9 CPU-minutes) and the planted faults remain, so the whole
+  run would come close to the 120-minute limit there. The random-start
+  sample is already small, so the next cut has to come from the coverage
+  runs or from the planted-fault runs.
+- The coverage holes left are the bank re-read of a ring word when a host
+  write meets an event in amu_cal and amu_pus, requests of the JTAG bridge
+  that meet debug disable or a core reset while waiting on the other
+  domain, two default arms and a few single branches. None is excluded.
+- Not run: place and route, hold timing, equivalence of netlists and
+  gate-level simulation.
