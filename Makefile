@@ -125,5 +125,14 @@ synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [BUILD=large|small] [PARAMS='NAME=VALUE ...']"; exit 2; }
 	$(SYNTH_RUNNER) $(UNIT) $(BUILD) "$(PARAMS)"
 
+# The netlist of amu_top in the simulator from X: the smoke test and the
+# X-start check, small build unless GLS_BUILD is set. Synthesizes first when
+# the netlist is missing or older than its sources. Not run in CI.
+GLS_BUILD ?= small
+
+.PHONY: gls
+gls:
+	$(GLS_RUNNER) $(GLS_BUILD)
+
 clean:
 	rm -rf build
