@@ -86,7 +86,7 @@ Second review
    * - A six-tower plateau at φ 71, 0, 1, 2, 3 and 4 gave two seeds under the absolute index rule (71 and 4), and three towers at 71, 0 and 1 gave two e/γ seeds.
      - serious
      - In the centre row a tower must be strictly greater than the four towers that follow it across the wrap. Only a plateau that closes round the ring is seeded, at its highest φ.
-     - top/plateau_wrap, jet/jet_directed
+     - top/plateau_wrap, top/eg_plateau_wrap, jet/jet_directed
    * - After reset, a lone first link with a corrupted number word loaded a wrong count, and every link then failed the number check for good.
      - serious
      - A number mismatch keeps the link locked and voting. The count reloads when the vote disagrees in two consecutive events and the votes are consecutive.

@@ -52,6 +52,806 @@ Benches
      - CRC and RAM wrappers, synchronizers
      - zlib and plain arrays
      - both RAM mappings, both CRC widths
+   * - spy
+     - amu_dbg_spy_frame
+     - expected status from the stimulus
+     - a freeze in the cycle a frame closes, and the re-arm after it
+
+Tests
+-----
+
+Each bench lists its tests in ``dv/tb/<bench>/tests``, one line a test,
+in the format given in ``tools/README.rst``. The tables below give the
+fixed-start tests of each list, one row a name. A name with a line of its
+own for each build is one row, and the Builds column counts its lines.
+Lines that run one test body under another name, with another seed or
+plusarg, have rows of their own. An expected failure runs, is reported as
+XFAIL and does not fail the run. Its known issue is described in the README
+under Known issues.
+
+Every fixed-start test has a random-start line, named after it with
+``_random_start``, with the same seed, builds, plusargs and expected
+failure. model/model and top/dbg_models have no design to start from random
+values and no such line, and neither have top/reset_midtraffic_seed110,
+top/jtag_busy_passes, top/jtag_late_core_reset and top/jtag_host_w_apart.
+The random-start lines of the top-level bench and of common_tb/sync_reset
+add ``+random_start``, and those of top/accuracy and top/sum_accuracy write
+their dumps to files of their own. The random-start lines that
+``make test`` runs are given under Random start.
+
+cfg
+~~~
+
+The host writes are driven at the AXI4-Lite port of amu_cfg, beside fake
+units, timing inputs and event records, and every response and unit word is
+compared with the bench's register and commit reference. Every test starts
+with host requests held through reset and the bank-clear sweep, which must
+not be taken, and an orbit marker inside the sweep.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - registers
+     - both
+     -
+     - Every scalar and a sample of every table, written and read in both views.
+   * - parameter_timing
+     - both
+     -
+     - The registers test again, with seed 2.
+   * - slverr
+     - both
+     -
+     - Every SLVERR address, strobe, read-only, active-view and locked-shadow case.
+   * - barrier
+     - both
+     -
+     - Writes held by stalled unit queues before a read, then back-to-back writes beside reads.
+   * - commit_refusals
+     - both
+     -
+     - WRITE_PENDING, CRC_MISMATCH, BUSY while checking, armed and draining, then TOO_LATE.
+   * - commit_tie
+     - both
+     -
+     - Check end from three cycles before to three after the tag of the named event.
+   * - commit_tagged
+     - both
+     -
+     - A commit stays armed past predicted events and switches at the loaded count, then TOO_LATE.
+   * - drain
+     - large, small (2 lines)
+     - Small build: a BANK_CRC write that meets the drain's last retire
+     - Shadow and BANK_CRC writes refused until the old bank's events have retired.
+   * - resync
+     - both
+     -
+     - Resync while checking and while armed, with no switch on predicted events.
+   * - timing
+     - both
+     -
+     - Orbit markers off the strobe, early and in place, a resync, accepts and snapshots.
+   * - reset_midway
+     - both
+     -
+     - Reset during host traffic, with a read raised at the release answered after the sweep.
+   * - orbit_missing
+     - both
+     -
+     - No marker for more than an orbit, so the crossing ID wraps by itself.
+   * - commit_precedence
+     - both
+     -
+     - Commits for events already entered, where CRC_MISMATCH and BUSY must win.
+
+common_tb
+~~~~~~~~~
+
+Three tops share the bench: tb_crc32 compares amu_crc32 with zlib, tb_ram
+runs the RAM wrappers against plain arrays and checks their flop or macro
+mapping, and tb_sync checks the reset and data synchronizers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - crc32_random
+     - both
+     -
+     - Single steps from random states and whole streams, 32 and 64 bits, 4000 words.
+   * - crc32_long
+     - large
+     -
+     - crc32_random with 20000 words.
+   * - ram_random
+     - both
+     -
+     - Nine single-port and six one-read one-write shapes, 20000 cycles of random traffic.
+   * - ram_random_seed2
+     - both
+     -
+     - ram_random with seed 12.
+   * - sync_reset
+     - both
+     -
+     - Reset before the first edge, release after two edges, a mid-cycle assertion, data delay.
+
+jet
+~~~
+
+The windows of each event are driven into amu_jet on a chosen bank, and
+every output row is compared with the brute-force seed finder. Lines with
+``+churn`` change the threshold of the bank not in use every cycle, as host
+writes to the shadow would.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - jet_directed
+     - both
+     -
+     - Wrap and ring plateaus, ties, saturation, η edges, a reset mid-event and per-bank thresholds.
+   * - jet_ties
+     - both
+     -
+     - 200 events of a few ET values, so that most towers have equal neighbours.
+   * - jet_sparse
+     - both
+     -
+     - 200 events of 5 to 204 scattered towers, with noise throughout the gaps.
+   * - jet_random
+     - both
+     -
+     - 100 events of random towers under random thresholds.
+   * - jet_rings
+     - both
+     -
+     - 150 events with rows closed round the ring by equal towers.
+   * - jet_plateau
+     - both
+     -
+     - 3000 plateaus checked in the reference for one seed each, then 150 plateau events.
+   * - jet_mixed
+     - both
+     -
+     - 300 events of every kind, with zero inputs between events.
+   * - jet_plateau_claim
+     - both
+     - Both builds: a connected plateau inside a 9 × 9 box can seed twice
+     - The reference alone, on 300 connected plateaus inside a 9 × 9 box.
+
+lnk
+~~~
+
+The transmitter models drive the 36 links into amu_lnk with chosen skews and
+faults, and every event record, row and error record is compared with the
+link-state and event-count reference. Register reads go through the
+configuration bus.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - skew_random
+     - both
+     -
+     - Random skews from 0 to 16 over 60 events, registers read twice.
+   * - skew_random_2
+     - both
+     -
+     - skew_random with seed 2.
+   * - skew_zero
+     - both
+     -
+     - Every link at skew 0.
+   * - skew_max
+     - both
+     -
+     - Every link at skew 16.
+   * - errors_random
+     - both
+     -
+     - Random faults of every kind on 0.8 % of the frames over 200 events.
+   * - errors_random_2
+     - both
+     -
+     - errors_random with seed 6.
+   * - crc_recovery
+     - both
+     -
+     - CRC errors on link 5 fifteen frames apart, then recovery after 16 good frames.
+   * - dropout
+     - both
+     -
+     - Link 7 cut mid-frame and then silent, link 30 without its trailer.
+   * - sof_missing
+     - both
+     -
+     - Link 11 without its start-of-frame word, masked and unmasked after 16 frames.
+   * - bcid_wrong
+     - both
+     -
+     - The same with a wrong crossing ID.
+   * - early_sof
+     - both
+     -
+     - The same with a frame sent one cycle early.
+   * - number_wrong
+     - both
+     -
+     - A wrong event number on link 20 masks that link alone.
+   * - link0_bit_error
+     - both
+     -
+     - A bit error in the number word of link 0 masks link 0 alone.
+   * - startup_solo
+     - both
+     -
+     - Link 0 alone in the first slot with a wrong number, then the count reloads.
+   * - predicted_start
+     - both
+     -
+     - Timing runs four slots before the links send, so the first events are predicted.
+   * - resync_midframe
+     - both
+     -
+     - Resync in the middle of a frame, numbering restarts at 0 with the restart flag.
+   * - reset_midtraffic
+     - both
+     -
+     - Reset under traffic with bus accesses in its first cycle, then relock.
+   * - window_change
+     - both
+     -
+     - WINDOW raised by 20 while the links pause, then relock under it.
+   * - window_zero
+     - both
+     -
+     - Every link under WINDOW 0 for 40 events.
+   * - window_last
+     - both
+     -
+     - Every link under WINDOW at the last cycle of the slot for 40 events.
+
+model
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - model
+     - both
+     -
+     - Every worked example of the specification through the reference model alone.
+
+spy
+~~~
+
+The bench drives frames and freeze requests into amu_dbg_spy_frame and
+checks its status outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - spy_freeze_at_close
+     - both
+     -
+     - A freeze as a frame closes stops on the frame before, then a re-arm.
+
+srt
+~~~
+
+Four tops run amu_srt against a plain sort of all candidates: tb_srt (the
+jet list), tb_srt_wide (the e/γ list), tb_srt_short (six entries from 18
+slots) and tb_srt_row (one slot per tower of a row). Each test except
+srt_jet_scramble first runs the directed cases (ties, empty and full lists,
+ET 0 dropped, resets). Tests with ``+mid_reset`` reset the unit in the
+middle of about one event in 32.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - srt_jet_random
+     - both
+     -
+     - 3000 random events of the jet list, with resets mid-event.
+   * - srt_jet_gap14
+     - both
+     -
+     - 1500 events of the jet list, each after the minimum gap of 14 cycles.
+   * - srt_jet_scramble
+     - both
+     -
+     - 1500 events with positions out of the jet finder's order, no directed cases.
+   * - srt_jet_quiet
+     - both
+     -
+     - 800 events with zero candidates between events instead of noise.
+   * - srt_eg_random
+     - both
+     -
+     - 2500 random events of the e/γ list, with resets mid-event.
+   * - srt_eg_gap14
+     - both
+     -
+     - 1000 events of the e/γ list at 14-cycle gaps, 30 % with scrambled positions.
+   * - srt_short_random
+     - large
+     -
+     - 2500 random events of the six-entry list, with resets mid-event.
+   * - srt_row_random
+     - both
+     -
+     - 600 random events with one slot per tower, with resets mid-event.
+
+sum
+~~~
+
+The tower and jet rows of each event are driven into amu_sum on a chosen
+bank, and the four sum words are compared with the sum functions of the
+reference model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - sum_cordic
+     - both
+     -
+     - Axes, both sides of every bin edge, tiny, cancelling and full-scale vectors, then 300 random.
+   * - sum_overflow
+     - both
+     -
+     - Each overflow flag at its boundary, and every tower and jet at the maximum.
+   * - sum_ranges
+     - both
+     -
+     - Eleven ring ranges with towers at their edges, and the HT threshold at its limits.
+   * - sum_banks_gap14
+     - both
+     -
+     - 400 events on alternate banks with other ranges and threshold, at 14-cycle gaps.
+   * - sum_random
+     - both
+     -
+     - 1500 random events on random banks and parameters.
+   * - sum_random_gap14
+     - both
+     -
+     - 800 random events at 14-cycle gaps.
+
+top
+~~~
+
+Every top-level test except dbg_models compares each frame the sink receives
+with the reference model bit for bit, and every host or bridge read with the
+model, and checks a minimum count of frames at its end. The rows name only
+what a test adds to that.
+
+Data path and acceptance
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - smoke
+     - both
+     -
+     - Bring-up on one bank, header fields of the last frame and every register read.
+   * - latency
+     - both
+     -
+     - Links at the largest skew, latency equal to the latency table and constant.
+   * - throughput
+     - both
+     -
+     - A random bank for 120 slots, one frame a slot.
+   * - window_edges
+     - both
+     -
+     - A link one cycle too early and one a cycle too late never lock.
+   * - accuracy
+     - both
+     -
+     - Three banks of fitted calibrations under link faults, dumped for ``make accuracy``.
+   * - plateau_wrap
+     - both
+     -
+     - Six towers at φ 71 to 4 and four across the wrap elsewhere, one jet each.
+   * - plateau_ring
+     - both
+     -
+     - A plateau round the whole ring gives one jet, at φ 71.
+   * - saturated_masked
+     - both
+     -
+     - A saturated seed beside a masked tower, listed at 0xFFFF with the saturation flag.
+   * - subtract_zero
+     - both
+     -
+     - A jet taken to zero by pile-up subtraction is dropped before the sorter.
+   * - jet_cal_limit
+     - both
+     -
+     - The steepest jet calibration and the largest offset clip every jet to the limit.
+
+Commits and banks
+^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - reconfig
+     - both
+     -
+     - Three commits at random times, some late, busy or with a bad CRC, under faults.
+   * - reconfig_dbg
+     - both
+     -
+     - reconfig with the debugger, the spy master and the remote ports active.
+   * - commit_too_late
+     - both
+     -
+     - Commits for a tagged event, for one tagged during the check, and in time.
+   * - commit_sweep
+     - both
+     -
+     - Check end from two cycles before to two after the tag of the named event.
+   * - commit_in_flight
+     - both
+     -
+     - COMMIT taken in the tag cycle of the named event and three cycles later.
+   * - commit_link_drop
+     - both
+     -
+     - A switch while links drop mid-frame around the named event.
+   * - resync_commit
+     - both
+     -
+     - A resync after a commit, which still switches at the named event.
+   * - resync_high_number
+     - both
+     -
+     - Resync while a commit for a high number is armed, the switch still at that number.
+   * - word1_error_armed
+     - both
+     -
+     - Number errors on link 0 while armed, which mask link 0 alone.
+   * - bank_switch_second
+     - both
+     -
+     - The first commit names the second event, so the first runs on the cleared bank.
+   * - host_slverr
+     - both
+     -
+     - Every host-port SLVERR case, the shadow locked by a check and by a drain.
+
+Links and orbit
+^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - startup_solo
+     - both
+     -
+     - Link 0 alone after reset with a wrong number, the count reloaded at the third event.
+   * - link0_dropout
+     - both
+     -
+     - Link 0 off for 40 slots, masked, relocked and unmasked after 16 frames.
+   * - header_states
+     - both
+     -
+     - Links 0 to 8 each in another fault state in one event, header masks checked.
+   * - orbit_early
+     - both
+     -
+     - An orbit marker inside the bank-clear sweep starts no event.
+   * - resync_in_frame
+     - both
+     -
+     - A resync while a frame is on the links, which completes, the next event dropped.
+   * - orbit_cut
+     - both
+     -
+     - Markers that move the phase mid-event, at the last row and at the trailer.
+   * - orbit_move_numbering
+     - both
+     -
+     - A marker at tag + 10, slot 0 using up a number, and a commit for it.
+   * - orbit_move_numbering_window14
+     - both
+     -
+     - orbit_move_numbering under WINDOW 14, with the marker on a crossing strobe.
+   * - sweep_first_marker
+     - both
+     -
+     - Reset released at ten slot phases, the first event starting at the first marker.
+   * - sweep_first_marker_window14
+     - both
+     -
+     - sweep_first_marker under WINDOW 14.
+   * - resync_then_phase_marker
+     - both
+     -
+     - A resync, then a restart marker that moves the phase, restarting one slot later.
+   * - resync_then_phase_marker_overlap
+     - large, small (2 lines)
+     - Large build: the links are unmasked one event later than the model predicts
+     - resync_then_phase_marker with the resync and marker at tag + 8.
+   * - ispy_cut_record
+     - both
+     -
+     - A marker at tag + 5, the cut flag read from the input spy record.
+   * - cut_then_resync
+     - both
+     -
+     - A resync drops a cut event, counted in DROPPED and not ROWS_CUT.
+   * - marker_in_tag_cycle
+     - both
+     -
+     - A marker in the tag cycle of an armed commit's event, rows 4 onwards cut.
+
+Resets
+^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - reset_midtraffic
+     - both
+     -
+     - Core reset under traffic, host requests raised with the release.
+   * - reset_midtraffic_seed110
+     - small
+     -
+     - reset_midtraffic with seed 110.
+   * - reset_noclk
+     - both
+     -
+     - Core reset with the clock stopped mid-frame, every output port at its reset value.
+   * - jtag_core_reset
+     - both
+     -
+     - Core reset during a bridge write, which is never performed after the reset.
+   * - jtag_stopped_reset
+     - both
+     -
+     - Core reset with TCK stopped after a bridge write was raised.
+   * - jtag_tck_reset
+     - both
+     -
+     - TRST in the middle of a bridge write, the next access gets its own outcome.
+   * - jtag_answer_reset
+     - both
+     -
+     - Core reset while the answer to a bridge read crosses to TCK.
+   * - jtag_late_core_reset
+     - both
+     -
+     - A short core reset seen late by TCK, and a second write raised meanwhile.
+   * - spy_reset
+     - both
+     -
+     - Core reset in a long spy burst, a read raised with the release answered SLVERR.
+
+JTAG, spies and cross-triggers
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - dbg_models
+     - both
+     -
+     - The debugger, the spy master and the trigger remotes against behavioural peers (tb_dbg_models).
+   * - jtag_tap
+     - both
+     -
+     - IDCODE, BYPASS under unassigned codes, TMS reset and TRST at TCK up to 50 MHz.
+   * - jtag_pause
+     - both
+     -
+     - Every TAP arc through Pause and Exit2, and zero-length IR and DR passes.
+   * - jtag_csr
+     - both
+     -
+     - Register reads and writes through the bridge, refused accesses ending FAILED.
+   * - jtag_commit
+     - both
+     -
+     - Shadow fill, CRC and two commits done over JTAG alone, under link faults.
+   * - jtag_host_mix
+     - both
+     -
+     - Host and bridge together, both writing BANK_CRC around the Update-DR edge.
+   * - jtag_host_w_apart
+     - both
+     -
+     - Host W and AW 16 to 100 cycles apart, with a bridge write between.
+   * - jtag_busy_passes
+     - both
+     -
+     - TRST while a bridge write waits behind a held host write, then busy passes.
+   * - jtag_disable
+     - both
+     -
+     - Debug disable before an access and rising during one, ending DISABLED.
+   * - spy_link_error
+     - both
+     -
+     - A link error on its lane freezes the input spy, the entry checked.
+   * - spy_commit
+     - both
+     -
+     - A commit on its lane freezes the frame spy on the switching event.
+   * - spy_freeze_between
+     - both
+     -
+     - SPY_CTRL freezes taken between events, which name the next event.
+   * - spy_slverr
+     - both
+     -
+     - SLVERR beats of the spy port, burst lengths, IDs and write bursts.
+   * - spy_burst_meet
+     - both
+     -
+     - Beats of an empty spy entry, and a re-arm in the middle of a burst.
+   * - xtrig_wire_or
+     - both
+     -
+     - Accepts and saturation on wire-OR ports at four pulse lengths, checked to the cycle.
+   * - xtrig_p2p
+     - both
+     -
+     - Point-to-point ports, a slow remote that drops triggers, remote requests passed on.
+   * - xtrig_irq
+     - both
+     -
+     - The interrupt set by an accept, masked, enabled and cleared.
+   * - xtrig_lanes
+     - both
+     -
+     - Each input lane routed to all eight outputs, each target checked.
+
+Sums and e/γ edges
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - eg_plateau_wrap
+     - both
+     -
+     - Three equal towers across the wrap give one cluster, isolation at the table entry.
+   * - eg_plateau_ring
+     - both
+     -
+     - A plateau round the whole ring gives one cluster, at φ 71.
+   * - eg_had_max
+     - both
+     -
+     - Seed hadronic code at EG_HAD_MAX kept and one above vetoed, then EG_HAD_MAX 7.
+   * - eg_thresholds
+     - both
+     -
+     - Seed, cluster and isolation thresholds at their limit and one LSB off.
+   * - eg_et_bins
+     - both
+     -
+     - Cluster ET on both sides of each ET bin edge of the isolation table.
+   * - eg_eta_edges
+     - both
+     -
+     - Clusters in the first and last rows, the 7 × 7 reaching into the padding.
+   * - eg_saturated_masked
+     - both
+     -
+     - A saturated seed beside a masked saturated tower, and a masked one alone.
+   * - eg_bank_switch
+     - both
+     -
+     - Adjacent events under banks with other thresholds and isolation tables.
+   * - sum_saturated
+     - both
+     -
+     - Every tower saturated, the sums stopping at 0xFFFF with their overflow bits.
+   * - sum_overflow
+     - both
+     -
+     - Towers at 510, whose ET overflow sets CRC-word bit 32 and not header bit 61.
+   * - sum_met_overflow
+     - both
+     -
+     - Half the ring at 510 in every row, missing ET beyond 0xFFFF.
+   * - sum_overflow_crc_flag
+     - both
+     -
+     - ET overflow in every event across a bank switch, the CRC-word bit on each frame.
+   * - sum_ranges
+     - both
+     -
+     - One tower a ring, summed over full, single, empty and partial ring ranges.
+   * - sum_ht_threshold
+     - both
+     -
+     - Jets of ET 40 and 39 under HT thresholds of 40 and 39.
+   * - sum_bank_switch
+     - both
+     -
+     - Adjacent events under banks whose ring ranges differ.
+   * - sum_accuracy
+     - both
+     -
+     - Directed and random events under four banks, dumped for ``make accuracy``.
 
 Acceptance figures
 ------------------
@@ -80,19 +880,49 @@ Acceptance figures
 Random start
 ------------
 
-Every test of the top-level and unit benches also runs from a random start
-(the ``_random_start`` lines of each ``tests`` file, with the test's own
-seed). The device under test and everything below it, RAM models included,
-starts from random two-state values, while the bench stays in four states.
-The model bench has no design and no such run.
+Every test also runs from a random start, on the ``_random_start`` line
+of its ``tests`` file, with the test's own seed (the few without one are
+named under Tests). The device under test and everything below it, RAM
+models included, starts from random two-state values, while the bench stays
+in four states.
 
-``make test`` runs the random-start lines marked ``sample``, two or three a
-unit bench and nine of the top-level bench: the reset tests
-(reset_midtraffic, reset_noclk, reset_midway, jtag_core_reset,
-jtag_stopped_reset, jtag_tck_reset, spy_reset, sync_reset), smoke,
-startup_solo, reconfig, and
-one or two random-traffic tests of each unit. ``make test-random`` runs every
-random-start line.
+``make test`` runs the random-start lines marked ``sample``, listed below,
+and ``make test-random`` runs every random-start line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Random-start tests
+     - Marked ``sample``
+   * - cfg
+     - 13 (26 runs)
+     - registers, commit_refusals, reset_midway
+   * - common_tb
+     - 5 (9 runs)
+     - crc32_random, ram_random, sync_reset
+   * - jet
+     - 8 (16 runs)
+     - jet_directed, jet_mixed
+   * - lnk
+     - 20 (40 runs)
+     - errors_random, startup_solo, reset_midtraffic
+   * - model
+     - none
+     - none
+   * - spy
+     - 1 (2 runs)
+     - none
+   * - srt
+     - 8 (15 runs)
+     - srt_jet_random, srt_eg_random, srt_row_random
+   * - sum
+     - 6 (12 runs)
+     - sum_overflow, sum_banks_gap14
+   * - top
+     - 74 (148 runs)
+     - smoke, startup_solo, reconfig, reset_midtraffic, reset_noclk,
+       jtag_core_reset, jtag_stopped_reset, jtag_tck_reset, spy_reset
 
 Every reset pin (``rst_ni``, ``jtag_trst_ni`` and the reset of each unit
 bench) starts high and falls 1 ns after time zero, before the first clock
@@ -327,9 +1157,11 @@ counts them as well.
 
 .. list-table::
    :header-rows: 1
+   :widths: 16 32 32 20
 
    * - Covergroup
      - What its bins cover
+     - Points
      - Where it is sampled
    * - ``cg_corner``
      - the corner cases of the requirements: an equal-energy plateau at
@@ -338,10 +1170,17 @@ counts them as well.
        event already tagged and refused TOO_LATE, a link cut mid-frame in an
        event tagged while a commit was checking or armed, a resync while a
        commit is checking and while one is armed
+     - ``corner.plateau_wrap``, ``corner.saturated_beside_masked``,
+       ``corner.commit_in_flight``, ``corner.link_drop_in_commit``,
+       ``corner.resync_commit_checking``,
+       ``corner.resync_commit_armed``
      - ``tb_top_cover.svh``: sink frames, host monitor, timing inputs
    * - ``cg_commit_status``
      - each outcome read from COMMIT_STATUS: CHECKING, ARMED, SWITCHED,
        WRITE_PENDING, BUSY, TOO_LATE, CRC_MISMATCH
+     - ``outcome.checking``, ``outcome.armed``, ``outcome.switched``,
+       ``outcome.write_pending``, ``outcome.busy``,
+       ``outcome.too_late``, ``outcome.crc_mismatch``
      - ``amu_cover_cfg.sv``: R channel of the amu_cfg host port
    * - ``cg_host_slverr``
      - every SLVERR of the host port: reads outside the map, of a banked
@@ -349,58 +1188,92 @@ counts them as well.
        a write with a byte strobe clear, to a read-only register, to a
        read-only debug register, to the active view, and a shadow or
        BANK_CRC write while the shadow is locked
+     - ``refusal.read_unmapped``, ``refusal.read_banked_gap``,
+       ``refusal.read_debug_unmapped``, ``refusal.write_unmapped``,
+       ``refusal.write_banked_gap``,
+       ``refusal.write_debug_unmapped``, ``refusal.write_strobe``,
+       ``refusal.write_read_only``,
+       ``refusal.write_debug_read_only``,
+       ``refusal.write_active_view``,
+       ``refusal.write_shadow_locked``,
+       ``refusal.write_bank_crc_locked``
      - ``amu_cover_cfg.sv``: B and R channels of the amu_cfg host port
    * - ``cg_bank_switch``
      - consecutive frames on different banks, and a switch between the first
        and second events after a restart
+     - ``switch_at.adjacent``, ``switch_at.second_event``
      - sink frames
    * - ``cg_link_return``
      - a link unmasked after 16 masked frames, from its lock and after an
        error
+     - ``returned.after_lock``, ``returned.after_error``
      - sink frames (header word 1)
    * - ``cg_pileup``
      - jets listed in pile-up mode 0 and in mode 1
+     - ``mode_used.none``, ``mode_used.strips``
      - sink frames and the event's bank
    * - ``cg_eg``
      - an isolated and a non-isolated cluster listed, and a seed above the
        cluster threshold vetoed by its hadronic code
+     - ``cluster.isolated``, ``cluster.not_isolated``,
+       ``cluster.vetoed``
      - sink frames; the veto by the reference model's seed rule over the
        event's towers, searched until its first hit
    * - ``cg_sum_overflow``
      - the overflow bit (bit 24) of the ET, HT, missing ET and missing HT
        words
+     - ``overflow.et``, ``overflow.ht``, ``overflow.missing_et``,
+       ``overflow.missing_ht``
      - sink frames
    * - ``cg_xtrig_route``
      - each input lane acting on each output lane (64 bins)
+     - ``route.lane[I]_x_target[J]`` for I and J from 0 to 7
      - top/xtrig_lanes, at each target it checks
    * - ``cg_xtrig_port``
      - a trigger sent and a trigger received in wire-OR and in
        point-to-point mode
+     - ``port_use.wire_or_x_send``, ``port_use.wire_or_x_receive``,
+       ``port_use.point_to_point_x_send``,
+       ``port_use.point_to_point_x_receive``
      - the cross-trigger tests, from the remote's counts
    * - ``cg_spy_freeze``
      - each spy frozen by its lane and by SPY_CTRL, and each armed again
        after it was frozen
+     - ``spy_stop.input_by_lane``, ``spy_stop.input_by_spy_ctrl``,
+       ``spy_stop.frame_by_lane``, ``spy_stop.frame_by_spy_ctrl``,
+       ``spy_stop.input_rearm``, ``spy_stop.frame_rearm``
      - status reads of the host and the bridge
    * - ``cg_tap``
      - IDCODE, DBG_ACCESS, DBG_STATUS, BYPASS and an unassigned code shifted
        into the IR
+     - ``selected.idcode``, ``selected.dbg_access``,
+       ``selected.dbg_status``, ``selected.bypass``,
+       ``selected.other``
      - the debugger's IR scans
    * - ``cg_bridge_meet``
      - a host handshake, a core reset, a TCK reset and debug disable rising
        while a bridge access is in progress
+     - ``meeting.host_access``, ``meeting.core_reset``,
+       ``meeting.tck_reset``, ``meeting.debug_disable``
      - every cycle, from the debugger's open access
    * - ``cg_spy_slverr``
      - every SLVERR beat of the spy port: a spy not frozen, an entry that
        held no event, a beat after a re-arm in a burst, the gaps after a
        row, beyond the rows, after the record and after the frame words,
        above the frame spy, and a write burst
+     - ``beat.not_frozen``, ``beat.empty_entry``,
+       ``beat.after_rearm``, ``beat.row_gap``, ``beat.beyond_rows``,
+       ``beat.record_gap``, ``beat.frame_gap``, ``beat.outside_map``,
+       ``beat.write_burst``
      - the spy port's R and B channels, with the spy state from the latest
        status read
 
 ``dv/coverage/cover_points.txt`` lists every bin, one a line: its name as the
 ``h`` field of Verilator's coverage data (covergroup, coverpoint or cross,
 and bin, joined by dots, such as ``cg_tap.selected.idcode``), then a short
-description. Blank lines and lines starting with ``#`` are skipped.
+description. Blank lines and lines starting with ``#`` are skipped. The
+list holds 130 points, and the Points column of the table above gives each
+of them once, its name following the covergroup and a dot.
 ``dv/scripts/cover_points.py MERGED_DAT LIST`` reads a coverage file written
 by a Verilator model or merged by ``verilator_coverage``, takes its user and
 covergroup points, and prints a line per listed point with its count. It
