@@ -37,7 +37,7 @@ First review
      - top/sum_accuracy with ``make accuracy``, sum/sum_cordic, model/model
    * - Latency counted from the latest allowed arrival left no margin when links lead by 16 cycles.
      - serious
-     - Budget of 48 cycles from the fixed point, 39 used in the large build.
+     - Budget of 48 cycles from the fixed point, 47 used in both builds.
      - top/latency
    * - A commit check ending in the cycle of event E's tag armed the commit while E took the old bank.
      - serious
