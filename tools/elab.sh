@@ -1,10 +1,10 @@
 #!/usr/bin/env bash
-# Synthesis lint (gatesyn lint) of both builds, macro models trusted.
+# Synthesis lint (gatesyn lint) of the three builds, macro models trusted.
 # Usage: tools/elab.sh "SHAPES"   (from the repository root)
 set -euo pipefail
 
 shapes=${1:-}
-builds=(large small)
+builds=(large small layout)
 failures=0
 out=build/elab
 mkdir -p $out

@@ -9,6 +9,7 @@ params=${3:-}
 platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
 lib_dir=$platform/lib/NLDM
 out=build/synth/$unit/$build
+[ -f "rtl/amu_$build.f" ] || { echo "synth-unit: no file list rtl/amu_$build.f" >&2; exit 1; }
 mkdir -p "$out"
 
 cell_libs=(
@@ -37,8 +38,9 @@ gatesyn tools/synth_unit.tcl "$unit" "rtl/amu_$build.f" syn/amu_unit.sdc "$out" 
 for report in summary.txt results.txt worst_path.txt cells.txt netlist.v; do
   [ -s "$out/$report" ] || { echo "synth-unit: $out/$report missing" >&2; exit 1; }
 done
-# FLOW-040 times with an estimate of the layout, report_results with ideal clocks
-estimate=$(grep -m1 'FLOW-040' "$out/gatesyn.log" || true)
+# FLOW-040 times with an estimate of the layout, report_results with ideal clocks.
+# Other notes (FLOW-045) name FLOW-040 in their text, so match the tag alone.
+estimate=$(grep -m1 '\[FLOW-040\]' "$out/gatesyn.log" || true)
 if [ -z "$estimate" ]; then
   echo "synth-unit: no FLOW-040 note in $out/gatesyn.log" >&2
   exit 1
