@@ -1,4 +1,4 @@
-// Link input unit that deskews and checks the 36 links and sends the rows of each event.
+// Link input unit that deskews and checks the input links and sends the rows of each event.
 module amu_lnk (
     clk_i,
     rst_ni,
@@ -230,7 +230,7 @@ module amu_lnk (
 
   // SEQUENCERS
   // The frame strobes are decoded from the next frame position and
-  // registered, because each one fans out to all 36 links. The frame
+  // registered, because each one fans out to every link. The frame
   // position drives the checks and the rows of an event. After a cut the
   // rows and the error record of the cut event follow the tail position,
   // and the frame position is free for the next window.

@@ -117,7 +117,7 @@ module amu_lnk_count (
   end
 
   // The vote plus one gets a cycle of its own, because vote_q also feeds
-  // the 72 word compares.
+  // the two word compares of every link.
   reg [EVT_NUM_W-1:0] vote_next_q;
 
   always @(posedge clk_i) begin

@@ -29,7 +29,6 @@ module amu_lnk_regs (
   localparam integer COUNTER_W = 16;
   localparam integer COUNTERS = 3;
   localparam integer LINK_COUNTERS_W = COUNTERS * COUNTER_W;
-  localparam integer HI_LINKS = NUM_LINKS - 32;
 
   // Local word addresses, (host address - 0x400) / 4
   localparam [3:0] PAGE_PLAIN = 4'h0;
@@ -105,6 +104,7 @@ module amu_lnk_regs (
 
   wire [LINK_SLOTS-1:0] locked_all = {{PAD_LINKS{1'b0}}, locked_i};
   wire [LINK_SLOTS-1:0] masked_all = {{PAD_LINKS{1'b0}}, masked_i};
+  wire [LINK_SLOTS-1:0] last_masked_all = {{PAD_LINKS{1'b0}}, last_masked_i};
   wire [LINK_SLOTS*GOOD_W-1:0] good_all = {{(PAD_LINKS * GOOD_W) {1'b0}}, good_i};
   wire [LINK_SLOTS*POS_W-1:0] skew_all = {{(PAD_LINKS * POS_W) {1'b0}}, skew_i};
   wire [LINK_SLOTS*LINK_COUNTERS_W-1:0] counters_all = {
@@ -133,10 +133,10 @@ module amu_lnk_regs (
       PAGE_PLAIN: begin
         case (offset)
           REG_WINDOW: read_data[WINDOW_W-1:0] = window_o;
-          REG_LOCKED_LO: read_data = locked_i[31:0];
-          REG_LOCKED_HI: read_data[HI_LINKS-1:0] = locked_i[NUM_LINKS-1:32];
-          REG_MASKED_LO: read_data = last_masked_i[31:0];
-          REG_MASKED_HI: read_data[HI_LINKS-1:0] = last_masked_i[NUM_LINKS-1:32];
+          REG_LOCKED_LO: read_data = locked_all[0+:CFGBUS_DATA_W];
+          REG_LOCKED_HI: read_data = locked_all[CFGBUS_DATA_W+:CFGBUS_DATA_W];
+          REG_MASKED_LO: read_data = last_masked_all[0+:CFGBUS_DATA_W];
+          REG_MASKED_HI: read_data = last_masked_all[CFGBUS_DATA_W+:CFGBUS_DATA_W];
           REG_COUNT_STATUS: read_data[0] = loaded_i;
           REG_LAST_EVENT: read_data = last_event_i;
           default: read_data = {CFGBUS_DATA_W{1'b0}};
