@@ -239,12 +239,11 @@ module amu_ofm (
         next_word[link*OFM_W+:OFM_W] = header0_word;
       end
       if (frame_word_q[0]) begin
-        next_word[link*OFM_W+:OFM_W] = {
-          {(OFM_W - HDR1_CUT_BIT - 1) {1'b0}},
-          frame_cut_q,
-          frame_errored_q[link*LINKS_PER_OFM+:LINKS_PER_OFM],
-          frame_masked_q
-        };
+        next_word[link*OFM_W+:OFM_W] = {OFM_W{1'b0}};
+        next_word[link*OFM_W+HDR1_MASKED_LSB+:NUM_LINKS] = frame_masked_q;
+        next_word[link*OFM_W+HDR1_ERRORED_LSB+:LINKS_PER_OFM] =
+            frame_errored_q[link*LINKS_PER_OFM+:LINKS_PER_OFM];
+        next_word[link*OFM_W+HDR1_CUT_BIT] = frame_cut_q;
       end
       for (word = 0; word < OFM_PAYLOAD_WORDS; word = word + 1) begin
         if (frame_word_q[1+word]) begin
