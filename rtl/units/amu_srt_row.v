@@ -112,11 +112,10 @@ module amu_srt_row #(
   genvar entry;
   generate
     for (entry = 0; entry < LIST_N; entry = entry + 1) begin : g_place
-      reg [CAND_W-1:0] placed;
-      integer source;
-
       if (entry < SLOTS) begin : g_filled
         localparam [RANK_W-1:0] ENTRY_RANK = entry;
+        reg [CAND_W-1:0] placed;
+        integer source;
 
         always @* begin
           placed = {CAND_W{1'b0}};
@@ -125,11 +124,11 @@ module amu_srt_row #(
                 & cand_rank_q[source*CAND_W+:CAND_W]);
           end
         end
-      end else begin : g_empty
-        always @* placed = {CAND_W{1'b0}};
-      end
 
-      assign row_list_o[entry*CAND_W+:CAND_W] = placed;
+        assign row_list_o[entry*CAND_W+:CAND_W] = placed;
+      end else begin : g_empty
+        assign row_list_o[entry*CAND_W+:CAND_W] = {CAND_W{1'b0}};
+      end
     end
   endgenerate
 
