@@ -150,7 +150,10 @@ module amu_cal (
   reg req_mapped_q;
   reg [RAM_ADDR_W-1:0] req_addr_q;
   reg [FIELD_W-1:0] req_field_q;
+  // Below 32 columns no field is 32 bits wide, so the top bit goes unread
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [CFGBUS_DATA_W-1:0] req_wdata_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire bus_accept = cfgbus_valid_i & cfgbus_ready_o;
   wire write_busy = write_merge_q | write_retry_q;
   wire req_bank_free = ~pipe_ram_en[req_bank_q];
