@@ -1,4 +1,4 @@
-// e/gamma seed rule with a reach of one for the 72 centres of a row.
+// e/gamma seed rule with a reach of one for every centre of a row.
 module amu_eg_seed (
     clk_i,
     above_et_i,

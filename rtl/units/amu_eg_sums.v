@@ -1,4 +1,4 @@
-// Cluster sums, isolation energies and saturation for the 72 centres of a row.
+// Cluster sums, isolation energies and saturation for every centre of a row.
 module amu_eg_sums (
     clk_i,
     rows_i,

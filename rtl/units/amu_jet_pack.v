@@ -1,4 +1,4 @@
-// Compacts the seeds of one row to 18 slots and finishes their sums
+// Compacts the seeds of one row to a slot per four columns and finishes their sums
 
 module amu_jet_pack (
     clk_i,

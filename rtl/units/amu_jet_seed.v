@@ -1,4 +1,4 @@
-// Jet seed rule for the 72 window centres of one row
+// Jet seed rule for every window centre of one row
 
 module amu_jet_seed (
     clk_i,

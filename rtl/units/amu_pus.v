@@ -1,4 +1,4 @@
-// Pile-up subtraction and jet calibration, one row of 18 jet slots per cycle
+// Pile-up subtraction and jet calibration, one row of jet slots per cycle
 
 module amu_pus (
     clk_i,
