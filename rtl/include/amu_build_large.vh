@@ -1,4 +1,6 @@
 // Large build figures
+localparam integer NUM_PHI = 72;
+localparam integer NUM_LINKS = 36;
 localparam integer NUM_ROWS = 56;
 localparam integer SLOT_CYCLES = 90;
 localparam integer SLOT_CROSSINGS = 9;

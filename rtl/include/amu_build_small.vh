@@ -1,4 +1,6 @@
 // Small build figures
+localparam integer NUM_PHI = 72;
+localparam integer NUM_LINKS = 36;
 localparam integer NUM_ROWS = 24;
 localparam integer SLOT_CYCLES = 40;
 localparam integer SLOT_CROSSINGS = 4;

@@ -8,13 +8,13 @@
 `include "amu_build_small.vh"
 `elsif AMU_BUILD_LARGE
 `include "amu_build_large.vh"
+`elsif AMU_BUILD_LAYOUT
+`include "amu_build_layout.vh"
 `else
-`error "define AMU_BUILD_LARGE or AMU_BUILD_SMALL"
+`error "define AMU_BUILD_LARGE, AMU_BUILD_SMALL or AMU_BUILD_LAYOUT"
 `endif
 
 // GRID AND TIMING
-localparam integer NUM_PHI = 72;
-localparam integer NUM_LINKS = 36;
 localparam integer ETA_W = 6;
 localparam integer PHI_W = 7;
 localparam integer ORBIT_CROSSINGS = 3564;
@@ -69,7 +69,7 @@ localparam integer CAL_SLOPE_W = 12;
 localparam integer CAL_SLOPE_FRAC = 8;
 localparam integer CAL_OFS_LSB = 21;
 localparam integer CAL_OFS_W = 10;
-localparam integer CAL_MASK_WORDS = 3;
+localparam integer CAL_MASK_WORDS = (NUM_PHI + 31) / 32;
 
 // WINDOW
 localparam integer WIN_HALF = 4;
@@ -83,7 +83,7 @@ localparam integer WIN_OUTER_W = WIN_OUTER_ROWS * ROW_ET_W;
 // JETS AND PILE-UP
 localparam integer JET_SUM_W = 25;  // 81 towers, 17 integer and 8 fraction bits
 localparam integer STRIP_SUM_W = 23;  // 27 towers
-localparam integer JET_SLOTS = 18;
+localparam integer JET_SLOTS = NUM_PHI / 4;  // one per group of four columns
 localparam integer JET_SEED_THR_W = 10;
 localparam integer PUS_MODE_NONE = 0;
 localparam integer PUS_MODE_STRIPS = 1;
@@ -99,7 +99,7 @@ localparam integer JCAL_OFS_LSB = 0;  // in the second word
 localparam integer JCAL_OFS_W = 16;
 
 // E/GAMMA
-localparam integer EG_SLOTS = 36;  // one per pair of columns
+localparam integer EG_SLOTS = NUM_PHI / 2;  // one per pair of columns
 localparam integer EG_ET_BINS = 16;
 localparam integer EG_RINGS_PER_BIN = 4;
 localparam integer EG_SEED_THR_W = 10;
