@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# Lint of both builds with Verilator and slang, and a Verilator read of every testbench.
+# Lint of the three builds with Verilator and slang, and a Verilator read of every testbench.
 # Usage: scripts/lint.sh "SHAPES" [BENCH...]   (from the repository root)
 set -euo pipefail
 
 shapes=${1:-}
 shift || true
 benches=("$@")
-builds=(large small)
+builds=(large small layout)
 failures=0
 
 # Source files of a list, without options and comments
@@ -64,7 +64,11 @@ for build in "${builds[@]}"; do
 
   # TESTBENCHES
   # Verilator runs the benches later for coverage, so it must accept them now.
-  # Style and width warnings of testbench code are not a failure here.
+  # Style and width warnings of testbench code are not a failure here. The
+  # layout build is never simulated, so no bench is read for it.
+  if [ "$build" = layout ]; then
+    continue
+  fi
   if [ ${#benches[@]} -gt 0 ]; then
     bench_tests=()
     for bench in "${benches[@]}"; do
