@@ -1131,3 +1131,156 @@ them at the cycle its CRC word would have left, so that the drain count in
 amu_cfg falls at a fixed time. The frame on the links completes with the
 event's own results, because the sorter and the sums of that event were
 never cleared.
+
+Layout build
+------------
+
+A layout run takes at most 40,000 cells, and several units of the shipped
+builds are far larger. We therefore lay them out from a third build,
+``layout`` (``rtl/amu_layout.f``, define ``AMU_BUILD_LAYOUT``), with fewer
+columns, links and rows. Its RTL is the shipped RTL. Only the figures of
+``rtl/include/amu_build_layout.vh`` differ, and every unit takes its widths,
+slot counts, table depths and generated tables from them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Large
+     - Small
+     - Layout
+   * - ``NUM_PHI`` (columns)
+     - 72
+     - 72
+     - 8
+   * - ``NUM_LINKS``
+     - 36
+     - 36
+     - 4
+   * - ``NUM_ROWS``
+     - 56
+     - 24
+     - 20
+   * - ``SLOT_CYCLES``, ``SLOT_CROSSINGS``
+     - 90, 9
+     - 40, 4
+     - 40, 4
+   * - ``TOP_N``, ``OFM_PAYLOAD_WORDS``
+     - 12, 4
+     - 6, 2
+     - 6, 2
+   * - ``EG_ETA_BINS``
+     - 14
+     - 6
+     - 5
+   * - ``JET_SLOTS``, ``EG_SLOTS``
+     - 18, 36
+     - 18, 36
+     - 2, 4
+   * - ``CAL_MASK_WORDS``, ``LINKS_PER_OFM``
+     - 3, 9
+     - 3, 9
+     - 1, 1
+
+The windows (9 × 9 jet sums with their strips, 3 × 3 clusters, 7 × 7
+isolation), the pile-up strips, the sorter's list length, the slot, the spy
+depth of 32 events and the unit delays are those of the small build. The
+column count must be a multiple of eight, because the sums read eight
+columns a step, the seed rules search groups of eight, and the jet slots
+are summed in two halves. Twenty rows keep the calibration rings above the
+4,096 bits up to which the RAM wrapper uses registers, so they sit in a
+macro as in the shipped builds.
+
+Register addresses and frame fields keep their places. Per-link registers
+and the masked and errored fields of header word 1 hold fewer links, and
+the bits above them read as zero.
+
+The build exists only for layout runs and for the equivalence of their
+netlists with this RTL. It is not simulated, and its results would not be
+those of a calorimeter: with eight columns the φ reach of the jet window
+(nine columns, fifteen with the strips) wraps onto itself, so the jet sums
+count some towers twice, and the sums read their columns in one step
+instead of nine, so the missing-ET vector is formed earlier than in the
+shipped builds. ``make lint`` and ``make elab`` check its RTL, and no bench
+is read for it.
+
+Unit synthesis, ``make synth-unit UNIT=<unit> BUILD=small`` and
+``BUILD=layout`` (ideal clocks, no uncertainty, port delays of 500 ps):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells, small
+     - Cells, layout
+     - Registers, layout
+     - Worst setup slack, layout
+   * - amu_dbg_access
+     - 1,179
+     - 1,179
+     - 318
+     - +1,440 ps
+   * - amu_cfg
+     - 7,557
+     - 7,355
+     - 1,781
+     - +250 ps
+   * - amu_lnk
+     - 142,836
+     - 17,034
+     - 4,156
+     - +434 ps
+   * - amu_cal
+     - 53,868
+     - 8,916
+     - 1,777
+     - +811 ps
+   * - amu_lbf
+     - 49,345
+     - 5,629
+     - 2,720
+     - +1,822 ps
+   * - amu_jet
+     - 149,792
+     - 16,589
+     - 3,590
+     - +278 ps
+   * - amu_pus
+     - 42,811
+     - 9,921
+     - 2,242
+     - +293 ps
+   * - amu_eg
+     - 89,392
+     - 20,697
+     - 5,164
+     - +612 ps
+   * - amu_srt, e/γ (``SLOTS`` = EG_SLOTS, ``LIST_N`` = TOP_N)
+     - 35,917
+     - 5,149
+     - 1,395
+     - +1,010 ps
+   * - amu_srt, jets (``SLOTS`` = JET_SLOTS, ``LIST_N`` = TOP_N)
+     - 14,717
+     - 4,427
+     - 1,192
+     - +1,324 ps
+   * - amu_sum
+     - 85,984
+     - 24,690
+     - 5,464
+     - −125 ps
+   * - amu_ofm
+     - 5,450
+     - 4,415
+     - 764
+     - +275 ps
+   * - amu_dbg
+     - 17,082
+     - 17,417
+     - 4,785
+     - +691 ps
+
+Cell counts include the RAM macros. amu_sum keeps most of its size, because
+its CORDIC and its eight-column product group do not depend on the build
+figures, and it misses the clock here as in the shipped builds.

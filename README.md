@@ -28,6 +28,8 @@ its event ran under.
 - Two builds from one source: large (56 rows, 90-cycle slot, top-12 lists)
   and small (24 rows, 40-cycle slot, top-6 lists), chosen by the file list
   (`rtl/amu_large.f`, `rtl/amu_small.f`).
+- A layout build (8 columns, 4 links, 20 rows, `rtl/amu_layout.f`) for
+  unit layout and equivalence runs only, never simulated.
 - Per-link CRC-32 check, deskew of up to 16 cycles, lock and alignment to the
   slot, masking at event boundaries and recovery after 16 good frames.
 - The event number is the chip's own count, loaded by majority vote of the
