@@ -1283,4 +1283,7 @@ Unit synthesis, ``make synth-unit UNIT=<unit> BUILD=small`` and
 
 Cell counts include the RAM macros. amu_sum keeps most of its size, because
 its CORDIC and its eight-column product group do not depend on the build
-figures, and it misses the clock here as in the shipped builds.
+figures, and it misses the clock here as in the shipped builds. The whole
+layout build, ``make synth BUILD=layout``, has 141,491 cells (34,408
+registers), with a worst setup slack of −101 ps on the core clock, in
+amu_sum, and +2,293 ps on TCK.
