@@ -122,7 +122,7 @@ synth:
 	$(SYNTH_TOP_RUNNER) $(BUILD)
 
 synth-unit:
-	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [BUILD=large|small] [PARAMS='NAME=VALUE ...']"; exit 2; }
+	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [BUILD=large|small|layout] [PARAMS='NAME=VALUE ...']"; exit 2; }
 	$(SYNTH_RUNNER) $(UNIT) $(BUILD) "$(PARAMS)"
 
 # The netlist of amu_top in the simulator from X: the smoke test and the
