@@ -787,8 +787,9 @@ address. Only whole aligned words are accessed.
 
 Address bits 1:0 are ignored. A write to a register held in amu_cfg that is
 accepted in cycle a is visible in reads and on the unit ports from cycle
-a + 3, and its response follows then. The conditions that refuse a commit are taken as they stood in the
-cycle of acceptance.
+a + 3, and its response follows then. The lock of the shadow and the
+conditions that refuse a commit are taken as they stood at the start of the
+cycle of acceptance (Drain and lock).
 
 The map has a plain space and two views of the banked space.
 
@@ -1138,9 +1139,11 @@ count cannot switch a bank early.
 
 The field holds the most recent change, so a BUSY refusal of a second commit
 shows BUSY while the first stays armed (STATUS bits 5:4), and shows SWITCHED
-once the first switches. When a decision or switch of the running commit
-falls in the same cycle as a BUSY refusal, the field shows the running
-commit's outcome, and both counters count.
+once the first switches. A COMMIT write accepted in cycle a and refused at
+once shows its code in the field and its counter from cycle a + 3, as any
+write to amu_cfg. A decision or switch of the running commit in cycle d
+shows from cycle d + 1. When both show from the same cycle (d = a + 2), the
+field shows the running commit's outcome, and both counters count.
 
 Drain and lock
 ~~~~~~~~~~~~~~
@@ -1152,6 +1155,31 @@ sent. The shadow is locked while a commit checks or is armed and while the
 shadow's count is not zero. STATUS bit 3 is set when the shadow is
 writable. Host reads of the shadow and the active view are allowed at all
 times.
+
+A write accepted in cycle a finds the lock as it stood at the start of
+cycle a, and a COMMIT write finds BUSY the same way. A retire, a check end
+or a switch in cycle a therefore acts on writes from cycle a + 1. TOO_LATE
+is the one condition that also counts a change of cycle a, an event tagged
+in it (Commit). Where a write meets the change that unlocks the shadow, the
+outcome is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write accepted in the cycle of
+     - Shadow view or BANK_CRC
+     - COMMIT
+   * - the CRC word of the last frame in flight on the shadow, sent or dropped
+     - SLVERR
+     - BUSY
+   * - the end of a check that refuses the commit
+     - SLVERR
+     - BUSY
+   * - the tag of the event that switches the bank, with nothing in flight on the old bank
+     - SLVERR
+     - BUSY
+
+The same write accepted one cycle later finds the shadow writable.
 
 Resync
 ------

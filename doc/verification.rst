@@ -31,7 +31,7 @@ Benches
    * - cfg
      - amu_cfg
      - register and commit reference with fake units
-     - every register and SLVERR case, read barrier, each refusal, tie sweep, drain, resync, timing and orbit checks
+     - every register and SLVERR case, read barrier, each refusal, tie sweep, drain, writes and commits that meet a retire, check end or switch, resync, timing and orbit checks
    * - jet
      - amu_jet
      - brute-force 80-neighbour seed finder, sums and strips

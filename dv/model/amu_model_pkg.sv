@@ -691,6 +691,9 @@ package amu_model_pkg;
     bit entered_valid;
     bit [31:0] last_entered;
     int inflight[2];
+    bit locked_at_start;           // lock and BUSY of a write accepted in this cycle
+    int refusal_due[longint];      // commit refusals by the cycle they are entered
+    int last_refusal;              // refusal of the latest COMMIT write, or OUTCOME_NONE
     bit [31:0] counter[NUM_COUNTERS];
 
     // Events between slot start and last frame word
@@ -742,6 +745,9 @@ package amu_model_pkg;
       entered_valid = 0;
       inflight[0] = 0;
       inflight[1] = 0;
+      locked_at_start = 0;
+      refusal_due.delete();
+      last_refusal = OUTCOME_NONE;
       foreach (counter[i]) counter[i] = 0;
       dbg.reset();
       pending.delete();
@@ -850,6 +856,14 @@ package amu_model_pkg;
     function void tick(longint cycle);
       amu_event ev;
       amu_event keep[$];
+
+      // A retire, check end or switch of this cycle acts on writes from the
+      // next cycle, and a refusal due now gives way to this cycle's decision.
+      locked_at_start = shadow_locked();
+      if (refusal_due.exists(cycle)) begin
+        refuse(refusal_due[cycle]);
+        refusal_due.delete(cycle);
+      end
 
       // slot start; while not running the links are still checked
       if (anchored && cycle >= anchor && (cycle - anchor) % SLOT_CYCLES == 0) begin
@@ -1151,7 +1165,7 @@ package amu_model_pkg;
       if (address >= 'h1000 && address < 'h2000) return dbg.host_write(address, data);
       if (address >= 'h8000 && address < 'hC000) begin
         if (!bank_word_info(address - 'h8000, implemented)) return RESP_SLVERR;
-        if (shadow_locked()) return RESP_SLVERR;
+        if (locked_at_start) return RESP_SLVERR;
         bank[!active].set(address - 'h8000, data);
         return RESP_OKAY;
       end
@@ -1162,7 +1176,7 @@ package amu_model_pkg;
           return RESP_OKAY;
         end
         'h014: begin
-          if (shadow_locked()) return RESP_SLVERR;
+          if (locked_at_start) return RESP_SLVERR;
           bank_crc = data;
           return RESP_OKAY;
         end
@@ -1177,13 +1191,13 @@ package amu_model_pkg;
       endcase
     endfunction
 
+    // A refusal shows from cycle + 3, as any write to amu_cfg
     function void commit(longint cycle, bit [31:0] number);
-      if (commit_state != COMMIT_IDLE || inflight[!active] != 0) begin
-        refuse(OUTCOME_BUSY);
-        return;
-      end
-      if (entered_valid && serial_ge(last_entered, number)) begin
-        refuse(OUTCOME_TOO_LATE);
+      last_refusal = OUTCOME_NONE;
+      if (locked_at_start) last_refusal = OUTCOME_BUSY;
+      else if (entered_valid && serial_ge(last_entered, number)) last_refusal = OUTCOME_TOO_LATE;
+      if (last_refusal != OUTCOME_NONE) begin
+        refusal_due[cycle+2] = last_refusal;
         return;
       end
       commit_state = COMMIT_CHECKING;

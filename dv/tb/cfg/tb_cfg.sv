@@ -367,6 +367,7 @@ module tb_cfg;
   int strobes_since;
   bit orbit_first;
   tagged_t tag_expect[longint];
+  int refusal_at[longint];
   int snapshot_requests = 0;
   int snapshot_pulses = 0;
   longint snapshot_due[$];
@@ -500,6 +501,10 @@ module tb_cfg;
     return state != S_IDLE || inflight[!active] != 0;
   endfunction
 
+  // The lock and BUSY of a write are those of the cycle's start. A retire,
+  // check end or switch in the cycle of acceptance acts from the next cycle.
+  bit locked_at_start;
+
   function automatic bit [31:0] status_value();
     bit [31:0] value = 0;
     value[0] = sweep_done;
@@ -560,6 +565,13 @@ module tb_cfg;
     endcase
   endfunction
 
+  // A refusal at acceptance shows from cycle a + 3 like any other write, so
+  // it is entered at the end of cycle a + 2, ahead of that cycle's decision.
+  function automatic void refuse_later(int code, longint at);
+    commit_reg_known = 1'b0;
+    refusal_at[at+2] = code;
+  endfunction
+
   function automatic bit [1:0] reference_write(int unsigned address, bit [31:0] data, bit [3:0] strb,
                                                longint at);
     decode_t d = decode(address);
@@ -570,28 +582,28 @@ module tb_cfg;
         unit_writes_accepted++;
       end
       K_SCALAR: begin
-        if (shadow_locked()) return SLVERR;
+        if (locked_at_start) return SLVERR;
         scalar[!active][d.index] = data & d.implemented;
         last_scalar_write = at;
       end
       K_TABLE: begin
-        if (shadow_locked()) return SLVERR;
+        if (locked_at_start) return SLVERR;
         ref_mem[d.unit][!active][d.unit_address] = data & d.implemented;
         pending_banked++;
         unit_writes_accepted++;
       end
       default: begin
         if (address == cfg_tb_offset("BANK_CRC")) begin
-          if (shadow_locked()) return SLVERR;
+          if (locked_at_start) return SLVERR;
           bank_crc = data;
         end else if (address == cfg_tb_offset("SNAPSHOT")) begin
           if (data[0]) take_snapshot(at);
         end else begin
           commit_reg = data;
           commit_reg_known = 1'b1;
-          if (pending_banked > 0) refuse(O_WRITE_PENDING);
-          else if (state != S_IDLE || inflight[!active] != 0) refuse(O_BUSY);
-          else if (entered_valid && serial_ge(entered_num, data)) refuse(O_TOO_LATE);
+          if (pending_banked > 0) refuse_later(O_WRITE_PENDING, at);
+          else if (locked_at_start) refuse_later(O_BUSY, at);
+          else if (entered_valid && serial_ge(entered_num, data)) refuse_later(O_TOO_LATE, at);
           else begin
             state = S_CHECKING;
             outcome = O_CHECKING;
@@ -660,6 +672,7 @@ module tb_cfg;
     orbit_first = 1'b1;
     strobes_since = 0;
     tag_expect.delete();
+    refusal_at.delete();
     b_expect.delete();
     ar_addr_q.delete();
     ar_cycle_q.delete();
@@ -698,6 +711,8 @@ module tb_cfg;
       automatic longint now = cycle;
       automatic longint next = now + 1;
       automatic bit clear_done = cal_clear_done && pus_clear_done;
+
+      locked_at_start = shadow_locked();
 
       // SWEEP AND HANDSHAKES CLOSED
       if (!clear_done && (awready || wready || arready)) fail("host ready before clear_done");
@@ -824,6 +839,10 @@ module tb_cfg;
         orbit_first = 1'b1;
       end
       if (snapshot_in) take_snapshot(now);
+      if (refusal_at.exists(now)) begin
+        refuse(refusal_at[now]);
+        refusal_at.delete(now);
+      end
       if (lnk_evt_valid) reference_tag('{lnk_evt_num, lnk_evt_bcid, lnk_evt_masked,
                                          lnk_evt_predicted, lnk_evt_restart}, now);
       if (retire_valid) begin
@@ -1094,6 +1113,29 @@ module tb_cfg;
   task automatic quiet_events();
     auto_records = 1'b0;
     wait_cycles(retire_lag + 20);
+  endtask
+
+  task automatic retire_by_hand(longint at, bit bank);
+    retire_at[at] = '{bank, 1'b1, 1'b0, 1'b0};
+  endtask
+
+  // Tight write to be accepted in cycle at, from an idle port
+  int accept_delay = 0;
+  int meetings = 0;  // writes accepted in the cycle they were meant to meet
+
+  task automatic write_in(longint at, int unsigned address, bit [31:0] data, longint meet);
+    bit [1:0] resp;
+    wait_until(at - accept_delay);
+    host_write(address, data, resp, 4'hF, 1'b1);
+    if (last_accept == meet) meetings++;
+  endtask
+
+  // Commit of a good shadow for event number, armed on return
+  task automatic arm(bit [31:0] number);
+    longint accepted;
+    fill_shadow(3);
+    commit(number, accepted, 1'b1);
+    wait_until(accepted + CFG_CHECK_CYCLES + 4);
   endtask
 
   // TESTS
@@ -1428,6 +1470,76 @@ module tb_cfg;
         if (resp != OKAY) fail("shadow still locked after the drain");
         quiet_events();
         check_plain_registers();
+        compare_units();
+      end
+
+      "lock_meet": begin
+        // Writes accepted from two cycles before to two cycles after the
+        // change that unlocks the shadow. Kinds 0 and 1 meet the old bank's
+        // last retire, 2 and 3 a check end that refuses, 4 and 5 a switch
+        // with nothing in flight on the old bank. Odd kinds write COMMIT.
+        automatic bit [31:0] number = 100;
+        automatic int unsigned crc_address = cfg_tb_offset("BANK_CRC");
+        automatic int unsigned commit_address = cfg_tb_offset("COMMIT");
+        automatic int unsigned shadow_address = cfg_tb_offset("BANK_SHADOW") + cfg_tb_cal_seg(1, 1);
+        automatic int expected_meetings = 0;
+        retire_lag = 0;
+        start_running();
+        wait_cycles(8);
+        begin
+          automatic longint start = cycle;
+          host_write(cfg_tb_offset("SNAPSHOT"), 32'h0, resp, 4'hF, 1'b1);
+          accept_delay = int'(last_accept - start);
+        end
+        for (int kind = 0; kind < 6; kind++)
+          for (int offset = -2; offset <= 2; offset++) begin
+            automatic int unsigned address = kind[0] ? commit_address
+                                                     : (kind == 4 ? shadow_address : crc_address);
+            automatic longint target;
+            automatic bit old_bank;
+            if (offset == 0) expected_meetings++;
+            $display("cycle %0d: kind %0d, write %0d cycles after the change", cycle, kind, offset);
+            number += 10;
+            wait_cycles(8);
+            case (kind)
+              // last retire of the old bank
+              0, 1: begin
+                arm(number);
+                old_bank = active;
+                place_record(cycle + 10, number - 1);
+                place_record(cycle + 10 + SLOT_CYCLES, number);
+                wait_cycles(20 + SLOT_CYCLES);
+                target = cycle + 20;
+                retire_by_hand(target - offset, old_bank);
+                retire_by_hand(target + 5, !old_bank);
+                write_in(target, address, kind[0] ? number + 1000 : $urandom(), target - offset);
+              end
+              // check end that refuses for a CRC mismatch
+              2, 3: begin
+                longint accepted;
+                fill_shadow(3, 1'b0);
+                commit(number, accepted, 1'b1);
+                target = accepted + CFG_CHECK_CYCLES + offset;
+                write_in(target, address, kind[0] ? number + 1000 : $urandom(),
+                         accepted + CFG_CHECK_CYCLES);
+              end
+              // switch with nothing in flight on the old bank
+              default: begin
+                arm(number);
+                target = cycle + 20;
+                place_record(target - offset, number);
+                write_in(target, address, kind[0] ? number + 1000 : $urandom(), target - offset);
+                wait_cycles(10);
+                retire_by_hand(cycle + 5, active);
+              end
+            endcase
+            wait_cycles(10);
+            if (state == S_CHECKING) wait_until(check_end + 4);
+            check_plain_registers();
+          end
+        checks++;
+        if (meetings != expected_meetings)
+          fail($sformatf("%0d of %0d writes met the change", meetings, expected_meetings));
         compare_units();
       end
 

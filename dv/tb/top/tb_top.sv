@@ -377,7 +377,7 @@ module tb_top;
     if (aw_held && w_held) begin
       in_flight = commit_names_flight(held_address, held_data);
       expected_bresp.push_back(model.host_write(c, held_address, held_data, held_strobe));
-      if (in_flight && model.outcome == OUTCOME_TOO_LATE) cover_commit_in_flight();
+      if (in_flight && model.last_refusal == OUTCOME_TOO_LATE) cover_commit_in_flight();
       cover_host_write(held_address, held_data);
       last_write_accept = c;
       aw_held = 0;
