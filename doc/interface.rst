@@ -211,6 +211,12 @@ WINDOW value in force when the event's arrival window opened.
   record keeps its usual cycle and holds the errors found before the
   marker. For every link the cut frame is not a good frame, so it restarts
   the recovery count of a masked link.
+* **Link checks.** The link checks of every slot whose tag cycle is at or
+  before cycle m and whose trailer's latest allowed arrival is after cycle m
+  end at the marker in the same way, whether the slot has a started event,
+  has none, or its event is dropped by a resync, also by a resync in cycle m
+  itself. No word whose latest allowed arrival is after cycle m is checked,
+  and the frame is not good.
 * A window opened on the old phase whose tag cycle would come after cycle
   m starts no event. It takes no vote and leaves the reload pair of the
   event count alone.
@@ -227,9 +233,10 @@ WINDOW value in force when the event's arrival window opened.
   marker that restarts events after a resync is not exempt. When it moves
   the phase, the restart comes in the slot after it.
 * A resync decides first. With a resync and a marker in the same cycle, or
-  a resync that drops a cut event later, the Resync rules apply. The cut
-  stands where it was made: the dropped frame counts in DROPPED and not in
-  ROWS_CUT, and the input spy keeps the cut flag.
+  a resync that drops a cut event later, the Resync rules apply and the
+  dropped frame counts in DROPPED and not in ROWS_CUT. An event dropped in
+  the cycle of the marker takes no cut flag. A cut made before the resync
+  stands where it was made, and the input spy keeps its cut flag.
 
 Input links
 -----------

@@ -810,21 +810,19 @@ package amu_model_pkg;
     function void phase_move(longint m, bit resync);
       // old-phase windows not yet tagged start no event and check nothing
       pending.delete();
-      if (!resync) begin
-        foreach (flight[i]) cut(flight[i], m);
-        foreach (ghosts[i]) cut(ghosts[i], m);
-      end
+      foreach (flight[i]) cut(flight[i], m, resync);
+      foreach (ghosts[i]) cut(ghosts[i], m, resync);
       number_only_slot = m + 1;
       if (verbose) $display("model: cycle %0d marker moves the phase", m);
     endfunction
 
     // Rows after the marker read as zero and the trailer goes unchecked. An
-    // event already dropped by a resync keeps no cut flag.
-    function void cut(amu_event ev, longint m);
+    // event dropped by a resync, also one in cycle m, keeps no cut flag.
+    function void cut(amu_event ev, longint m, bit resync);
       if (ev.tag_cycle > m || ev.trailer_cycle <= m) return;
       ev.link_cut = 1;
       ev.cut_cycle = m;
-      if (!ev.ghost && !ev.number_only && !ev.dropped) ev.cut = 1;
+      if (!resync && !ev.ghost && !ev.number_only && !ev.dropped) ev.cut = 1;
       if (verbose)
         $display("model: cycle %0d cut slot of cycle %0d%s", m, ev.slot_start,
                  ev.cut ? $sformatf(", event 0x%08h", ev.number) : "");

@@ -386,7 +386,8 @@
   // marker comes late enough for the frames of n to end before those of the
   // new slot 0 begin. With +overlap it comes at tag + 8 of n instead, so that
   // in the large build the frames of slot 0 begin before the latest trailer
-  // of n, which is still checked.
+  // of n. With +truncate the transmitters end the frames of n at that marker.
+  // Either way the link checks of n end at the marker.
   task automatic test_resync_then_phase_marker();
     longint start;
     longint resync;
@@ -446,6 +447,7 @@
     start = slot_start_ahead(3);
     number = number_at(start);
     resync = $test$plusargs("overlap") ? tag_of(start) + 8 : trailer_of(start) - 4;
+    if ($test$plusargs("truncate")) tx_finish_frames = 0;
     resync_at = resync;
     $display("event 0x%08h, resync and marker in cycle %0d", number, resync);
     marker_at(resync);
