@@ -232,6 +232,16 @@ WINDOW value in force when the event's arrival window opened.
   above, and the first event starts in the slot that begins at it. The
   marker that restarts events after a resync is not exempt. When it moves
   the phase, the restart comes in the slot after it.
+* **A second marker.** A marker that moves the phase before the trailer's
+  latest allowed arrival of a frame cut by an earlier marker leaves that
+  cut as it was made. The rows after the earlier marker stay zero, the
+  event keeps its cut flag and counts once in ROWS_CUT, and nothing of
+  that frame is checked again. The later marker acts on the slots of the
+  earlier one as any marker does. Slot 0 of the earlier marker has used up
+  its number when it has been tagged, and its frame is then cut like any
+  frame in progress. When it has not been tagged, it starts nothing and
+  uses up no number. The slot that begins after the later marker uses up
+  one number as above.
 * A resync decides first. With a resync and a marker in the same cycle, or
   a resync that drops a cut event later, the Resync rules apply and the
   dropped frame counts in DROPPED and not in ROWS_CUT. An event dropped in

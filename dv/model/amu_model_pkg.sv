@@ -817,9 +817,10 @@ package amu_model_pkg;
     endfunction
 
     // Rows after the marker read as zero and the trailer goes unchecked. An
-    // event dropped by a resync, also one in cycle m, keeps no cut flag.
+    // event dropped by a resync, also one in cycle m, keeps no cut flag, and
+    // a frame cut by an earlier marker stays cut there.
     function void cut(amu_event ev, longint m, bit resync);
-      if (ev.tag_cycle > m || ev.trailer_cycle <= m) return;
+      if (ev.tag_cycle > m || ev.trailer_cycle <= m || ev.link_cut) return;
       ev.link_cut = 1;
       ev.cut_cycle = m;
       if (!resync && !ev.ghost && !ev.number_only && !ev.dropped) ev.cut = 1;

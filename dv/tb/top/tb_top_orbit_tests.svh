@@ -657,10 +657,70 @@
     dbg_finish(20);
   endtask
 
+  // Two markers that move the phase, the first at tag + 5 of event n. The
+  // second comes 4 cycles later, before the first's cut has closed, then 9
+  // cycles later, before the tag of the first's slot 0, so that slot starts
+  // nothing. With +after_tag it comes WINDOW + 9 cycles later instead, once
+  // that slot has used up a number, and in the large build still in the
+  // rows of n. The rows of n stay cut at the first marker.
+  task automatic test_orbit_two_markers();
+    longint start;
+    longint first;
+    longint second;
+    bit [31:0] number;
+    bit [31:0] next;
+    bit [31:0] rows_cut;
+    bit [31:0] rows_cut_before;
+    bit [63:0] header;
+    int losses[NUM_LINKS];
+    int crc_errors[NUM_LINKS];
+    int gap[$];
+    if ($test$plusargs("after_tag")) gap = '{LNK_WINDOW_RESET + 9, LNK_WINDOW_RESET + 9};
+    else gap = '{4, 9};
+    striped_grid();
+    bring_up(random_bank());
+    wait_slots(20);
+    foreach (gap[round]) begin
+      tx_finish_frames = (round == 0);
+      striped_grid();
+      wait_slots(18);
+      read_link_counters(losses, crc_errors);
+      read_rows_cut(rows_cut_before);
+      start  = slot_start_ahead(3);
+      number = number_at(start);
+      first  = tag_of(start) + 5;
+      second = first + gap[round];
+      $display("round %0d: event 0x%08h, markers at slot phase %0d and %0d", round, number,
+               first - start, second - start);
+      marker_at(first);
+      marker_at(second);
+      next = number_at(second + 1 + SLOT_CYCLES);
+      wait_slots(6);
+      expect_cut(number - 1, 0);
+      expect_cut(number, 1);
+      for (bit [31:0] skipped = number + 1; skipped != next; skipped++)
+        expect_no_frame(skipped, "slot 0 of either marker");
+      expect_cut(next, 0);
+      header = header0_for(next);
+      expect_value("number after the second marker", header[31:0], next);
+      expect_value("crossing ID after the second marker", header[43:32], SLOT_CROSSINGS);
+      expect_clean(number);
+      for (int i = 0; i < 3; i++) expect_clean(next + i);
+      read_rows_cut(rows_cut);
+      expect_value("ROWS_CUT after two markers", rows_cut, rows_cut_before + 1);
+      expect_link_counters(losses, crc_errors);
+      expect_unmasked();
+    end
+    fixed_grid = 0;
+    wait_slots(4);
+    read_registers();
+    finish_test(40);
+  endtask
+
   function automatic bit orbit_test(string name);
     case (name)
       "orbit_cut", "orbit_move_numbering", "sweep_first_marker", "resync_then_phase_marker",
-          "ispy_cut_record", "cut_then_resync", "marker_in_tag_cycle":
+          "ispy_cut_record", "cut_then_resync", "marker_in_tag_cycle", "orbit_two_markers":
       return 1;
       default: return 0;
     endcase
@@ -675,6 +735,7 @@
       "ispy_cut_record": test_ispy_cut_record();
       "cut_then_resync": test_cut_then_resync();
       "marker_in_tag_cycle": test_marker_in_tag_cycle();
+      "orbit_two_markers": test_orbit_two_markers();
       default: ;
     endcase
   endtask
