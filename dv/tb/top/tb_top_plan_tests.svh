@@ -309,9 +309,55 @@
     finish_test(20);
   endtask
 
+  // After a switch, BANK_CRC written in the cycle of the CRC word of the old
+  // bank's last frame and one cycle later, then COMMIT in that cycle
+  task automatic test_shadow_unlock_meet();
+    longint last_crc;
+    longint accepted;
+    bit [31:0] data;
+    bit [31:0] number;
+    bit [15:0] address;
+    bit old_bank;
+    int outcome;
+    clear_grid();
+    bring_up(identity_bank(15'h0E70, 1, 0));
+    wait_slots(20);
+    for (int round = 0; round < 3; round++) begin
+      fill_shadow(identity_bank(15'h0E71 + 15'(round), 1, 0), 0);
+      number = number_at(slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 4));
+      commit(number);
+      wait_armed();
+      old_bank = model.active;
+      while (model.active == old_bank) @(posedge clk);
+      last_crc = -1;
+      foreach (model.flight[i])
+        if (model.flight[i].bank == old_bank && model.flight[i].crc_cycle > last_crc)
+          last_crc = model.flight[i].crc_cycle;
+      if (last_crc < cycle + 3) begin
+        fail($sformatf("round %0d: last frame of the old bank too close", round));
+        continue;
+      end
+      address = reg_address(round == 2 ? "COMMIT" : "BANK_CRC");
+      axil_write_at(address, round == 2 ? number + 1000 : 32'hC0DE_0000 + round,
+                    last_crc + (round == 1), accepted);
+      expect_value("write accepted in the planned cycle", accepted, last_crc + (round == 1));
+      if (round < 2) begin
+        read_reg("BANK_CRC", data);
+        if (round == 0) expect_value("BANK_CRC kept", data == 32'hC0DE_0000, 0);
+        else expect_value("BANK_CRC written", data, 32'hC0DE_0001);
+      end else begin
+        read_reg("COMMIT_STATUS", data);
+        expect_value("COMMIT in the cycle of the last CRC word", data[2:0], OUTCOME_BUSY);
+      end
+      wait_slots(2);
+    end
+    read_registers();
+    finish_test(20);
+  endtask
+
   function automatic bit plan_test(string name);
     return name inside {"reset_noclk", "commit_in_flight", "bank_switch_second", "host_slverr",
-                        "spy_burst_meet", "sum_met_overflow"};
+                        "spy_burst_meet", "sum_met_overflow", "shadow_unlock_meet"};
   endfunction
 
   task automatic run_plan_test(string name);
@@ -322,6 +368,7 @@
       "host_slverr": test_host_slverr();
       "spy_burst_meet": test_spy_burst_meet();
       "sum_met_overflow": test_sum_met_overflow();
+      "shadow_unlock_meet": test_shadow_unlock_meet();
       default: ;
     endcase
   endtask
