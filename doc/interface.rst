@@ -228,6 +228,13 @@ WINDOW value in force when the event's arrival window opened.
   its number check. The number is never tagged, so it is never entered,
   and a commit named for it switches at the next event. EVENTS does not
   count the slot.
+* **Window of slot 0.** Under a WINDOW below 16 the arrival window of the
+  slot that begins in cycle m + 1 would open before the marker. It opens in
+  cycle m instead. A link whose start-of-frame word for that slot arrives
+  before cycle m is not seen in the slot. It neither votes nor locks there,
+  and a locked link is not checked in it, so it is neither errored nor
+  masked and its recovery count is kept. The windows of later slots open
+  as usual.
 * The first marker after the bank-clear sweep is exempt from the rule
   above, and the first event starts in the slot that begins at it. The
   marker that restarts events after a resync is not exempt. When it moves
@@ -288,9 +295,10 @@ The start-of-frame word of slot s must arrive on every link within a window
 of 17 cycles that ends at the latest allowed arrival, the cycle of slot s in
 which the phase equals WINDOW (link register, reset value 16). A link may
 therefore lead the latest allowed arrival by 0 to 16 cycles, its skew, and
-the window may begin in the previous slot. The expected crossing ID is always
-that of slot s. The skew of a link is constant
-while it is locked. The block delays each locked link by its own skew, so
+the window may begin in the previous slot, except for the slot that begins
+at a marker that moves the phase (Orbit markers that move the phase). The
+expected crossing ID is always that of slot s. The skew of a link is
+constant while it is locked. The block delays each locked link by its own skew, so
 that every link is processed as if it had arrived at the latest allowed
 time. WINDOW values of SLOT_CYCLES and above are reserved. They are stored as
 written, and no link can lock under them. Every slot takes at most one frame,
@@ -1174,11 +1182,11 @@ writable. Host reads of the shadow and the active view are allowed at all
 times.
 
 A write accepted in cycle a finds the lock as it stood at the start of
-cycle a, and a COMMIT write finds BUSY the same way. A retire, a check end
-or a switch in cycle a therefore acts on writes from cycle a + 1. TOO_LATE
-is the one condition that also counts a change of cycle a, an event tagged
-in it (Commit). Where a write meets the change that unlocks the shadow, the
-outcome is:
+cycle a, and a COMMIT write finds BUSY the same way. The count lowered by a
+CRC word in cycle a, a check that ends in cycle a and a switch in cycle a
+therefore act on writes from cycle a + 1. Only TOO_LATE also counts an
+event tagged in cycle a itself (Commit). Where a write meets the change
+that unlocks the shadow, the outcome is:
 
 .. list-table::
    :header-rows: 1

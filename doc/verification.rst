@@ -23,7 +23,7 @@ Benches
    * - top
      - amu_top
      - reference model, zlib through DPI-C
-     - link transmitters with skew, faults and drop-outs, timing receiver, orbit markers that move the phase (cuts, two markers in one frame, a resync in the marker's cycle), AXI4-Lite host, global-trigger sink, latency, throughput, commits (with writes in the cycle the drain ends), resync, reset, e/γ edges (wrap, hadronic code, thresholds, isolation, ET bins, η edges, saturation, bank switch), sum limits (saturation, overflow, ranges, HT threshold, bank switch, an overflow without a saturated tower across a bank switch), and the debug plane (below)
+     - link transmitters with skew, faults and drop-outs, timing receiver, orbit markers that move the phase (cuts, two markers in one frame, a resync in the marker's cycle, the window of slot 0 under WINDOW 12 with transmitters that lead by up to 16 cycles), AXI4-Lite host, global-trigger sink, latency, throughput, commits (with writes in the cycle the drain ends), resync, reset, e/γ edges (wrap, hadronic code, thresholds, isolation, ET bins, η edges, saturation, bank switch), sum limits (saturation, overflow, ranges, HT threshold, bank switch, an overflow without a saturated tower across a bank switch), and the debug plane (below)
    * - lnk
      - amu_lnk
      - link-state and event-count reference

@@ -431,6 +431,7 @@ package amu_model_pkg;
     bit link_cut;                  // link checks end at cut_cycle
     longint cut_cycle;
     bit number_only;               // slot 0 after a phase move: a number, no event
+    longint window_open;           // first cycle a start-of-frame word can be seen
     bit [31:0] raw_rows[NUM_ROWS][NUM_LINKS];
     bit [63:0] frame[OFM_LINKS][OFM_FRAME_WORDS];
     bit [31:0] jet_words[TOP_N];
@@ -653,6 +654,7 @@ package amu_model_pkg;
     bit first_marker;
     int strobes_since_marker;
     longint number_only_slot;      // start of a slot that uses up a number and starts no event
+    longint phase_move_slot;       // start of the slot that begins at a marker that moved the phase
     int window;
 
     // Link history, one entry per cycle
@@ -716,6 +718,7 @@ package amu_model_pkg;
       anchored = 0;
       first_marker = 1;
       number_only_slot = -1;
+      phase_move_slot = -1;
       strobes_since_marker = 0;
       window = LNK_WINDOW_RESET;
       foreach (hist_cycle[i]) hist_cycle[i] = -1;
@@ -813,6 +816,7 @@ package amu_model_pkg;
       foreach (flight[i]) cut(flight[i], m, resync);
       foreach (ghosts[i]) cut(ghosts[i], m, resync);
       number_only_slot = m + 1;
+      phase_move_slot = m + 1;
       if (verbose) $display("model: cycle %0d marker moves the phase", m);
     endfunction
 
@@ -871,6 +875,9 @@ package amu_model_pkg;
         ev.number_only = running && cycle == number_only_slot;
         ev.slot_start = cycle;
         ev.window = window;
+        // the window of the slot that begins at a marker opens no earlier
+        // than the marker
+        ev.window_open = (cycle == phase_move_slot) ? cycle - 1 : -1;
         ev.bcid = ((cycle - anchor) / SLOT_CYCLES * SLOT_CROSSINGS) % ORBIT_CROSSINGS;
         ev.tag_cycle = cycle + window + LNK_DLY;
         ev.trailer_cycle = cycle + window + NUM_ROWS + 2;
@@ -971,6 +978,10 @@ package amu_model_pkg;
       for (int l = 0; l < NUM_LINKS; l++) begin
         ev.position[l] = -1;
         if (locked[l]) begin
+          // A start-of-frame position before the window of this slot is not
+          // seen. The link neither votes nor is checked, and keeps its lock
+          // and recovery count.
+          if (latest - skew[l] < ev.window_open) continue;
           ctrl = word_at(latest - skew[l], l, data);
           if (sof_ok(ctrl, data, ev.bcid)) begin
             voter[l] = 1;
@@ -983,6 +994,7 @@ package amu_model_pkg;
           end
         end else begin
           for (int k = LNK_SKEW_MAX; k >= 0; k--) begin
+            if (latest - k < ev.window_open) continue;
             ctrl = word_at(latest - k, l, data);
             if (sof_ok(ctrl, data, ev.bcid)) begin
               locked[l] = 1;

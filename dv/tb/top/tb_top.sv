@@ -185,6 +185,7 @@ module tb_top;
   bit fixed_grid = 0;
   bit accuracy_grid = 0;        // events from the accuracy generator
   bit tx_finish_frames = 0;     // at a phase move, frames already begun run to their end
+  int tx_ahead = 0;             // extra cycles the transmitters run ahead of their slots
   bit [15:0] grid[NUM_ROWS][NUM_PHI];
   bit [32:0] sched[SCHED_DEPTH][NUM_LINKS];
   longint sched_cycle[SCHED_DEPTH];
@@ -585,20 +586,22 @@ module tb_top;
     cover_cycle();
 
     // transmitters, two cycles ahead so that a frame can lead its slot by 17
+    // under WINDOW 16, and tx_ahead more under a smaller WINDOW
     tx_now = c;
-    if (traffic_enable && next_orbit == c + 1) begin
-      if (!tx_anchored || (c + 2 - tx_anchor) % SLOT_CYCLES != 0) begin
+    if (traffic_enable && next_orbit == c + 1 + tx_ahead) begin
+      if (!tx_anchored || (c + 2 + tx_ahead - tx_anchor) % SLOT_CYCLES != 0) begin
         if (tx_finish_frames && tx_anchored) drop_unbegun_frames(c + 1);
         else clear_schedule_after(c + 1);
-        tx_anchor = c + 2;
-        number_anchor_start = c + 2;
+        tx_anchor = c + 2 + tx_ahead;
+        number_anchor_start = c + 2 + tx_ahead;
         number_anchor_slot = tx_slot;
       end
       tx_anchored = 1;
       tx_orbit_slot = 0;
     end
-    if (tx_anchored && c + 2 >= tx_anchor && (c + 2 - tx_anchor) % SLOT_CYCLES == 0)
-      send_slot(c + 2);
+    if (tx_anchored && c + 2 + tx_ahead >= tx_anchor &&
+        (c + 2 + tx_ahead - tx_anchor) % SLOT_CYCLES == 0)
+      send_slot(c + 2 + tx_ahead);
 
     // timing receiver
     tmg_bc <= ((c + 1 - bc_phase) % CYCLES_PER_CROSSING == 0);

@@ -717,10 +717,97 @@
     finish_test(40);
   endtask
 
+  // WINDOW 12 and transmitters run ahead, so that a link may lead by 16. A
+  // marker at tag + 10 of event n moves the phase, and the window of its
+  // slot 0 would open 3 cycles before it. Links 0 to 8 lead by 16 and 9 to
+  // 17 by 14, so that their start-of-frame words of slot 0 come before the
+  // marker, links 18 to 26 by 13, in the marker's cycle. Links 0, 9 and 18
+  // are off from slot n - 2 to n, so that slot 0 brings their first frame,
+  // and links 1, 10 and 19 recover from a CRC error in slot n - 2. Links 18
+  // and 19 count slot 0 as a good frame, the others count from slot 1.
+  task automatic test_orbit_move_window_early();
+    int window = 12;
+    int returning[3] = '{0, 9, 18};
+    int recovering_links[3] = '{1, 10, 19};
+    longint start;
+    longint marker;
+    bit [31:0] number;
+    bit [31:0] data;
+    bit [63:0] header;
+    bit [NUM_LINKS-1:0] recovering;
+    int losses[NUM_LINKS];
+    int crc_errors[NUM_LINKS];
+    all_links(1);
+    foreach (link_skew[l]) begin
+      if (l < 9) link_skew[l] = LNK_SKEW_MAX;
+      else if (l < 18) link_skew[l] = window + 2;
+      else if (l < 27) link_skew[l] = window + 1;
+      else link_skew[l] = $urandom_range(window);
+      link_on[l] = (l >= 18);
+    end
+    tx_ahead = LNK_SKEW_MAX - window;
+    reset_dut();
+    wait_sweep();
+    write_reg("LNK_WINDOW", window);
+    tx_window = window;
+    fill_shadow(identity_bank(15'h0E80, 1, 0));
+    commit(tx_base);
+    wait_armed();
+    start_orbit();
+    tx_finish_frames = 1;
+    wait_slots(2);
+    for (int l = 0; l < 18; l++) link_on[l] = 1;
+    wait_slots(22);
+    wait_quiet();
+    read_reg("LNK_LOCKED_LO", data);
+    expect_value("links 0 to 31 locked", data, 32'hFFFF_FFFF);
+    expect_unmasked();
+
+    for (int round = 0; round < 2; round++) begin
+      read_link_counters(losses, crc_errors);
+      start  = slot_start_ahead(5);
+      number = number_at(start);
+      marker = tag_of(start) + 10;
+      recovering = '0;
+      foreach (returning[i]) begin
+        for (int k = 2; k >= 0; k--) add_fault(start - k * SLOT_CYCLES, returning[i], F_OFF);
+        recovering[returning[i]] = 1;
+        losses[returning[i]]++;
+      end
+      foreach (recovering_links[i]) begin
+        add_fault(start - 2 * SLOT_CYCLES, recovering_links[i], F_CRC);
+        recovering[recovering_links[i]] = 1;
+        crc_errors[recovering_links[i]]++;
+      end
+      $display("round %0d: event 0x%08h, marker in cycle %0d, slot 0 window from %0d", round,
+               number, marker, marker + 1 + window - LNK_SKEW_MAX);
+      marker_at(marker);
+      wait_slots(6);
+      expect_cut(number, 1);
+      expect_no_frame(number + 1, "slot 0 of the new phase");
+      expect_cut(number + 2, 0);
+      for (int i = 2; i <= 4; i++) expect_clean(number + i, recovering);
+      expect_link_counters(losses, crc_errors);
+      wait_slots(16);
+      header = header1_for(number + 17);
+      foreach (recovering[l])
+        if (recovering[l])
+          expect_value($sformatf("link %0d masked 16 frames after slot 0", l), header[l], l < 18);
+      header = header1_for(number + 18);
+      foreach (recovering[l])
+        if (recovering[l])
+          expect_value($sformatf("link %0d masked 16 frames after slot 1", l), header[l], 0);
+      expect_unmasked();
+    end
+    read_registers();
+    finish_test(40);
+  endtask
+
   function automatic bit orbit_test(string name);
     case (name)
       "orbit_cut", "orbit_move_numbering", "sweep_first_marker", "resync_then_phase_marker",
-          "ispy_cut_record", "cut_then_resync", "marker_in_tag_cycle", "orbit_two_markers":
+          "ispy_cut_record", "cut_then_resync", "marker_in_tag_cycle", "orbit_two_markers",
+          "orbit_move_window_early":
       return 1;
       default: return 0;
     endcase
@@ -736,6 +823,7 @@
       "cut_then_resync": test_cut_then_resync();
       "marker_in_tag_cycle": test_marker_in_tag_cycle();
       "orbit_two_markers": test_orbit_two_markers();
+      "orbit_move_window_early": test_orbit_move_window_early();
       default: ;
     endcase
   endtask
