@@ -211,6 +211,12 @@ WINDOW value in force when the event's arrival window opened.
   record keeps its usual cycle and holds the errors found before the
   marker. For every link the cut frame is not a good frame, so it restarts
   the recovery count of a masked link.
+* **Link checks.** The link checks of every slot whose tag cycle is at or
+  before cycle m and whose trailer's latest allowed arrival is after cycle m
+  end at the marker in the same way, whether the slot has a started event,
+  has none, or its event is dropped by a resync, also by a resync in cycle m
+  itself. No word whose latest allowed arrival is after cycle m is checked,
+  and the frame is not good.
 * A window opened on the old phase whose tag cycle would come after cycle
   m starts no event. It takes no vote and leaves the reload pair of the
   event count alone.
@@ -222,14 +228,32 @@ WINDOW value in force when the event's arrival window opened.
   its number check. The number is never tagged, so it is never entered,
   and a commit named for it switches at the next event. EVENTS does not
   count the slot.
+* **Window of slot 0.** Under a WINDOW below 16 the arrival window of the
+  slot that begins in cycle m + 1 would open before the marker. It opens in
+  cycle m instead. A link whose start-of-frame word for that slot arrives
+  before cycle m is not seen in the slot. It neither votes nor locks there,
+  and a locked link is not checked in it, so it is neither errored nor
+  masked and its recovery count is kept. The windows of later slots open
+  as usual.
 * The first marker after the bank-clear sweep is exempt from the rule
   above, and the first event starts in the slot that begins at it. The
   marker that restarts events after a resync is not exempt. When it moves
   the phase, the restart comes in the slot after it.
+* **A second marker.** A marker that moves the phase before the trailer's
+  latest allowed arrival of a frame cut by an earlier marker leaves that
+  cut as it was made. The rows after the earlier marker stay zero, the
+  event keeps its cut flag and counts once in ROWS_CUT, and nothing of
+  that frame is checked again. The later marker acts on the slots of the
+  earlier one as any marker does. Slot 0 of the earlier marker has used up
+  its number when it has been tagged, and its frame is then cut like any
+  frame in progress. When it has not been tagged, it starts nothing and
+  uses up no number. The slot that begins after the later marker uses up
+  one number as above.
 * A resync decides first. With a resync and a marker in the same cycle, or
-  a resync that drops a cut event later, the Resync rules apply. The cut
-  stands where it was made: the dropped frame counts in DROPPED and not in
-  ROWS_CUT, and the input spy keeps the cut flag.
+  a resync that drops a cut event later, the Resync rules apply and the
+  dropped frame counts in DROPPED and not in ROWS_CUT. An event dropped in
+  the cycle of the marker takes no cut flag. A cut made before the resync
+  stands where it was made, and the input spy keeps its cut flag.
 
 Input links
 -----------
@@ -271,9 +295,10 @@ The start-of-frame word of slot s must arrive on every link within a window
 of 17 cycles that ends at the latest allowed arrival, the cycle of slot s in
 which the phase equals WINDOW (link register, reset value 16). A link may
 therefore lead the latest allowed arrival by 0 to 16 cycles, its skew, and
-the window may begin in the previous slot. The expected crossing ID is always
-that of slot s. The skew of a link is constant
-while it is locked. The block delays each locked link by its own skew, so
+the window may begin in the previous slot, except for the slot that begins
+at a marker that moves the phase (Orbit markers that move the phase). The
+expected crossing ID is always that of slot s. The skew of a link is
+constant while it is locked. The block delays each locked link by its own skew, so
 that every link is processed as if it had arrived at the latest allowed
 time. WINDOW values of SLOT_CYCLES and above are reserved. They are stored as
 written, and no link can lock under them. Every slot takes at most one frame,
@@ -787,8 +812,9 @@ address. Only whole aligned words are accessed.
 
 Address bits 1:0 are ignored. A write to a register held in amu_cfg that is
 accepted in cycle a is visible in reads and on the unit ports from cycle
-a + 3, and its response follows then. The conditions that refuse a commit are taken as they stood in the
-cycle of acceptance.
+a + 3, and its response follows then. The lock of the shadow and the
+conditions that refuse a commit are taken as they stood at the start of the
+cycle of acceptance (Drain and lock).
 
 The map has a plain space and two views of the banked space.
 
@@ -1138,9 +1164,11 @@ count cannot switch a bank early.
 
 The field holds the most recent change, so a BUSY refusal of a second commit
 shows BUSY while the first stays armed (STATUS bits 5:4), and shows SWITCHED
-once the first switches. When a decision or switch of the running commit
-falls in the same cycle as a BUSY refusal, the field shows the running
-commit's outcome, and both counters count.
+once the first switches. A COMMIT write accepted in cycle a and refused at
+once shows its code in the field and its counter from cycle a + 3, as any
+write to amu_cfg. A decision or switch of the running commit in cycle d
+shows from cycle d + 1. When both show from the same cycle (d = a + 2), the
+field shows the running commit's outcome, and both counters count.
 
 Drain and lock
 ~~~~~~~~~~~~~~
@@ -1152,6 +1180,31 @@ sent. The shadow is locked while a commit checks or is armed and while the
 shadow's count is not zero. STATUS bit 3 is set when the shadow is
 writable. Host reads of the shadow and the active view are allowed at all
 times.
+
+A write accepted in cycle a finds the lock as it stood at the start of
+cycle a, and a COMMIT write finds BUSY the same way. The count lowered by a
+CRC word in cycle a, a check that ends in cycle a and a switch in cycle a
+therefore act on writes from cycle a + 1. Only TOO_LATE also counts an
+event tagged in cycle a itself (Commit). Where a write meets the change
+that unlocks the shadow, the outcome is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Write accepted in the cycle of
+     - Shadow view or BANK_CRC
+     - COMMIT
+   * - the CRC word of the last frame in flight on the shadow, sent or dropped
+     - SLVERR
+     - BUSY
+   * - the end of a check that refuses the commit
+     - SLVERR
+     - BUSY
+   * - the tag of the event that switches the bank, with nothing in flight on the old bank
+     - SLVERR
+     - BUSY
+
+The same write accepted one cycle later finds the shadow writable.
 
 Resync
 ------

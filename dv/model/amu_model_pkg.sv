@@ -431,6 +431,7 @@ package amu_model_pkg;
     bit link_cut;                  // link checks end at cut_cycle
     longint cut_cycle;
     bit number_only;               // slot 0 after a phase move: a number, no event
+    longint window_open;           // first cycle a start-of-frame word can be seen
     bit [31:0] raw_rows[NUM_ROWS][NUM_LINKS];
     bit [63:0] frame[OFM_LINKS][OFM_FRAME_WORDS];
     bit [31:0] jet_words[TOP_N];
@@ -653,6 +654,7 @@ package amu_model_pkg;
     bit first_marker;
     int strobes_since_marker;
     longint number_only_slot;      // start of a slot that uses up a number and starts no event
+    longint phase_move_slot;       // start of the slot that begins at a marker that moved the phase
     int window;
 
     // Link history, one entry per cycle
@@ -691,6 +693,9 @@ package amu_model_pkg;
     bit entered_valid;
     bit [31:0] last_entered;
     int inflight[2];
+    bit locked_at_start;           // lock and BUSY of a write accepted in this cycle
+    int refusal_due[longint];      // commit refusals by the cycle they are entered
+    int last_refusal;              // refusal of the latest COMMIT write, or OUTCOME_NONE
     bit [31:0] counter[NUM_COUNTERS];
 
     // Events between slot start and last frame word
@@ -713,6 +718,7 @@ package amu_model_pkg;
       anchored = 0;
       first_marker = 1;
       number_only_slot = -1;
+      phase_move_slot = -1;
       strobes_since_marker = 0;
       window = LNK_WINDOW_RESET;
       foreach (hist_cycle[i]) hist_cycle[i] = -1;
@@ -742,6 +748,9 @@ package amu_model_pkg;
       entered_valid = 0;
       inflight[0] = 0;
       inflight[1] = 0;
+      locked_at_start = 0;
+      refusal_due.delete();
+      last_refusal = OUTCOME_NONE;
       foreach (counter[i]) counter[i] = 0;
       dbg.reset();
       pending.delete();
@@ -804,21 +813,21 @@ package amu_model_pkg;
     function void phase_move(longint m, bit resync);
       // old-phase windows not yet tagged start no event and check nothing
       pending.delete();
-      if (!resync) begin
-        foreach (flight[i]) cut(flight[i], m);
-        foreach (ghosts[i]) cut(ghosts[i], m);
-      end
+      foreach (flight[i]) cut(flight[i], m, resync);
+      foreach (ghosts[i]) cut(ghosts[i], m, resync);
       number_only_slot = m + 1;
+      phase_move_slot = m + 1;
       if (verbose) $display("model: cycle %0d marker moves the phase", m);
     endfunction
 
     // Rows after the marker read as zero and the trailer goes unchecked. An
-    // event already dropped by a resync keeps no cut flag.
-    function void cut(amu_event ev, longint m);
-      if (ev.tag_cycle > m || ev.trailer_cycle <= m) return;
+    // event dropped by a resync, also one in cycle m, keeps no cut flag, and
+    // a frame cut by an earlier marker stays cut there.
+    function void cut(amu_event ev, longint m, bit resync);
+      if (ev.tag_cycle > m || ev.trailer_cycle <= m || ev.link_cut) return;
       ev.link_cut = 1;
       ev.cut_cycle = m;
-      if (!ev.ghost && !ev.number_only && !ev.dropped) ev.cut = 1;
+      if (!resync && !ev.ghost && !ev.number_only && !ev.dropped) ev.cut = 1;
       if (verbose)
         $display("model: cycle %0d cut slot of cycle %0d%s", m, ev.slot_start,
                  ev.cut ? $sformatf(", event 0x%08h", ev.number) : "");
@@ -851,6 +860,14 @@ package amu_model_pkg;
       amu_event ev;
       amu_event keep[$];
 
+      // A retire, check end or switch of this cycle acts on writes from the
+      // next cycle, and a refusal due now gives way to this cycle's decision.
+      locked_at_start = shadow_locked();
+      if (refusal_due.exists(cycle)) begin
+        refuse(refusal_due[cycle]);
+        refusal_due.delete(cycle);
+      end
+
       // slot start; while not running the links are still checked
       if (anchored && cycle >= anchor && (cycle - anchor) % SLOT_CYCLES == 0) begin
         ev = new();
@@ -858,6 +875,9 @@ package amu_model_pkg;
         ev.number_only = running && cycle == number_only_slot;
         ev.slot_start = cycle;
         ev.window = window;
+        // the window of the slot that begins at a marker opens no earlier
+        // than the marker
+        ev.window_open = (cycle == phase_move_slot) ? cycle - 1 : -1;
         ev.bcid = ((cycle - anchor) / SLOT_CYCLES * SLOT_CROSSINGS) % ORBIT_CROSSINGS;
         ev.tag_cycle = cycle + window + LNK_DLY;
         ev.trailer_cycle = cycle + window + NUM_ROWS + 2;
@@ -958,6 +978,10 @@ package amu_model_pkg;
       for (int l = 0; l < NUM_LINKS; l++) begin
         ev.position[l] = -1;
         if (locked[l]) begin
+          // A start-of-frame position before the window of this slot is not
+          // seen. The link neither votes nor is checked, and keeps its lock
+          // and recovery count.
+          if (latest - skew[l] < ev.window_open) continue;
           ctrl = word_at(latest - skew[l], l, data);
           if (sof_ok(ctrl, data, ev.bcid)) begin
             voter[l] = 1;
@@ -970,6 +994,7 @@ package amu_model_pkg;
           end
         end else begin
           for (int k = LNK_SKEW_MAX; k >= 0; k--) begin
+            if (latest - k < ev.window_open) continue;
             ctrl = word_at(latest - k, l, data);
             if (sof_ok(ctrl, data, ev.bcid)) begin
               locked[l] = 1;
@@ -1151,7 +1176,7 @@ package amu_model_pkg;
       if (address >= 'h1000 && address < 'h2000) return dbg.host_write(address, data);
       if (address >= 'h8000 && address < 'hC000) begin
         if (!bank_word_info(address - 'h8000, implemented)) return RESP_SLVERR;
-        if (shadow_locked()) return RESP_SLVERR;
+        if (locked_at_start) return RESP_SLVERR;
         bank[!active].set(address - 'h8000, data);
         return RESP_OKAY;
       end
@@ -1162,7 +1187,7 @@ package amu_model_pkg;
           return RESP_OKAY;
         end
         'h014: begin
-          if (shadow_locked()) return RESP_SLVERR;
+          if (locked_at_start) return RESP_SLVERR;
           bank_crc = data;
           return RESP_OKAY;
         end
@@ -1177,13 +1202,13 @@ package amu_model_pkg;
       endcase
     endfunction
 
+    // A refusal shows from cycle + 3, as any write to amu_cfg
     function void commit(longint cycle, bit [31:0] number);
-      if (commit_state != COMMIT_IDLE || inflight[!active] != 0) begin
-        refuse(OUTCOME_BUSY);
-        return;
-      end
-      if (entered_valid && serial_ge(last_entered, number)) begin
-        refuse(OUTCOME_TOO_LATE);
+      last_refusal = OUTCOME_NONE;
+      if (locked_at_start) last_refusal = OUTCOME_BUSY;
+      else if (entered_valid && serial_ge(last_entered, number)) last_refusal = OUTCOME_TOO_LATE;
+      if (last_refusal != OUTCOME_NONE) begin
+        refusal_due[cycle+2] = last_refusal;
         return;
       end
       commit_state = COMMIT_CHECKING;
