@@ -1397,22 +1397,30 @@ Update-DR, so a TMS reset from inside a DBG_ACCESS shift updates it with
 the bits shifted so far.
 
 A **core reset** (``rst_ni``) resets the core side of the bridge and the
-arbiter with the rest of the core. The TCK domain sees the core in reset
-through a two-stage synchronizer on TCK, from within three rising edges of
-TCK after the internal core reset is asserted until within three rising
-edges after its release (two core cycles after ``rst_ni`` rises).
+arbiter with the rest of the core. The core side tells the TCK domain that
+it is up by a level, which a core reset clears and which passes through a
+two-stage synchronizer on TCK. After the reset the core side keeps the
+level low until it sees, through a synchronizer on ``clk_i``, that the TCK
+domain has taken it low, then raises it, and takes requests only once it
+sees that the TCK domain has taken it high. The TCK domain sees the core
+in reset from within three rising edges of TCK after the internal core
+reset is asserted, also for a reset shorter than a TCK period, and sees it
+up again from the fourth rising edge of TCK after the level rises. While
+TCK is stopped the core side waits, and takes no request.
 
 * While the TCK domain sees the core in reset, an access in progress ends
   FAILED and its request line is lowered, and an Update-DR that takes an
   access ends FAILED at once.
-* The core side, two cycles after it leaves reset, answers a request line
-  it finds high with FAILED without any AXI access. It takes a new request
-  only after it has seen the line low.
+* Every request raised before the TCK domain saw the reset has therefore
+  been lowered before the core side takes a request, and the core side
+  never performs it.
 
 An access in progress at a core reset therefore ends FAILED, or with its
 own outcome when the core had answered it before the reset and the TCK
-domain takes that answer. It is never performed after the reset, also when
-TCK is stopped across the whole reset.
+domain takes that answer. An access that ends FAILED because of a core
+reset is never performed after the reset, also when TCK is stopped across
+the whole reset or the TCK domain sees the reset only after it has raised
+the request.
 
 Cross-trigger and spy
 ---------------------

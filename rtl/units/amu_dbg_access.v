@@ -128,6 +128,8 @@ module amu_dbg_access (
   wire core_tck_up;
   wire core_disable;
   wire core_ack;
+  wire core_up;
+  wire core_up_seen;
   wire dbg_axil_awvalid;
   wire dbg_axil_awready;
   wire [DBG_ADDR_W-1:0] dbg_axil_awaddr;
@@ -201,9 +203,11 @@ module amu_dbg_access (
       .dbg_disable_i (dbg_disable_i),
       .tck_req_i     (tck_req),
       .core_ack_i    (core_ack),
+      .core_up_i     (core_up),
       .core_req_o    (core_req),
       .core_tck_up_o (core_tck_up),
       .core_disable_o(core_disable),
+      .core_up_seen_o(core_up_seen),
       .tck_ack_o     (tck_ack),
       .tck_core_up_o (tck_core_up),
       .tck_disable_o (tck_disable)
@@ -215,11 +219,13 @@ module amu_dbg_access (
       .rst_ni          (rst_ni),
       .req_i           (core_req),
       .tck_up_i        (core_tck_up),
+      .up_seen_i       (core_up_seen),
       .disable_i       (core_disable),
       .req_write_i     (req_write),
       .req_addr_i      (req_addr),
       .req_wdata_i     (req_wdata),
       .ack_o           (core_ack),
+      .up_o            (core_up),
       .resp_code_o     (resp_code),
       .resp_data_o     (resp_data),
       .m_axil_awvalid_o(dbg_axil_awvalid),

@@ -4,11 +4,13 @@ module amu_dbg_bridge_core (
     rst_ni,
     req_i,
     tck_up_i,
+    up_seen_i,
     disable_i,
     req_write_i,
     req_addr_i,
     req_wdata_i,
     ack_o,
+    up_o,
     resp_code_o,
     resp_data_o,
     m_axil_awvalid_o,
@@ -33,11 +35,10 @@ module amu_dbg_bridge_core (
   `include "amu_defs.vh"
 
   localparam integer STRB_W = DBG_DATA_W / 8;
-  localparam integer SYNC_STAGES = 2;
   localparam [1:0] RESP_OKAY = 2'b00;
 
   localparam integer STATE_W = 2;
-  localparam [STATE_W-1:0] START = 2'd0;  // synchronizers settle after reset
+  localparam [STATE_W-1:0] START = 2'd0;  // TCK domain to see the reset, then the core up
   localparam [STATE_W-1:0] IDLE = 2'd1;
   localparam [STATE_W-1:0] ISSUE = 2'd2;
   localparam [STATE_W-1:0] ANSWER = 2'd3;
@@ -46,11 +47,13 @@ module amu_dbg_bridge_core (
   input wire rst_ni;
   input wire req_i;
   input wire tck_up_i;
+  input wire up_seen_i;
   input wire disable_i;
   input wire req_write_i;
   input wire [DBG_ADDR_W-1:0] req_addr_i;
   input wire [DBG_DATA_W-1:0] req_wdata_i;
   output wire ack_o;
+  output wire up_o;
   output wire [DBG_STATUS_W-1:0] resp_code_o;
   output wire [DBG_DATA_W-1:0] resp_data_o;
   output wire m_axil_awvalid_o;
@@ -72,7 +75,7 @@ module amu_dbg_bridge_core (
   input wire [1:0] m_axil_rresp_i;
 
   reg  [     STATE_W-1:0] state_q;
-  reg  [ SYNC_STAGES-1:0] settle_q;
+  reg                     up_q;
   reg                     withdrawn_q;
   reg                     awvalid_q;
   reg                     wvalid_q;
@@ -90,7 +93,6 @@ module amu_dbg_bridge_core (
   reg  [  DBG_DATA_W-1:0] resp_data_q;
 
   wire                    take = (state_q == IDLE) & req_i & tck_up_i;
-  wire                    found_raised = (state_q == START) & settle_q[SYNC_STAGES-1] & req_i;
   wire                    b_done = m_axil_bvalid_i & m_axil_bready_o;
   wire                    r_done = m_axil_rvalid_i & m_axil_rready_o;
   wire                    done = b_done | r_done;
@@ -103,14 +105,12 @@ module amu_dbg_bridge_core (
       addr_q  <= req_addr_i;
       wdata_q <= req_wdata_i;
     end
-    if (found_raised) begin
-      resp_code_q <= DBG_ST_FAILED;
+    if ((state_q == ISSUE) & done) begin
+      resp_code_q <= resp == RESP_OKAY ? DBG_ST_DONE : DBG_ST_FAILED;
+      resp_data_q <= ~write_q & (resp == RESP_OKAY) ? m_axil_rdata_i : {DBG_DATA_W{1'b0}};
     end else if (take & disable_i) begin
       resp_code_q <= DBG_ST_DISABLED;
       resp_data_q <= {DBG_DATA_W{1'b0}};
-    end else if ((state_q == ISSUE) & done) begin
-      resp_code_q <= resp == RESP_OKAY ? DBG_ST_DONE : DBG_ST_FAILED;
-      resp_data_q <= ~write_q & (resp == RESP_OKAY) ? m_axil_rdata_i : {DBG_DATA_W{1'b0}};
     end
   end
 
@@ -118,7 +118,7 @@ module amu_dbg_bridge_core (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q     <= START;
-      settle_q    <= {SYNC_STAGES{1'b0}};
+      up_q        <= 1'b0;
       withdrawn_q <= 1'b0;
       awvalid_q   <= 1'b0;
       wvalid_q    <= 1'b0;
@@ -126,15 +126,14 @@ module amu_dbg_bridge_core (
       ack_q       <= 1'b0;
     end else begin
       case (state_q)
+        // The up level stays low until the TCK domain has seen it low, so
+        // that every request raised before the TCK domain saw this reset
+        // has been ended there before a request is taken here.
         START: begin
-          settle_q <= {settle_q[SYNC_STAGES-2:0], 1'b1};
-          if (settle_q[SYNC_STAGES-1]) begin
-            if (req_i) begin
-              state_q <= ANSWER;
-              ack_q   <= 1'b1;
-            end else begin
-              state_q <= IDLE;
-            end
+          if (!up_q) begin
+            up_q <= ~up_seen_i;
+          end else if (up_seen_i) begin
+            state_q <= IDLE;
           end
         end
         IDLE: begin
@@ -186,6 +185,7 @@ module amu_dbg_bridge_core (
   end
 
   assign ack_o            = ack_q;
+  assign up_o             = up_q;
   assign resp_code_o      = resp_code_q;
   assign resp_data_o      = resp_data_q;
 

@@ -164,11 +164,11 @@
     dbg_finish(10);
   endtask
 
-  // A core reset short enough that the TCK domain sees it only after the
-  // core side has taken the next bridge write. That write waits behind a
-  // host write with its AW held back, the TCK domain ends it FAILED, and a
-  // second write is raised before the first has ended on the core side. The
-  // second write gets its own outcome.
+  // A core reset short enough that the TCK domain sees it only after it has
+  // raised the next bridge write. The TCK domain ends that write FAILED, and
+  // the core side, which waits for the TCK domain to see the reset, never
+  // performs it. A second write, held behind a host write with its AW held
+  // back, gets its own outcome.
   task automatic test_jtag_late_core_reset();
     jtag_bits_t captured;
     bit [31:0] data;
@@ -226,6 +226,7 @@
       expect_value("held host write response", resp, RESP_OKAY);
       expect_bridge_write("second write after the late reset", bridge_word, bridge_value);
       follow_bank_crc(0, crc_value, performed);
+      if (performed != 0) fail("bridge write ended FAILED by the core reset was performed");
 
       read_reg("BANK_CRC", data);
       axil_read(bridge_word, data, resp);
@@ -236,7 +237,6 @@
       wait_armed();
       start_orbit();
     end
-    $display("writes failed by the late reset and performed: %0d of 6", performed);
     wait_slots(22);
     read_registers();
     dbg_finish(18);
