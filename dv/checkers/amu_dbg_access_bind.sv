@@ -16,6 +16,8 @@ bind amu_dbg_access amu_dbg_access_chk u_amu_dbg_access_chk (
     .resp_code       (resp_code),
     .resp_data       (resp_data),
     .core_issue_state(u_bridge_core.state_q == 2'd2),
+    .core_up         (core_up),
+    .core_up_seen    (core_up_seen),
     .dbg_awvalid     (dbg_axil_awvalid),
     .dbg_awready     (dbg_axil_awready),
     .dbg_awaddr      (dbg_axil_awaddr),

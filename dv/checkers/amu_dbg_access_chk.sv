@@ -18,6 +18,8 @@ module amu_dbg_access_chk (
     input logic [ 1:0] resp_code,
     input logic [31:0] resp_data,
     input logic        core_issue_state,
+    input logic        core_up,
+    input logic        core_up_seen,
     // bridge master
     input logic        dbg_awvalid,
     input logic        dbg_awready,
@@ -207,6 +209,7 @@ module amu_dbg_access_chk (
   // answers are stamped with the epoch they belong to.
   localparam integer ANSWER_EDGES = 7;
   localparam integer SETTLE_EDGES = 11;
+  localparam integer AGREE_EDGES = 8;
   localparam integer START_CYCLES = 4;
 
   int unsigned        raises = 0;
@@ -215,6 +218,8 @@ module amu_dbg_access_chk (
   bit                 raise_in_start = 1'b0;  // the latest raise met the core side's start phase
   int unsigned        core_up_cycles;
   int unsigned        issued_epoch;  // epoch of the latest access, 0 for none
+  int unsigned        issued_resets;  // core resets counted at the latest access
+  int unsigned        failed_epoch = 0;  // latest epoch ended FAILED without an answer
   int unsigned        done_epoch;  // epoch of the latest completed access
   bit          [ 1:0] done_code;
   bit          [31:0] done_data;
@@ -244,7 +249,10 @@ module amu_dbg_access_chk (
 
   // An answer given before a core reset may still be taken after it.
   always_ff @(posedge clk_i) begin
-    if (rst_ni && issue) issued_epoch <= raises;
+    if (rst_ni && issue) begin
+      issued_epoch  <= raises;
+      issued_resets <= core_resets;
+    end
     if (rst_ni && complete) begin
       done_epoch <= issued_epoch;
       done_code  <= (dbg_bvalid ? dbg_bresp : dbg_rresp) == 2'b00 ? DBG_ST_DONE : DBG_ST_FAILED;
@@ -276,6 +284,24 @@ module amu_dbg_access_chk (
       == $past({req_write, req_addr, req_wdata}, 2))
   else $error("amu_dbg_access: request payload changed in the core cycle before it was taken");
 
+  // The TCK side ends a request FAILED at an edge at which it sees the
+  // request high, the answer low and the core in reset.
+  logic fail_end;
+  assign fail_end = tck_req && !tck_ack && !tck_core_up;
+
+  always @(posedge tck_i) begin
+    if (tck_rst_ni && fail_end) failed_epoch <= raises;
+  end
+
+  p_failed_not_issued :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) issue |-> failed_epoch != raises)
+  else $error("amu_dbg_access: bridge access issued for a request already ended FAILED");
+
+  p_failed_issue_reset :
+  assert property (@(posedge tck_i) disable iff (!tck_rst_ni)
+      fail_end |-> !(issued_epoch == raises && issued_resets == core_resets))
+  else $error("amu_dbg_access: request ended FAILED after an access issued and not reset");
+
   // An answer is taken at the TCK edge at which the request is high and the
   // answer is seen high.
   logic answer_matches;
@@ -298,12 +324,14 @@ module amu_dbg_access_chk (
 
   // Bounds of the crossing's own share. TCK edges at which the core side
   // has its AXI4-Lite access open are not counted, because the slave's time
-  // is not bounded here.
+  // is not bounded here. A core reset since the last TCK edge restarts the
+  // counts at this edge, so it excuses the edge.
   int unsigned busy_edges;
   int unsigned quiet_edges;
   int unsigned resets_seen;
   logic quiet;
-  assign quiet = !tck_req && !tck_ack && !core_req && !core_ack && tck_core_up && !core_issue_state;
+  assign quiet = !tck_req && !tck_ack && !core_req && !core_ack && tck_core_up && !core_issue_state
+      && core_up && core_up_seen;
 
   always_ff @(posedge tck_i or negedge tck_rst_ni) begin
     if (!tck_rst_ni) begin
@@ -325,8 +353,35 @@ module amu_dbg_access_chk (
 
   p_settle_bound :
   assert property (@(posedge tck_i) disable iff (!tck_rst_ni)
-      quiet_edges >= SETTLE_EDGES && !tck_req |-> quiet)
+      quiet_edges >= SETTLE_EDGES && !tck_req && resets_seen == core_resets |-> quiet)
   else $error("amu_dbg_access: handshake not back to rest after a request or a reset");
+
+  // Agreement after a reset of either side, as long as no request has been
+  // raised since
+  int unsigned agree_edges;
+  bit          after_reset;
+  logic        req_seen;
+
+  always_ff @(posedge tck_i or negedge tck_rst_ni) begin
+    if (!tck_rst_ni) begin
+      agree_edges <= 0;
+      after_reset <= 1'b1;
+      req_seen    <= 1'b0;
+    end else if (!rst_ni || resets_seen != core_resets) begin
+      agree_edges <= 0;
+      after_reset <= 1'b1;
+      req_seen    <= tck_req;
+    end else begin
+      req_seen <= tck_req;
+      if (tck_req && !req_seen) after_reset <= 1'b0;
+      if (!core_issue_state && agree_edges < AGREE_EDGES) agree_edges <= agree_edges + 1;
+    end
+  end
+
+  p_agree_after_reset :
+  assert property (@(posedge tck_i) disable iff (!tck_rst_ni)
+      after_reset && agree_edges >= AGREE_EDGES && !tck_req && resets_seen == core_resets |-> quiet)
+  else $error("amu_dbg_access: both sides not at rest after a reset with no request since");
 
   // ARBITER RULES OF THE FORMAL HARNESS
   logic m_aw_take, m_w_take, m_ar_take;
