@@ -1,32 +1,42 @@
 [tasks]
-cross crossing
-cross_bound crossing
-cross_cover crossing
+cross crossing unbounded
+cross_payload crossing unbounded
+cross_outcome crossing unbounded
+cross_held crossing unbounded
+cross_settle crossing unbounded
+cross_agree crossing unbounded
+cross_cover crossing covers
+cross_cover_late crossing covers
 arb arbiter
 arb_bound arbiter
 
 [options]
 timeout 600
 crossing: multiclock on
-cross: mode bmc
-cross: depth 48
-cross_bound: mode bmc
-cross_bound: depth 48
-cross_cover: mode cover
-cross_cover: depth 90
+unbounded: mode prove
+covers: mode cover
+cross_cover: depth 50
+cross_cover_late: depth 70
 arb: mode prove
 arb: depth 10
 arb_bound: mode prove
 arb_bound: depth 20
 
 [engines]
-smtbmc yices
+unbounded: abc pdr
+covers: smtbmc yices
+arbiter: smtbmc yices
 
 [script]
 crossing: read_verilog -formal amu_dbg_access_step.v
-cross: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_cross_formal -G RATIO=2 amu_dbg_access_cross_formal.sv amu_dbg_bridge_tck.v amu_dbg_bridge_core.v amu_dbg_cdc.v amu_sync.v amu_reset_sync.v
-cross_cover: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_cross_formal -G RATIO=2 amu_dbg_access_cross_formal.sv amu_dbg_bridge_tck.v amu_dbg_bridge_core.v amu_dbg_cdc.v amu_sync.v amu_reset_sync.v
-cross_bound: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_cross_formal -G RATIO=2 -G BOUNDED=1 amu_dbg_access_cross_formal.sv amu_dbg_bridge_tck.v amu_dbg_bridge_core.v amu_dbg_cdc.v amu_sync.v amu_reset_sync.v
+cross: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_cross_formal -G RATIO=2 -G CHECK=1 amu_dbg_access_cross_formal.sv amu_dbg_bridge_tck.v amu_dbg_bridge_core.v amu_dbg_cdc.v amu_sync.v amu_reset_sync.v
+cross_payload: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_cross_formal -G RATIO=2 -G CHECK=2 amu_dbg_access_cross_formal.sv amu_dbg_bridge_tck.v amu_dbg_bridge_core.v amu_dbg_cdc.v amu_sync.v amu_reset_sync.v
+cross_outcome: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_cross_formal -G RATIO=2 -G CHECK=4 amu_dbg_access_cross_formal.sv amu_dbg_bridge_tck.v amu_dbg_bridge_core.v amu_dbg_cdc.v amu_sync.v amu_reset_sync.v
+cross_held: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_cross_formal -G RATIO=2 -G CHECK=8 amu_dbg_access_cross_formal.sv amu_dbg_bridge_tck.v amu_dbg_bridge_core.v amu_dbg_cdc.v amu_sync.v amu_reset_sync.v
+cross_settle: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_cross_formal -G RATIO=2 -G CHECK=16 -G BOUNDED=1 amu_dbg_access_cross_formal.sv amu_dbg_bridge_tck.v amu_dbg_bridge_core.v amu_dbg_cdc.v amu_sync.v amu_reset_sync.v
+cross_agree: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_cross_formal -G RATIO=2 -G CHECK=32 -G BOUNDED=1 amu_dbg_access_cross_formal.sv amu_dbg_bridge_tck.v amu_dbg_bridge_core.v amu_dbg_cdc.v amu_sync.v amu_reset_sync.v
+cross_cover: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_cross_formal -G RATIO=2 -G CHECK=0 amu_dbg_access_cross_formal.sv amu_dbg_bridge_tck.v amu_dbg_bridge_core.v amu_dbg_cdc.v amu_sync.v amu_reset_sync.v
+cross_cover_late: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_cross_formal -G RATIO=2 -G CHECK=0 -G LATE_COVERS=1 amu_dbg_access_cross_formal.sv amu_dbg_bridge_tck.v amu_dbg_bridge_core.v amu_dbg_cdc.v amu_sync.v amu_reset_sync.v
 crossing: prep -flatten -top amu_dbg_access_cross_formal
 crossing: cutpoint w:u_bridge_tck.access_shift_q
 arb: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_access_arb_formal amu_dbg_access_arb_formal.sv amu_dbg_arb.v

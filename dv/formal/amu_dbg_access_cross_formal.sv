@@ -2,10 +2,14 @@
 
 module amu_dbg_access_cross_formal #(
     parameter integer RATIO = 2,  // core rising edges at least between two TCK rising edges
-    parameter integer BOUNDED = 0,  // slave answers in time, and the bounds are checked
+    parameter integer BOUNDED = 0,  // slave answers within SLAVE_WAIT core cycles
+    // access rules, access payload, answer outcome, answer held, bounds, agreement after a reset
+    parameter [5:0] CHECK = 6'b001111,
+    parameter integer LATE_COVERS = 0,  // the covers that need more than one access
     parameter integer SLAVE_WAIT = 2,  // core cycles of an access before the slave must answer
     parameter integer ANSWER_EDGES = 8,  // TCK edges an access may stay busy
     parameter integer SETTLE_EDGES = 10,  // TCK edges after a take or a reset until both agree
+    parameter integer AGREE_EDGES = 7,  // TCK edges after a reset, no take since, until both agree
     parameter integer DATA_FREE = 2  // low address and data bits left free, the others zero
 ) (
     input wire        clk_i,
@@ -119,6 +123,8 @@ module amu_dbg_access_cross_formal #(
   wire                    core_tck_up;
   wire                    core_disable;
   wire                    core_ack;
+  wire                    core_up;
+  wire                    core_up_seen;
   wire                    awvalid;
   wire                    awready;
   wire [  DBG_ADDR_W-1:0] awaddr;
@@ -175,9 +181,11 @@ module amu_dbg_access_cross_formal #(
       .dbg_disable_i (dbg_disable_i),
       .tck_req_i     (tck_req),
       .core_ack_i    (core_ack),
+      .core_up_i     (core_up),
       .core_req_o    (core_req),
       .core_tck_up_o (core_tck_up),
       .core_disable_o(core_disable),
+      .core_up_seen_o(core_up_seen),
       .tck_ack_o     (tck_ack),
       .tck_core_up_o (tck_core_up),
       .tck_disable_o (tck_disable)
@@ -188,11 +196,13 @@ module amu_dbg_access_cross_formal #(
       .rst_ni          (rst_ni),
       .req_i           (core_req),
       .tck_up_i        (core_tck_up),
+      .up_seen_i       (core_up_seen),
       .disable_i       (core_disable),
       .req_write_i     (req_write),
       .req_addr_i      (req_addr),
       .req_wdata_i     (req_wdata),
       .ack_o           (core_ack),
+      .up_o            (core_up),
       .resp_code_o     (resp_code),
       .resp_data_o     (resp_data),
       .m_axil_awvalid_o(awvalid),
@@ -215,6 +225,11 @@ module amu_dbg_access_cross_formal #(
   );
 
   wire [1:0] tck_state = u_bridge_tck.state_q;
+  wire [1:0] tck_ack_chain = u_cdc.u_tck_ack_sync.chain_q;
+  wire [1:0] tck_up_chain = u_cdc.u_tck_core_up_sync.chain_q;
+  wire [1:0] core_req_chain = u_cdc.u_core_req_sync.chain_q;
+  wire [1:0] core_tck_up_chain = u_cdc.u_core_tck_up_sync.chain_q;
+  wire [1:0] core_seen_chain = u_cdc.u_core_up_seen_sync.chain_q;
   wire [1:0] core_state = u_bridge_core.state_q;
   wire       core_write = u_bridge_core.write_q;
 
@@ -265,7 +280,7 @@ module amu_dbg_access_cross_formal #(
         ar_done_q <= ar_done_q | ar_take;
       end
       if (core_state == CORE_ISSUE) begin
-        slave_wait_q <= slave_wait_q + (slave_wait_q != {COUNT_W{1'b1}});
+        slave_wait_q <= slave_wait_q + (slave_wait_q < SLAVE_WAIT);
       end else begin
         slave_wait_q <= {COUNT_W{1'b0}};
       end
@@ -308,9 +323,20 @@ module amu_dbg_access_cross_formal #(
     if (!tck_rst_n) begin
       busy_edges_q <= {COUNT_W{1'b0}};
     end else if (tck_state != TCK_IDLE) begin
-      busy_edges_q <= busy_edges_q + (busy_edges_q != {COUNT_W{1'b1}});
+      busy_edges_q <= busy_edges_q + (busy_edges_q <= ANSWER_EDGES);
     end else begin
       busy_edges_q <= {COUNT_W{1'b0}};
+    end
+  end
+
+  // ANSWERS TAKEN SINCE THE TCK RESET
+  reg [1:0] answers_q;
+
+  always @(posedge tck_i or negedge tck_rst_n) begin
+    if (!tck_rst_n) begin
+      answers_q <= 2'd0;
+    end else if (tck_state == TCK_REQUEST && tck_ack && answers_q != 2'd3) begin
+      answers_q <= answers_q + 2'd1;
     end
   end
 
@@ -360,13 +386,16 @@ module amu_dbg_access_cross_formal #(
   wire issue = started_q & core_state == CORE_ISSUE & core_state_prev != CORE_ISSUE;
   wire complete = clk_rise & rst_ni & (b_done_prev | r_done_prev);
   wire answer = tck_rise & tck_rst_n & tck_state_prev == TCK_REQUEST & ack_prev;
+  wire fail_end = tck_rise & tck_rst_n & tck_state_prev == TCK_REQUEST & ~ack_prev
+      & tck_state == TCK_IDLE;
 
   // MODEL
   // The epoch of a request runs from its raise to the next raise. Its
-  // access is the one the core issues after the raise, and its outcome
-  // is that access's response, FAILED after a core reset, or DISABLED
-  // when nothing was issued while the disable pin was high.
-  localparam integer MODEL_W = 2 * COUNT_W + 8 + 2 + DBG_DATA_W + REQ_W;
+  // access is the one the core issues after the raise, and its answer
+  // carries that access's response, or DISABLED when nothing was issued
+  // while the disable pin was high. A core reset ends it FAILED on the TCK
+  // side without an answer.
+  localparam integer MODEL_W = 2 * COUNT_W + 10 + 2 + DBG_DATA_W + REQ_W;
 
   wire [MODEL_W-1:0] model_d;
   wire [MODEL_W-1:0] model_q;
@@ -378,12 +407,14 @@ module amu_dbg_access_cross_formal #(
 
   wire [   COUNT_W-1:0] core_since_q;  // core edges since the last TCK edge, saturating
   wire [   COUNT_W-1:0] quiet_q;  // TCK edges since the last take or reset, saturating
+  wire                  after_reset_q;  // no take since the last reset
   wire                  ep_valid_q;
   wire                  ep_issued_q;
   wire                  ep_done_q;
   wire                  ep_reset_q;  // core reset asserted since the raise
-  wire                  ep_start_q;  // core reset or start phase since the raise
   wire                  ep_disable_q;
+  wire                  ep_failed_q;  // ended FAILED on the TCK side without an answer
+  wire                  ep_live_q;  // access issued and no core reset since
   wire                  acc_open_q;
   wire                  acc_mine_q;
   wire [           1:0] ep_code_q;
@@ -392,18 +423,20 @@ module amu_dbg_access_cross_formal #(
   wire [DBG_ADDR_W-1:0] ep_addr_q;
   wire [DBG_DATA_W-1:0] ep_wdata_q;
 
-  assign {core_since_q, quiet_q, ep_valid_q, ep_issued_q, ep_done_q, ep_reset_q, ep_start_q,
-          ep_disable_q, acc_open_q, acc_mine_q, ep_code_q, ep_data_q, ep_write_q, ep_addr_q,
-          ep_wdata_q} = model_q;
+  assign {core_since_q, quiet_q, after_reset_q, ep_valid_q, ep_issued_q, ep_done_q, ep_reset_q,
+          ep_disable_q, ep_failed_q, ep_live_q, acc_open_q, acc_mine_q, ep_code_q, ep_data_q,
+          ep_write_q, ep_addr_q, ep_wdata_q} = model_q;
 
   reg  [   COUNT_W-1:0] core_since_d;
   reg  [   COUNT_W-1:0] quiet_d;
+  reg                   after_reset_d;
   reg                   ep_valid_d;
   reg                   ep_issued_d;
   reg                   ep_done_d;
   reg                   ep_reset_d;
-  reg                   ep_start_d;
   reg                   ep_disable_d;
+  reg                   ep_failed_d;
+  reg                   ep_live_d;
   reg                   acc_open_d;
   reg                   acc_mine_d;
   reg  [           1:0] ep_code_d;
@@ -418,14 +451,20 @@ module amu_dbg_access_cross_formal #(
     core_since_d = core_since_q;
     if (tck_rise) begin
       core_since_d = {COUNT_W{1'b0}};
-    end else if (clk_rise && core_since_q != {COUNT_W{1'b1}}) begin
+    end else if (clk_rise && core_since_q < RATIO) begin
       core_since_d = core_since_q + 1'b1;
     end
 
     quiet_d = quiet_q;
+    after_reset_d = after_reset_q;
+    if (!rst_ni || !trst_ni || !tck_rst_n) begin
+      after_reset_d = 1'b1;
+    end else if (take) begin
+      after_reset_d = 1'b0;
+    end
     if (take || !rst_ni || !trst_ni || !tck_rst_n) begin
       quiet_d = {COUNT_W{1'b0}};
-    end else if (tck_rise && quiet_q != {COUNT_W{1'b1}}) begin
+    end else if (tck_rise && quiet_q < SETTLE_EDGES) begin
       quiet_d = quiet_q + 1'b1;
     end
 
@@ -433,8 +472,9 @@ module amu_dbg_access_cross_formal #(
     ep_issued_d  = ep_issued_q;
     ep_done_d    = ep_done_q;
     ep_reset_d   = ep_reset_q | ~rst_ni;
-    ep_start_d   = ep_start_q | ~rst_ni | core_state == CORE_START;
     ep_disable_d = ep_disable_q | dbg_disable_i | ~rst_ni;
+    ep_failed_d  = ep_failed_q | fail_end;
+    ep_live_d    = ep_live_q;
     acc_open_d   = acc_open_q;
     acc_mine_d   = acc_mine_q;
     ep_code_d    = ep_code_q;
@@ -447,8 +487,9 @@ module amu_dbg_access_cross_formal #(
       ep_issued_d  = 1'b0;
       ep_done_d    = 1'b0;
       ep_reset_d   = ~rst_ni;
-      ep_start_d   = ~rst_ni | core_state == CORE_START;
       ep_disable_d = dbg_disable_i | ~rst_ni;
+      ep_failed_d  = 1'b0;
+      ep_live_d    = 1'b0;
       acc_mine_d   = 1'b0;
       ep_write_d   = req_write;
       ep_addr_d    = req_addr;
@@ -457,8 +498,10 @@ module amu_dbg_access_cross_formal #(
 
     if (!rst_ni) begin
       acc_open_d = 1'b0;
+      ep_live_d  = 1'b0;
     end else if (issue) begin
       acc_open_d  = 1'b1;
+      ep_live_d   = 1'b1;
       acc_mine_d  = 1'b1;
       ep_issued_d = 1'b1;
     end else if (complete) begin
@@ -474,12 +517,14 @@ module amu_dbg_access_cross_formal #(
   assign model_d = {
     core_since_d,
     quiet_d,
+    after_reset_d,
     ep_valid_d,
     ep_issued_d,
     ep_done_d,
     ep_reset_d,
-    ep_start_d,
     ep_disable_d,
+    ep_failed_d,
+    ep_live_d,
     acc_open_d,
     acc_mine_d,
     ep_code_d,
@@ -530,7 +575,6 @@ module amu_dbg_access_cross_formal #(
   wire [DBG_DATA_W-1:0] data_now = u_bridge_tck.data_q;
   wire answer_done = ep_done_q && status_now == ep_code_q
       && (status_now != DBG_ST_DONE || data_now == ep_data_q);
-  wire answer_failed = (ep_start_q || !rst_ni) && status_now == DBG_ST_FAILED;
   wire answer_disabled = !ep_issued_q && ep_disable_q && status_now == DBG_ST_DISABLED;
   // A sample that meets a change of one status bit takes the old or the new
   // value whole. Any other change in the last TCK period can tear.
@@ -541,34 +585,40 @@ module amu_dbg_access_cross_formal #(
   wire axi_payload = core_write ? awvalid && wvalid && !arvalid && awaddr == ep_addr_q
       && wdata == ep_wdata_q && wstrb == {STRB_W{1'b1}} : arvalid && !awvalid && !wvalid
       && araddr == ep_addr_q;
-  wire quiet = tck_state == TCK_IDLE && !tck_req && !tck_ack && tck_core_up
-      && core_state == CORE_IDLE && !core_ack && !core_req && core_tck_up
-      && !awvalid && !wvalid && !arvalid && u_cdc.u_core_req_sync.chain_q == 2'b00
-      && u_cdc.u_tck_ack_sync.chain_q == 2'b00;
+  wire quiet = tck_state == TCK_IDLE && !tck_req && tck_ack_chain == 2'b00 && tck_core_up
+      && tck_up_chain == 2'b11 && core_state == CORE_IDLE && !core_ack && core_up
+      && core_req_chain == 2'b00 && core_tck_up_chain == 2'b11 && core_seen_chain == 2'b11
+      && !awvalid && !wvalid && !arvalid;
 
   always @* begin
     if (started_q) begin
-      if (issue) begin
+      if (issue && CHECK[0]) begin
         p_access_after_request : assert (ep_valid_q);
         p_access_once : assert (!ep_issued_q && !acc_open_q);
         p_access_not_after_core_reset : assert (!ep_reset_q);
-        p_access_payload : assert (core_write == ep_write_q && axi_payload);
         p_request_held : assert (req_last_q == req_before_q);
+        p_failed_not_issued : assert (!ep_failed_q);
       end
-      if (answer) begin
-        p_answer_outcome : assert (answer_done || answer_failed || answer_disabled);
-        p_answer_held : assert (answer_held);
+      if (fail_end && CHECK[0]) p_failed_issue_reset : assert (!ep_live_q);
+      if (issue && CHECK[1]) p_access_payload : assert (core_write == ep_write_q && axi_payload);
+      if (answer && CHECK[2]) p_answer_outcome : assert (answer_done || answer_disabled);
+      if (answer && CHECK[3]) p_answer_held : assert (answer_held);
+      if (LATE_COVERS == 0) begin
+        c_answer_done : cover (answer && answer_done && ep_issued_q);
+        c_failed_issued : cover (fail_end && ep_issued_q);
+        c_answer_disabled : cover (answer && answer_disabled);
+        c_failed_late_reset : cover (fail_end && ep_valid_q && !ep_reset_q);
+      end else begin
+        c_withdrawn : cover (complete && !acc_mine_q && ep_valid_q && u_bridge_core.withdrawn_q);
+        c_second_request : cover (raise && answers_q == 2'd1);
+        c_wait : cover (tck_state == TCK_WAIT && tck_rise && ep_issued_q);
       end
-      c_answer_done : cover (answer && answer_done && ep_issued_q);
-      c_answer_failed_reset : cover (answer && answer_failed && ep_issued_q);
-      c_answer_disabled : cover (answer && answer_disabled);
-      c_found_raised :
-      cover (clk_rise && core_state_prev == CORE_START && core_state == CORE_ANSWER);
-      c_withdrawn : cover (complete && !acc_mine_q && ep_valid_q && u_bridge_core.withdrawn_q);
-      c_wait : cover (tck_state == TCK_WAIT && tck_rise && ep_issued_q);
-      if (BOUNDED != 0) begin
+      if (CHECK[4]) begin
         p_answer_bound : assert (busy_edges_q <= ANSWER_EDGES);
         if (rst_ni && tck_rst_n && !take) p_settle_bound : assert (quiet_q < SETTLE_EDGES || quiet);
+      end
+      if (CHECK[5] && rst_ni && tck_rst_n && !take && after_reset_q) begin
+        p_agree_after_reset : assert (quiet_q < AGREE_EDGES || quiet);
       end
     end
   end
