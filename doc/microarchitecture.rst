@@ -816,12 +816,18 @@ core sees ``req`` high and falls once it sees ``req`` low. The payloads are
 registers held stable by the handshake and read across the boundary without
 a synchronizer: the request (``req_write``, ``req_addr``, ``req_wdata``)
 while ``req`` is high, and the answer (``resp_code``, ``resp_data``) while
-``ack`` is high. ``resp_code`` uses the bridge status codes. The one
-exception is a core reset during an access: the core side then sets
-``resp_code`` to FAILED, which differs from DONE and from DISABLED in one
-bit, and leaves ``resp_data`` alone, so that a TCK side sampling the answer
-in that cycle sees one of the two codes whole. The TCK side takes ``resp_data`` only with DONE and captures
-zero otherwise.
+``ack`` is high. ``resp_code`` uses the bridge status codes. The TCK side
+takes ``resp_data`` only with DONE and captures zero otherwise.
+
+A third level, ``up``, tells the TCK side that the core side is out of
+reset and has finished its start-up exchange. After a core reset
+amu_dbg_bridge_core holds ``up`` low in its START state until amu_dbg_cdc
+shows that the TCK side has seen it low, then raises it, and moves to IDLE
+only once the TCK side is seen to have seen it high. A request raised before
+the TCK side saw the reset has therefore been ended FAILED and lowered before
+the core side can take it. The TCK side's view of ``up`` is the synchronizer
+output ANDed with one more TCK flop, because a reset that meets the rising
+level on its way can leave one TCK period of a stale high.
 
 amu_dbg_tap (TCK domain, ``tck_i``, ``trst_ni``):
 
@@ -904,7 +910,7 @@ amu_dbg_cdc (both domains):
      - in
      - 1
      - pin
-   * - ``tck_req_i``, ``core_ack_i``
+   * - ``tck_req_i``, ``core_ack_i``, ``core_up_i``
      - in
      - 1 each
      - handshake levels from their own domains
@@ -912,14 +918,21 @@ amu_dbg_cdc (both domains):
      - out
      - 1 each
      - on ``clk_i``: request, TCK domain out of reset, disable
+   * - ``core_up_seen_o``
+     - out
+     - 1
+     - on ``clk_i``: the TCK side's view of ``up``, returned
    * - ``tck_ack_o``, ``tck_core_up_o``, ``tck_disable_o``
      - out
      - 1 each
-     - on TCK: answer, core out of reset, disable
+     - on TCK: answer, core side up, disable
 
-Each output is one ``amu_sync`` of two stages. The disable outputs reset to
-1, ``tck_ack_o`` resets to 1 so that the TCK side waits for a real low
-after its reset, and the others reset to 0.
+Each output is one ``amu_sync`` of two stages, and ``tck_core_up_o`` has
+one more TCK flop behind its synchronizer. The disable outputs reset to 1,
+``tck_ack_o`` resets to 1 so that the TCK side waits for a real low after
+its reset, ``core_up_seen_o`` resets to 1 so that the core side does not
+take the view from before its reset for an answer to its low level, and
+the others reset to 0.
 
 amu_dbg_bridge_core (core domain):
 
@@ -930,7 +943,7 @@ amu_dbg_bridge_core (core domain):
      - Dir
      - Width
      - Meaning
-   * - ``req_i``, ``tck_up_i``, ``disable_i``
+   * - ``req_i``, ``tck_up_i``, ``up_seen_i``, ``disable_i``
      - in
      - 1 each
      - from amu_dbg_cdc
@@ -938,10 +951,10 @@ amu_dbg_bridge_core (core domain):
      - in
      - 1, 16, 32
      - request payload from the TCK side
-   * - ``ack_o``
+   * - ``ack_o``, ``up_o``
      - out
-     - 1
-     - answer level
+     - 1 each
+     - answer level, core side up
    * - ``resp_code_o``, ``resp_data_o``
      - out
      - 2, 32
