@@ -105,7 +105,7 @@ Second review
      - top/resync_in_frame
    * - A core reset while TCK was stopped let a raised JTAG request be performed again after reset.
      - serious
-     - The core answers a request found raised after its reset with an error, and takes a new one only after seeing the request line low.
+     - After its reset the core side takes no request until the TCK domain has seen it in reset and then up, and the TCK domain ends a request raised before it saw the reset FAILED and lowers it (proved by ``make formal``, task amu_dbg_access:cross).
      - top/jtag_stopped_reset
 
 Review of the frame and orbit change
