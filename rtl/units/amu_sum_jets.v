@@ -20,16 +20,29 @@ module amu_sum_jets (
   `include "amu_defs.vh"
 
   localparam integer SLOT_W = 5;  // bits added by the 18 slots of a row
+  localparam integer SLOT_PHI = NUM_PHI / JET_SLOTS;
+  localparam integer SLOT_PHI_W = 2;  // φ inside the slot
+  localparam integer HALF_W = CAND_ET_W / 2;
+  localparam integer HALVES = 2;  // low and high half of the ET
+  localparam integer COEF_LOW_W = 13;
+  localparam integer COEF_HIGH_W = TRIG_W - COEF_LOW_W;
+  localparam integer PARTS = 2;  // low and high part of the coefficient
+  localparam integer KINDS = HALVES * PARTS;
+  localparam integer PRODUCT_W = HALF_W + COEF_LOW_W + 1;
   localparam integer GROUPS = 2;
   localparam integer GROUP_SLOTS = JET_SLOTS / GROUPS;
   localparam integer GROUP_W = 4;  // bits added by the slots of a group
-  localparam integer HALF_W = CAND_ET_W / 2;
-  localparam integer KINDS = 2;  // halves of the ET
-  localparam integer PRODUCT_W = HALF_W + TRIG_W;  // half of the ET by a coefficient
   localparam integer GROUP_SUM_W = PRODUCT_W + GROUP_W;
-  localparam integer ROW_SUM_W = CAND_ET_W + TRIG_W + SLOT_W;
-  localparam integer ROW_TO_TOTAL = SUM_MHT_ACC_W - ROW_SUM_W;
   localparam integer GROUP_HT_W = CAND_ET_W + GROUP_W;
+  localparam integer KIND_ACC_W = PRODUCT_W + SLOT_W + ETA_W;
+  localparam integer TOTAL_LOW_W = (KIND_ACC_W + 1) / 2;
+  localparam integer TOTAL_HIGH_W = KIND_ACC_W - TOTAL_LOW_W;
+  localparam [TOTAL_LOW_W+1:0] TWO_LOW = 2;
+  localparam [TOTAL_HIGH_W-1:0] ONE_HIGH = 1;
+  localparam [TOTAL_HIGH_W-1:0] TWO_HIGH = 2;
+  localparam integer SPLIT = 26;  // low and high sums of the event
+  localparam integer LOW_SUM_W = SPLIT + 2;  // with the carries of four terms
+  localparam integer HIGH_SUM_W = SUM_MHT_ACC_W - SPLIT;
   localparam integer ROW_HT_W = CAND_ET_W + SLOT_W;
   localparam integer MHT_SHIFT = TRIG_FRAC - VEC_FRAC;
   localparam integer MHT_VEC_W = SUM_MHT_ACC_W - MHT_SHIFT;
@@ -60,175 +73,269 @@ module amu_sum_jets (
   wire [SUM_THR_W-1:0] threshold = cfg_ht_thr_i[row_bank_i*SUM_THR_W+:SUM_THR_W];
   wire row_taken = row_valid_i && row_eta_i >= range_first && row_eta_i <= range_last;
 
-  // STAGE 1: JETS TAKEN
+  // STAGE 1: JETS TAKEN AND COEFFICIENTS
+  // Slot s holds a jet of φ 4s to 4s + 3, so the slot fixes the upper bits of
+  // φ and each table shrinks to four entries, which are read at the input.
   reg [CAND_ET_W-1:0] taken_et_q[0:JET_SLOTS-1];
-  reg [PHI_W-1:0] taken_phi_q[0:JET_SLOTS-1];
-
-  // STAGE 2: COEFFICIENTS
-  reg [CAND_ET_W-1:0] jet_et_q[0:JET_SLOTS-1];
   reg [TRIG_W-1:0] jet_cos_q[0:JET_SLOTS-1];
   reg [TRIG_W-1:0] jet_sin_q[0:JET_SLOTS-1];
 
-  // STAGE 3: HALF PRODUCTS
-  // Each product is formed as the products of the two halves of the ET, to
-  // fit the cycle. Entry s * KINDS + k holds half k of slot s.
+  // STAGE 2: PART PRODUCTS
+  // Each half of the ET is multiplied by the low and high part of each
+  // coefficient on its own, to keep the carry chains short. Entry
+  // (s * PARTS + p) * HALVES + h holds half h of slot s by part p.
   reg signed [PRODUCT_W-1:0] cos_product_q[0:JET_SLOTS*KINDS-1];
   reg signed [PRODUCT_W-1:0] sin_product_q[0:JET_SLOTS*KINDS-1];
 
   genvar slot;
-  genvar kind;
+  genvar part;
+  genvar half;
   generate
     for (slot = 0; slot < JET_SLOTS; slot = slot + 1) begin : g_slot
       wire [CAND_ET_W-1:0] et = row_cand_i[slot*CAND_W+CAND_ET_LSB+:CAND_ET_W];
-      wire [PHI_W-1:0] phi = row_cand_i[slot*CAND_W+CAND_PHI_LSB+:PHI_W];
+      localparam integer BASE = slot * SLOT_PHI;
+      localparam [PHI_W-1:0] SLOT_BASE = BASE[PHI_W-1:0];
+      wire [SLOT_PHI_W-1:0] offset = row_cand_i[slot*CAND_W+CAND_PHI_LSB+:SLOT_PHI_W];
       wire [TRIG_W-1:0] cos_value;
       wire [TRIG_W-1:0] sin_value;
 
       amu_sum_trig u_trig (
-          .phi_i(taken_phi_q[slot]),
+          .phi_i({SLOT_BASE[PHI_W-1:SLOT_PHI_W], offset}),
           .cos_o(cos_value),
           .sin_o(sin_value)
       );
 
       always @(posedge clk_i) begin
-        taken_et_q[slot]  <= (row_taken && et >= threshold) ? et : {CAND_ET_W{1'b0}};
-        taken_phi_q[slot] <= phi;
-        jet_et_q[slot]    <= taken_et_q[slot];
-        jet_cos_q[slot]   <= cos_value;
-        jet_sin_q[slot]   <= sin_value;
+        taken_et_q[slot] <= (row_taken && et >= threshold) ? et : {CAND_ET_W{1'b0}};
+        jet_cos_q[slot]  <= cos_value;
+        jet_sin_q[slot]  <= sin_value;
       end
 
-      for (kind = 0; kind < KINDS; kind = kind + 1) begin : g_kind
-        wire signed [HALF_W:0] et_part = {1'b0, jet_et_q[slot][kind*HALF_W+:HALF_W]};
+      for (part = 0; part < PARTS; part = part + 1) begin : g_part
+        wire signed [COEF_LOW_W:0] cos_part;
+        wire signed [COEF_LOW_W:0] sin_part;
 
-        always @(posedge clk_i) begin
-          cos_product_q[slot*KINDS+kind] <= et_part * $signed(jet_cos_q[slot]);
-          sin_product_q[slot*KINDS+kind] <= et_part * $signed(jet_sin_q[slot]);
+        if (part == 0) begin : g_low
+          assign cos_part = {1'b0, jet_cos_q[slot][COEF_LOW_W-1:0]};
+          assign sin_part = {1'b0, jet_sin_q[slot][COEF_LOW_W-1:0]};
+        end else begin : g_high
+          assign cos_part = {
+            {(COEF_LOW_W + 1 - COEF_HIGH_W) {jet_cos_q[slot][TRIG_W-1]}},
+            jet_cos_q[slot][TRIG_W-1:COEF_LOW_W]
+          };
+          assign sin_part = {
+            {(COEF_LOW_W + 1 - COEF_HIGH_W) {jet_sin_q[slot][TRIG_W-1]}},
+            jet_sin_q[slot][TRIG_W-1:COEF_LOW_W]
+          };
+        end
+
+        for (half = 0; half < HALVES; half = half + 1) begin : g_half
+          localparam integer ENTRY = (slot * PARTS + part) * HALVES + half;
+          wire signed [HALF_W:0] et_half = {1'b0, taken_et_q[slot][half*HALF_W+:HALF_W]};
+
+          always @(posedge clk_i) begin
+            cos_product_q[ENTRY] <= et_half * cos_part;
+            sin_product_q[ENTRY] <= et_half * sin_part;
+          end
         end
       end
     end
   endgenerate
 
   // GROUP HT
-  reg [GROUP_HT_W-1:0] group_ht_q[0:GROUPS-1];
   reg [GROUP_HT_W-1:0] group_ht[0:GROUPS-1];
   integer group;
   integer jet;
-  integer index;
+  integer kind;
+  integer entry;
 
   always @(*) begin
     for (group = 0; group < GROUPS; group = group + 1) begin
       group_ht[group] = {GROUP_HT_W{1'b0}};
       for (jet = group * GROUP_SLOTS; jet < (group + 1) * GROUP_SLOTS; jet = jet + 1) begin
-        group_ht[group] = group_ht[group] + {{GROUP_W{1'b0}}, jet_et_q[jet]};
+        group_ht[group] = group_ht[group] + {{GROUP_W{1'b0}}, taken_et_q[jet]};
       end
     end
   end
 
-  always @(posedge clk_i) begin
-    for (group = 0; group < GROUPS; group = group + 1) begin
-      group_ht_q[group] <= group_ht[group];
-    end
-  end
-
-  // STAGE 4: GROUP SUMS OF EACH HALF AND ROW HT
-  // Entry g * KINDS + k holds the sum of half k over the slots of group g.
+  // STAGE 3: GROUP SUMS OF EACH KIND AND ROW HT
+  // Entry g * KINDS + p * HALVES + h sums half h of the ET by part p over the
+  // nine slots of group g.
   reg signed [GROUP_SUM_W-1:0] cos_group_q[0:GROUPS*KINDS-1];
   reg signed [GROUP_SUM_W-1:0] sin_group_q[0:GROUPS*KINDS-1];
   reg [GROUP_SUM_W-1:0] cos_group[0:GROUPS*KINDS-1];
   reg [GROUP_SUM_W-1:0] sin_group[0:GROUPS*KINDS-1];
-  reg [ROW_HT_W-1:0] row_ht_q;
+  reg [GROUP_HT_W-1:0] group_ht_q[0:GROUPS-1];
+  reg [ROW_HT_W-1:0] row_ht_q[3:5];
 
   always @(*) begin
-    for (index = 0; index < GROUPS * KINDS; index = index + 1) begin
-      cos_group[index] = {GROUP_SUM_W{1'b0}};
-      sin_group[index] = {GROUP_SUM_W{1'b0}};
+    for (entry = 0; entry < GROUPS * KINDS; entry = entry + 1) begin
+      cos_group[entry] = {GROUP_SUM_W{1'b0}};
+      sin_group[entry] = {GROUP_SUM_W{1'b0}};
       for (
-          jet = index / KINDS * GROUP_SLOTS; jet < (index / KINDS + 1) * GROUP_SLOTS; jet = jet + 1
+          jet = entry / KINDS * GROUP_SLOTS; jet < (entry / KINDS + 1) * GROUP_SLOTS; jet = jet + 1
       ) begin
-        cos_group[index] = cos_group[index] + {
-          {GROUP_W{cos_product_q[jet*KINDS+index%KINDS][PRODUCT_W-1]}},
-          cos_product_q[jet*KINDS+index%KINDS]
+        cos_group[entry] = cos_group[entry] + {
+          {GROUP_W{cos_product_q[jet*KINDS+entry%KINDS][PRODUCT_W-1]}},
+          cos_product_q[jet*KINDS+entry%KINDS]
         };
-        sin_group[index] = sin_group[index] + {
-          {GROUP_W{sin_product_q[jet*KINDS+index%KINDS][PRODUCT_W-1]}},
-          sin_product_q[jet*KINDS+index%KINDS]
+        sin_group[entry] = sin_group[entry] + {
+          {GROUP_W{sin_product_q[jet*KINDS+entry%KINDS][PRODUCT_W-1]}},
+          sin_product_q[jet*KINDS+entry%KINDS]
         };
       end
     end
   end
 
   always @(posedge clk_i) begin
-    for (index = 0; index < GROUPS * KINDS; index = index + 1) begin
-      cos_group_q[index] <= cos_group[index];
-      sin_group_q[index] <= sin_group[index];
+    for (entry = 0; entry < GROUPS * KINDS; entry = entry + 1) begin
+      cos_group_q[entry] <= cos_group[entry];
+      sin_group_q[entry] <= sin_group[entry];
     end
-    row_ht_q <= {1'b0, group_ht_q[0]} + {1'b0, group_ht_q[1]};
-  end
-
-  // STAGE 5: ROW SUMS
-  // The high halves weigh 2^HALF_W.
-  reg signed [ROW_SUM_W-1:0] row_cos_q;
-  reg signed [ROW_SUM_W-1:0] row_sin_q;
-  reg [ROW_HT_W-1:0] row_ht_late_q;
-  reg [ROW_SUM_W-1:0] row_cos;
-  reg [ROW_SUM_W-1:0] row_sin;
-
-  always @(*) begin
-    row_cos = {ROW_SUM_W{1'b0}};
-    row_sin = {ROW_SUM_W{1'b0}};
-    for (index = 0; index < GROUPS * KINDS; index = index + 1) begin
-      row_cos = row_cos + ({{(ROW_SUM_W - GROUP_SUM_W) {cos_group_q[index][GROUP_SUM_W-1]}},
-                            cos_group_q[index]}
-                           << (index % KINDS * HALF_W));
-      row_sin = row_sin + ({{(ROW_SUM_W - GROUP_SUM_W) {sin_group_q[index][GROUP_SUM_W-1]}},
-                            sin_group_q[index]}
-                           << (index % KINDS * HALF_W));
+    for (group = 0; group < GROUPS; group = group + 1) begin
+      group_ht_q[group] <= group_ht[group];
     end
+    row_ht_q[3] <= {1'b0, group_ht_q[0]} + {1'b0, group_ht_q[1]};
+    row_ht_q[4] <= row_ht_q[3];
+    row_ht_q[5] <= row_ht_q[4];
   end
 
-  always @(posedge clk_i) begin
-    row_cos_q <= row_cos;
-    row_sin_q <= row_sin;
-    row_ht_late_q <= row_ht_q;
-  end
-
-  // STAGE 6: EVENT SUMS
+  // STAGE 4: EVENT SUMS OF EACH KIND
   // X and Y are accumulated negated, because the missing vector is minus the
-  // sum. The first row is chosen after the adders, which keeps its wide select
-  // off the carry chains. The vector outputs are zero but in the cycle of vec_valid_o, so that
-  // the caller can merge them with the tower vector by an OR.
-  reg signed [SUM_MHT_ACC_W-1:0] total_x_q;
-  reg signed [SUM_MHT_ACC_W-1:0] total_y_q;
-  reg [SUM_HT_ACC_W-1:0] total_ht_q;
+  // sum. Both groups are taken off at once, and the sum is split at
+  // TOTAL_LOW_W. Its upper half is formed for each carry of the lower half
+  // (0 to 2) and picked by it. The upper halves are kept, because synthesis
+  // would otherwise join the halves into one chain of the full width. Entry
+  // a * KINDS + k holds kind k of X (a = 0) or Y (a = 1).
   reg [5:1] stage_valid_q;
   reg [5:1] stage_first_q;
   reg [5:1] stage_last_q;
+  reg signed [KIND_ACC_W-1:0] total_cos_q[0:KINDS-1];
+  reg signed [KIND_ACC_W-1:0] total_sin_q[0:KINDS-1];
+  wire [2*KINDS*KIND_ACC_W-1:0] total_next;
+
+  genvar total_index;
+  generate
+    for (total_index = 0; total_index < 2 * KINDS; total_index = total_index + 1) begin : g_total
+      wire [GROUP_SUM_W-1:0] first_term = total_index < KINDS ? cos_group_q[total_index%KINDS]
+          : sin_group_q[total_index%KINDS];
+      wire [GROUP_SUM_W-1:0] second_term = total_index < KINDS
+          ? cos_group_q[KINDS+total_index%KINDS] : sin_group_q[KINDS+total_index%KINDS];
+      wire [KIND_ACC_W-1:0] total = total_index < KINDS ? total_cos_q[total_index%KINDS]
+          : total_sin_q[total_index%KINDS];
+      wire [KIND_ACC_W-1:0] a = stage_first_q[3] ? {KIND_ACC_W{1'b0}} : total;
+      wire [KIND_ACC_W-1:0] b = ~{
+        {(KIND_ACC_W - GROUP_SUM_W) {first_term[GROUP_SUM_W-1]}}, first_term
+      };
+      wire [KIND_ACC_W-1:0] c = ~{
+        {(KIND_ACC_W - GROUP_SUM_W) {second_term[GROUP_SUM_W-1]}}, second_term
+      };
+      wire [TOTAL_LOW_W+1:0] low = {2'b00, a[TOTAL_LOW_W-1:0]} + {2'b00, b[TOTAL_LOW_W-1:0]}
+          + {2'b00, c[TOTAL_LOW_W-1:0]} + TWO_LOW;
+      (* keep *)
+      wire [TOTAL_HIGH_W-1:0] high = a[KIND_ACC_W-1:TOTAL_LOW_W] + b[KIND_ACC_W-1:TOTAL_LOW_W]
+          + c[KIND_ACC_W-1:TOTAL_LOW_W];
+      (* keep *)
+      wire [TOTAL_HIGH_W-1:0] high_carried = a[KIND_ACC_W-1:TOTAL_LOW_W]
+          + b[KIND_ACC_W-1:TOTAL_LOW_W] + c[KIND_ACC_W-1:TOTAL_LOW_W] + ONE_HIGH;
+      (* keep *)
+      wire [TOTAL_HIGH_W-1:0] high_twice = a[KIND_ACC_W-1:TOTAL_LOW_W]
+          + b[KIND_ACC_W-1:TOTAL_LOW_W] + c[KIND_ACC_W-1:TOTAL_LOW_W] + TWO_HIGH;
+      reg [TOTAL_HIGH_W-1:0] high_picked;
+
+      always @(*) begin
+        case (low[TOTAL_LOW_W+1:TOTAL_LOW_W])
+          2'd0: high_picked = high;
+          2'd1: high_picked = high_carried;
+          default: high_picked = high_twice;
+        endcase
+      end
+
+      assign total_next[total_index*KIND_ACC_W+:KIND_ACC_W] = {high_picked, low[TOTAL_LOW_W-1:0]};
+    end
+  endgenerate
+
+  always @(posedge clk_i) begin
+    for (kind = 0; kind < KINDS; kind = kind + 1) begin
+      if (stage_valid_q[3]) begin
+        total_cos_q[kind] <= total_next[kind*KIND_ACC_W+:KIND_ACC_W];
+        total_sin_q[kind] <= total_next[(KINDS+kind)*KIND_ACC_W+:KIND_ACC_W];
+      end
+    end
+  end
+
+  // STAGE 5: LOW AND HIGH SUMS
+  // Each kind is weighed by its place, and the sums below and above bit
+  // SPLIT are formed apart, so that no carry chain runs the full width. The
+  // low sum keeps its carries for the next stage.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LOW_SUM_W-1:0] low_x_q;  // bits below MHT_SHIFT dropped
+  reg [LOW_SUM_W-1:0] low_y_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [HIGH_SUM_W-1:0] high_x_q;
+  reg [HIGH_SUM_W-1:0] high_y_q;
+  reg [LOW_SUM_W-1:0] low_x;
+  reg [LOW_SUM_W-1:0] low_y;
+  reg [HIGH_SUM_W-1:0] high_x;
+  reg [HIGH_SUM_W-1:0] high_y;
+  reg [SUM_MHT_ACC_W-1:0] term_x;
+  reg [SUM_MHT_ACC_W-1:0] term_y;
+
+  function automatic [SUM_MHT_ACC_W-1:0] weighed(input [KIND_ACC_W-1:0] value,
+                                                 input integer kind_index);
+    weighed = {{(SUM_MHT_ACC_W - KIND_ACC_W) {value[KIND_ACC_W-1]}}, value}
+        << (kind_index % HALVES * HALF_W + kind_index / HALVES * COEF_LOW_W);
+  endfunction
+
+  always @(*) begin
+    low_x  = {LOW_SUM_W{1'b0}};
+    low_y  = {LOW_SUM_W{1'b0}};
+    high_x = {HIGH_SUM_W{1'b0}};
+    high_y = {HIGH_SUM_W{1'b0}};
+    for (kind = 0; kind < KINDS; kind = kind + 1) begin
+      term_x = weighed(total_cos_q[kind], kind);
+      term_y = weighed(total_sin_q[kind], kind);
+      low_x  = low_x + {{(LOW_SUM_W - SPLIT) {1'b0}}, term_x[SPLIT-1:0]};
+      low_y  = low_y + {{(LOW_SUM_W - SPLIT) {1'b0}}, term_y[SPLIT-1:0]};
+      high_x = high_x + term_x[SUM_MHT_ACC_W-1:SPLIT];
+      high_y = high_y + term_y[SUM_MHT_ACC_W-1:SPLIT];
+    end
+  end
+
+  always @(posedge clk_i) begin
+    low_x_q  <= low_x;
+    low_y_q  <= low_y;
+    high_x_q <= high_x;
+    high_y_q <= high_y;
+  end
+
+  // STAGE 6: VECTOR AND HT
+  // The vector outputs are zero but in the cycle of vec_valid_o, so that the
+  // caller can merge them with the tower vector by an OR.
+  reg [SUM_HT_ACC_W-1:0] total_ht_q;
 
   wire restart = stage_first_q[5];
   wire vector_done = stage_valid_q[5] && stage_last_q[5];
-  wire [SUM_MHT_ACC_W-1:0] row_x = {{ROW_TO_TOTAL{row_cos_q[ROW_SUM_W-1]}}, row_cos_q};
-  wire [SUM_MHT_ACC_W-1:0] row_y = {{ROW_TO_TOTAL{row_sin_q[ROW_SUM_W-1]}}, row_sin_q};
-  wire [SUM_HT_ACC_W-1:0] row_ht = {{(SUM_HT_ACC_W - ROW_HT_W) {1'b0}}, row_ht_late_q};
-  wire [SUM_MHT_ACC_W-1:0] next_x = restart ? -row_x : total_x_q - row_x;
-  wire [SUM_MHT_ACC_W-1:0] next_y = restart ? -row_y : total_y_q - row_y;
+  wire [SUM_HT_ACC_W-1:0] row_ht_late = {{(SUM_HT_ACC_W - ROW_HT_W) {1'b0}}, row_ht_q[5]};
+  wire [HIGH_SUM_W-1:0] carry_x = {
+    {(HIGH_SUM_W - LOW_SUM_W + SPLIT) {1'b0}}, low_x_q[LOW_SUM_W-1:SPLIT]
+  };
+  wire [HIGH_SUM_W-1:0] carry_y = {
+    {(HIGH_SUM_W - LOW_SUM_W + SPLIT) {1'b0}}, low_y_q[LOW_SUM_W-1:SPLIT]
+  };
+  wire [MHT_VEC_W-1:0] event_x = {high_x_q + carry_x, low_x_q[SPLIT-1:MHT_SHIFT]};
+  wire [MHT_VEC_W-1:0] event_y = {high_y_q + carry_y, low_y_q[SPLIT-1:MHT_SHIFT]};
 
   always @(posedge clk_i) begin
     if (stage_valid_q[5]) begin
-      total_x_q  <= next_x;
-      total_y_q  <= next_y;
-      total_ht_q <= restart ? row_ht : total_ht_q + row_ht;
+      total_ht_q <= restart ? row_ht_late : total_ht_q + row_ht_late;
     end
   end
 
   always @(posedge clk_i) begin
     if (vector_done) begin
-      vec_x_o <= {
-        {(VEC_W - MHT_VEC_W) {next_x[SUM_MHT_ACC_W-1]}}, next_x[SUM_MHT_ACC_W-1:MHT_SHIFT]
-      };
-      vec_y_o <= {
-        {(VEC_W - MHT_VEC_W) {next_y[SUM_MHT_ACC_W-1]}}, next_y[SUM_MHT_ACC_W-1:MHT_SHIFT]
-      };
+      vec_x_o <= {{(VEC_W - MHT_VEC_W) {event_x[MHT_VEC_W-1]}}, event_x};
+      vec_y_o <= {{(VEC_W - MHT_VEC_W) {event_y[MHT_VEC_W-1]}}, event_y};
     end else begin
       vec_x_o <= {VEC_W{1'b0}};
       vec_y_o <= {VEC_W{1'b0}};
