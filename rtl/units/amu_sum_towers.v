@@ -36,10 +36,15 @@ module amu_sum_towers (
   localparam integer HALF_SUM_W = PRODUCT_W + HALF_SHIFT;
   localparam integer HALF_COL_W = SUM_COL_W + HALF_SHIFT;
   localparam integer PART_SUM_W = PART_W + TRIG_W + GROUP_SHIFT;
-  localparam integer GROUP_PRODUCT_W = SUM_COL_W + TRIG_W + GROUP_SHIFT;
-  localparam integer PART_TO_GROUP = GROUP_PRODUCT_W - PART_SUM_W;
   localparam integer GROUP_COL_W = SUM_COL_W + GROUP_SHIFT;
-  localparam integer GROUP_TO_TOTAL = SUM_MET_ACC_W - GROUP_PRODUCT_W;
+  localparam integer PART_ACC_W = PART_SUM_W + STEP_W;
+  localparam integer TOTAL_LOW_W = PART_ACC_W / 2;
+  localparam integer TOTAL_HIGH_W = PART_ACC_W - TOTAL_LOW_W;
+  localparam integer ET_LOW_W = SUM_ET_ACC_W / 2;
+  localparam integer ET_HIGH_W = SUM_ET_ACC_W - ET_LOW_W;
+  localparam integer SPLIT = 28;  // low and high sums of the event
+  localparam integer LOW_SUM_W = SPLIT + 2;  // with the carries of three terms
+  localparam integer HIGH_SUM_W = SUM_MET_ACC_W - SPLIT;
   localparam integer ET_ROUND_W = SUM_ET_ACC_W - CAL_FRAC_W;
   localparam [SUM_ET_ACC_W-1:0] ET_HALF = 1 << (CAL_FRAC_W - 1);
 
@@ -110,6 +115,32 @@ module amu_sum_towers (
     end
   end
 
+  // READ WINDOWS
+  // The COS and SIN products read copies of columns 0 to SUM_COL_GROUP - 1 of
+  // their own, which keeps the load on each column bit and its product digits
+  // low. The copies load the column sums only while these are summed or read
+  // and something else when idle, so that synthesis finds no twins to merge.
+  reg [SUM_COL_W-1:0] window_cos_q[0:SUM_COL_GROUP-1];
+  reg [SUM_COL_W-1:0] window_sin_q[0:SUM_COL_GROUP-1];
+  reg [SUM_COL_W-1:0] window_next [0:SUM_COL_GROUP-1];
+
+  always @(*) begin
+    for (phi = 0; phi < SUM_COL_GROUP; phi = phi + 1) begin
+      window_next[phi] = row_first_q ? {{ETA_W{1'b0}}, row_et_q[phi]}
+          : column_q[phi] + {{ETA_W{1'b0}}, row_et_q[phi]};
+      if (!row_valid_q) begin
+        window_next[phi] = column_q[phi+SUM_COL_GROUP];
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    for (phi = 0; phi < SUM_COL_GROUP; phi = phi + 1) begin
+      window_cos_q[phi] <= row_valid_q || read_busy_q ? window_next[phi] : {SUM_COL_W{1'b0}};
+      window_sin_q[phi] <= window_next[phi];
+    end
+  end
+
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_busy_q <= 1'b0;
@@ -130,6 +161,17 @@ module amu_sum_towers (
   wire [PHI_W-1:0] next_base = {next_step, {GROUP_SHIFT{1'b0}}};
   reg [TRIG_W-1:0] coef_cos_q[0:SUM_COL_GROUP-1];
   reg [TRIG_W-1:0] coef_sin_q[0:SUM_COL_GROUP-1];
+
+  // STAGE FLAGS
+  reg product_valid_q;
+  reg product_first_q;
+  reg product_last_q;
+  reg half_valid_q;
+  reg half_first_q;
+  reg half_last_q;
+  reg part_valid_q;
+  reg part_first_q;
+  reg part_last_q;
 
   // STAGE 1: PART PRODUCTS
   // Each column sum is cut into PARTS parts of PART_W bits and each
@@ -172,13 +214,14 @@ module amu_sum_towers (
 
       for (part = 0; part < PARTS; part = part + 1) begin : g_part
         localparam integer LOW = (member * PARTS + part) * KINDS;
-        wire signed [PART_W:0] piece = {1'b0, column_q[member][part*PART_W+:PART_W]};
+        wire signed [PART_W:0] cos_piece = {1'b0, window_cos_q[member][part*PART_W+:PART_W]};
+        wire signed [PART_W:0] sin_piece = {1'b0, window_sin_q[member][part*PART_W+:PART_W]};
 
         always @(posedge clk_i) begin
-          part_cos_q[LOW]   <= piece * cos_low;
-          part_cos_q[LOW+1] <= piece * cos_high;
-          part_sin_q[LOW]   <= piece * sin_low;
-          part_sin_q[LOW+1] <= piece * sin_high;
+          part_cos_q[LOW]   <= cos_piece * cos_low;
+          part_cos_q[LOW+1] <= cos_piece * cos_high;
+          part_sin_q[LOW]   <= sin_piece * sin_low;
+          part_sin_q[LOW+1] <= sin_piece * sin_high;
         end
       end
     end
@@ -238,100 +281,177 @@ module amu_sum_towers (
 
   // STAGE 3: SUMS OF EACH PART OVER THE GROUP
   // Both halves and both coefficient parts, the high part weighing
-  // 2^COEF_LOW_W.
+  // 2^COEF_LOW_W. Below that bit only the low coefficient parts add up, so
+  // the sum is split there, and its upper part is formed for both carries of
+  // the lower part and picked by it. The upper parts are kept, because
+  // synthesis would otherwise join the parts into one chain. Entry
+  // a * PARTS + p holds part p of X (a = 0) or Y (a = 1).
+  localparam integer PART_HIGH_W = PART_SUM_W - COEF_LOW_W;
+  localparam [PART_HIGH_W-1:0] PART_HIGH_ONE = 1;
   reg signed [PART_SUM_W-1:0] part_sum_cos_q[0:PARTS-1];
   reg signed [PART_SUM_W-1:0] part_sum_sin_q[0:PARTS-1];
   reg [GROUP_COL_W-1:0] part_col_q;
-  reg [PART_SUM_W-1:0] part_sum_cos[0:PARTS-1];
-  reg [PART_SUM_W-1:0] part_sum_sin[0:PARTS-1];
+  wire [2*PARTS*PART_SUM_W-1:0] part_sum;
 
-  function automatic [PART_SUM_W-1:0] part_term(input [HALF_SUM_W-1:0] value, input integer kind);
-    part_term = {{(PART_SUM_W - HALF_SUM_W) {value[HALF_SUM_W-1]}}, value} << (kind * COEF_LOW_W);
-  endfunction
+  genvar sum_index;
+  genvar coef_part;
+  genvar half_index;
+  generate
+    for (sum_index = 0; sum_index < 2 * PARTS; sum_index = sum_index + 1) begin : g_part_sum
+      localparam integer PLACE = sum_index % PARTS;
+      wire [COEF_LOW_W-1:0] low_terms[0:HALVES-1];
+      wire [PART_HIGH_W-1:0] high_terms[0:KINDS*HALVES-1];
 
-  always @(*) begin
-    for (part_index = 0; part_index < PARTS; part_index = part_index + 1) begin
-      part_sum_cos[part_index] = {PART_SUM_W{1'b0}};
-      part_sum_sin[part_index] = {PART_SUM_W{1'b0}};
-      for (half = 0; half < HALVES; half = half + 1) begin
-        for (index = 0; index < KINDS; index = index + 1) begin
-          entry = (half * PARTS + part_index) * KINDS + index;
-          part_sum_cos[part_index] = part_sum_cos[part_index] + part_term(half_cos_q[entry], index);
-          part_sum_sin[part_index] = part_sum_sin[part_index] + part_term(half_sin_q[entry], index);
+      for (coef_part = 0; coef_part < KINDS; coef_part = coef_part + 1) begin : g_coef
+        for (half_index = 0; half_index < HALVES; half_index = half_index + 1) begin : g_half
+          localparam integer ENTRY = (half_index * PARTS + PLACE) * KINDS + coef_part;
+          localparam integer TERM = coef_part * HALVES + half_index;
+          wire [HALF_SUM_W-1:0] value = sum_index < PARTS ? half_cos_q[ENTRY] : half_sin_q[ENTRY];
+          /* verilator lint_off UNUSEDSIGNAL */
+          wire [PART_SUM_W-1:0] weighed = {
+            {(PART_SUM_W - HALF_SUM_W) {value[HALF_SUM_W-1]}}, value
+          } << (coef_part * COEF_LOW_W);
+          /* verilator lint_on UNUSEDSIGNAL */
+
+          assign high_terms[TERM] = weighed[PART_SUM_W-1:COEF_LOW_W];
+          if (coef_part == 0) begin : g_low
+            assign low_terms[half_index] = value[COEF_LOW_W-1:0];
+          end
         end
       end
+
+      wire [COEF_LOW_W:0] low = {1'b0, low_terms[0]} + {1'b0, low_terms[1]};
+      (* keep *)
+      wire [PART_HIGH_W-1:0] high = high_terms[0] + high_terms[1] + high_terms[2] + high_terms[3];
+      (* keep *)
+      wire [PART_HIGH_W-1:0] high_carried = high_terms[0] + high_terms[1] + high_terms[2]
+          + high_terms[3] + PART_HIGH_ONE;
+
+      assign part_sum[sum_index*PART_SUM_W+:PART_SUM_W] = {
+        low[COEF_LOW_W] ? high_carried : high, low[COEF_LOW_W-1:0]
+      };
     end
-  end
+  endgenerate
 
   always @(posedge clk_i) begin
     for (part_index = 0; part_index < PARTS; part_index = part_index + 1) begin
-      part_sum_cos_q[part_index] <= part_sum_cos[part_index];
-      part_sum_sin_q[part_index] <= part_sum_sin[part_index];
+      part_sum_cos_q[part_index] <= part_sum[part_index*PART_SUM_W+:PART_SUM_W];
+      part_sum_sin_q[part_index] <= part_sum[(PARTS+part_index)*PART_SUM_W+:PART_SUM_W];
     end
     part_col_q <= {1'b0, half_col_q[0]} + {1'b0, half_col_q[1]};
   end
 
-  // STAGE 4: GROUP SUMS
-  // The parts are weighed by their place in the column sum.
-  reg signed [GROUP_PRODUCT_W-1:0] group_cos_q;
-  reg signed [GROUP_PRODUCT_W-1:0] group_sin_q;
-  reg [GROUP_COL_W-1:0] group_col_q;
-  reg [GROUP_PRODUCT_W-1:0] group_cos;
-  reg [GROUP_PRODUCT_W-1:0] group_sin;
+  // STAGE 4: EVENT SUMS OF EACH PART
+  // X and Y are accumulated negated, because the missing vector is minus the
+  // sum. Each sum is split in two halves, and its upper half is formed for
+  // both carries and picked by the carry of the lower half. The upper halves
+  // are kept, because synthesis would otherwise join the halves into one
+  // chain of the full width. Entry a * PARTS + p holds part p of X (a = 0) or
+  // Y (a = 1).
+  reg total_done_q;
+  reg sums_done_q;
+  reg signed [PART_ACC_W-1:0] total_cos_q[0:PARTS-1];
+  reg signed [PART_ACC_W-1:0] total_sin_q[0:PARTS-1];
+  reg [SUM_ET_ACC_W-1:0] total_et_q;
+  wire [2*PARTS*PART_ACC_W-1:0] total_next;
+
+  genvar total_index;
+  generate
+    for (total_index = 0; total_index < 2 * PARTS; total_index = total_index + 1) begin : g_total
+      wire [PART_SUM_W-1:0] term = total_index < PARTS ? part_sum_cos_q[total_index%PARTS]
+          : part_sum_sin_q[total_index%PARTS];
+      wire [PART_ACC_W-1:0] total = total_index < PARTS ? total_cos_q[total_index%PARTS]
+          : total_sin_q[total_index%PARTS];
+      wire [PART_ACC_W-1:0] a = part_first_q ? {PART_ACC_W{1'b0}} : total;
+      wire [PART_ACC_W-1:0] b = ~{{(PART_ACC_W - PART_SUM_W) {term[PART_SUM_W-1]}}, term};
+      wire [TOTAL_LOW_W:0] low = {1'b0, a[TOTAL_LOW_W-1:0]} + {1'b0, b[TOTAL_LOW_W-1:0]} + 1'b1;
+      (* keep *)
+      wire [TOTAL_HIGH_W-1:0] high = a[PART_ACC_W-1:TOTAL_LOW_W] + b[PART_ACC_W-1:TOTAL_LOW_W];
+      (* keep *)
+      wire [TOTAL_HIGH_W-1:0] high_carried = a[PART_ACC_W-1:TOTAL_LOW_W]
+          + b[PART_ACC_W-1:TOTAL_LOW_W] + 1'b1;
+
+      assign total_next[total_index*PART_ACC_W+:PART_ACC_W] = {
+        low[TOTAL_LOW_W] ? high_carried : high, low[TOTAL_LOW_W-1:0]
+      };
+    end
+  endgenerate
+
+  wire [SUM_ET_ACC_W-1:0] et_base = part_first_q ? {SUM_ET_ACC_W{1'b0}} : total_et_q;
+  wire [ET_LOW_W:0] et_low = {1'b0, et_base[ET_LOW_W-1:0]} + {1'b0, part_col_q[ET_LOW_W-1:0]};
+  wire [ET_HIGH_W-1:0] col_high = {
+    {(SUM_ET_ACC_W - GROUP_COL_W) {1'b0}}, part_col_q[GROUP_COL_W-1:ET_LOW_W]
+  };
+  (* keep *) wire [ET_HIGH_W-1:0] et_high = et_base[SUM_ET_ACC_W-1:ET_LOW_W] + col_high;
+  (* keep *)
+  wire [ET_HIGH_W-1:0] et_high_carried = et_base[SUM_ET_ACC_W-1:ET_LOW_W] + col_high + 1'b1;
+
+  always @(posedge clk_i) begin
+    if (part_valid_q) begin
+      for (part_index = 0; part_index < PARTS; part_index = part_index + 1) begin
+        total_cos_q[part_index] <= total_next[part_index*PART_ACC_W+:PART_ACC_W];
+        total_sin_q[part_index] <= total_next[(PARTS+part_index)*PART_ACC_W+:PART_ACC_W];
+      end
+      total_et_q <= {et_low[ET_LOW_W] ? et_high_carried : et_high, et_low[ET_LOW_W-1:0]};
+    end
+  end
+
+  // STAGE 5: LOW AND HIGH SUMS
+  // Each part is weighed by its place in the column sum, and the sums below
+  // and above bit SPLIT are formed apart, so that no carry chain runs the
+  // full width. The low sum keeps its carries for the next stage.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LOW_SUM_W-1:0] low_x_q;  // bits below MET_SHIFT dropped
+  reg [LOW_SUM_W-1:0] low_y_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [HIGH_SUM_W-1:0] high_x_q;
+  reg [HIGH_SUM_W-1:0] high_y_q;
+  reg [LOW_SUM_W-1:0] low_x;
+  reg [LOW_SUM_W-1:0] low_y;
+  reg [HIGH_SUM_W-1:0] high_x;
+  reg [HIGH_SUM_W-1:0] high_y;
+  reg [SUM_MET_ACC_W-1:0] term_x;
+  reg [SUM_MET_ACC_W-1:0] term_y;
+
+  function automatic [SUM_MET_ACC_W-1:0] weighed(input [PART_ACC_W-1:0] value,
+                                                 input integer part_place);
+    weighed = {{(SUM_MET_ACC_W - PART_ACC_W) {value[PART_ACC_W-1]}}, value}
+        << (part_place * PART_W);
+  endfunction
 
   always @(*) begin
-    group_cos = {GROUP_PRODUCT_W{1'b0}};
-    group_sin = {GROUP_PRODUCT_W{1'b0}};
+    low_x  = {LOW_SUM_W{1'b0}};
+    low_y  = {LOW_SUM_W{1'b0}};
+    high_x = {HIGH_SUM_W{1'b0}};
+    high_y = {HIGH_SUM_W{1'b0}};
     for (part_index = 0; part_index < PARTS; part_index = part_index + 1) begin
-      group_cos = group_cos + ({{PART_TO_GROUP{part_sum_cos_q[part_index][PART_SUM_W-1]}},
-                                part_sum_cos_q[part_index]} << (part_index * PART_W));
-      group_sin = group_sin + ({{PART_TO_GROUP{part_sum_sin_q[part_index][PART_SUM_W-1]}},
-                                part_sum_sin_q[part_index]} << (part_index * PART_W));
+      term_x = weighed(total_cos_q[part_index], part_index);
+      term_y = weighed(total_sin_q[part_index], part_index);
+      low_x  = low_x + {{(LOW_SUM_W - SPLIT) {1'b0}}, term_x[SPLIT-1:0]};
+      low_y  = low_y + {{(LOW_SUM_W - SPLIT) {1'b0}}, term_y[SPLIT-1:0]};
+      high_x = high_x + term_x[SUM_MET_ACC_W-1:SPLIT];
+      high_y = high_y + term_y[SUM_MET_ACC_W-1:SPLIT];
     end
   end
 
   always @(posedge clk_i) begin
-    group_cos_q <= group_cos;
-    group_sin_q <= group_sin;
-    group_col_q <= part_col_q;
-  end
-
-  // STAGE 5: EVENT SUMS
-  // X and Y are accumulated negated, because the missing vector is minus the sum.
-  reg group_valid_q;
-  reg group_first_q;
-  reg group_last_q;
-  reg total_valid_q;
-  reg signed [SUM_MET_ACC_W-1:0] total_x_q;
-  reg signed [SUM_MET_ACC_W-1:0] total_y_q;
-  reg [SUM_ET_ACC_W-1:0] total_et_q;
-
-  // The first group is chosen after the adders, which keeps its wide select
-  // off the carry chains.
-  wire [SUM_MET_ACC_W-1:0] group_x = {
-    {GROUP_TO_TOTAL{group_cos_q[GROUP_PRODUCT_W-1]}}, group_cos_q
-  };
-  wire [SUM_MET_ACC_W-1:0] group_y = {
-    {GROUP_TO_TOTAL{group_sin_q[GROUP_PRODUCT_W-1]}}, group_sin_q
-  };
-  wire [SUM_ET_ACC_W-1:0] group_et = {{(SUM_ET_ACC_W - GROUP_COL_W) {1'b0}}, group_col_q};
-  wire [SUM_MET_ACC_W-1:0] first_x = -group_x;
-  wire [SUM_MET_ACC_W-1:0] first_y = -group_y;
-  wire [SUM_MET_ACC_W-1:0] next_x = total_x_q - group_x;
-  wire [SUM_MET_ACC_W-1:0] next_y = total_y_q - group_y;
-  wire [SUM_ET_ACC_W-1:0] next_et = total_et_q + group_et;
-
-  always @(posedge clk_i) begin
-    if (group_valid_q) begin
-      total_x_q  <= group_first_q ? first_x : next_x;
-      total_y_q  <= group_first_q ? first_y : next_y;
-      total_et_q <= group_first_q ? group_et : next_et;
-    end
+    low_x_q  <= low_x;
+    low_y_q  <= low_y;
+    high_x_q <= high_x;
+    high_y_q <= high_y;
   end
 
   // STAGE 6: VECTOR AND ROUNDED ET
   // The vector outputs are zero but in the cycle of vec_valid_o, so that the
   // caller can merge them with the jet vector by an OR.
+  wire [HIGH_SUM_W-1:0] carry_x = {
+    {(HIGH_SUM_W - LOW_SUM_W + SPLIT) {1'b0}}, low_x_q[LOW_SUM_W-1:SPLIT]
+  };
+  wire [HIGH_SUM_W-1:0] carry_y = {
+    {(HIGH_SUM_W - LOW_SUM_W + SPLIT) {1'b0}}, low_y_q[LOW_SUM_W-1:SPLIT]
+  };
+  wire [MET_VEC_W-1:0] event_x = {high_x_q + carry_x, low_x_q[SPLIT-1:MET_SHIFT]};
+  wire [MET_VEC_W-1:0] event_y = {high_y_q + carry_y, low_y_q[SPLIT-1:MET_SHIFT]};
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SUM_ET_ACC_W-1:0] et_rounded = total_et_q + ET_HALF;  // fraction bits dropped
   /* verilator lint_on UNUSEDSIGNAL */
@@ -339,13 +459,9 @@ module amu_sum_towers (
   wire et_over = |et_integer[ET_ROUND_W-1:SUM_VAL_W];
 
   always @(posedge clk_i) begin
-    if (total_valid_q) begin
-      vec_x_o <= {
-        {(VEC_W - MET_VEC_W) {total_x_q[SUM_MET_ACC_W-1]}}, total_x_q[SUM_MET_ACC_W-1:MET_SHIFT]
-      };
-      vec_y_o <= {
-        {(VEC_W - MET_VEC_W) {total_y_q[SUM_MET_ACC_W-1]}}, total_y_q[SUM_MET_ACC_W-1:MET_SHIFT]
-      };
+    if (sums_done_q) begin
+      vec_x_o <= {{(VEC_W - MET_VEC_W) {event_x[MET_VEC_W-1]}}, event_x};
+      vec_y_o <= {{(VEC_W - MET_VEC_W) {event_y[MET_VEC_W-1]}}, event_y};
       et_value_o <= et_over ? SUM_VAL_MAX : et_integer[SUM_VAL_W-1:0];
       et_overflow_o <= et_over;
     end else begin
@@ -355,16 +471,6 @@ module amu_sum_towers (
   end
 
   // PIPELINE CONTROL
-  reg product_valid_q;
-  reg product_first_q;
-  reg product_last_q;
-  reg half_valid_q;
-  reg half_first_q;
-  reg half_last_q;
-  reg part_valid_q;
-  reg part_first_q;
-  reg part_last_q;
-
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       product_valid_q <= 1'b0;
@@ -376,10 +482,8 @@ module amu_sum_towers (
       part_valid_q    <= 1'b0;
       part_first_q    <= 1'b0;
       part_last_q     <= 1'b0;
-      group_valid_q   <= 1'b0;
-      group_first_q   <= 1'b0;
-      group_last_q    <= 1'b0;
-      total_valid_q   <= 1'b0;
+      total_done_q    <= 1'b0;
+      sums_done_q     <= 1'b0;
       vec_valid_o     <= 1'b0;
     end else begin
       product_valid_q <= read_busy_q;
@@ -391,11 +495,9 @@ module amu_sum_towers (
       part_valid_q    <= half_valid_q;
       part_first_q    <= half_first_q;
       part_last_q     <= half_last_q;
-      group_valid_q   <= part_valid_q;
-      group_first_q   <= part_first_q;
-      group_last_q    <= part_last_q;
-      total_valid_q   <= group_valid_q && group_last_q;
-      vec_valid_o     <= total_valid_q;
+      total_done_q    <= part_valid_q && part_last_q;
+      sums_done_q     <= total_done_q;
+      vec_valid_o     <= sums_done_q;
     end
   end
 
