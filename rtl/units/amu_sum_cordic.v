@@ -19,6 +19,11 @@ module amu_sum_cordic (
   localparam integer PIPE = SUM_VECTOR_STEPS + 1;  // quadrant and steps, then the gain stage
   localparam integer TURNS = 4;  // copies of the sign of y
   localparam integer LOW_HALF = VEC_W / 2;
+  localparam integer HIGH_HALF = VEC_W - LOW_HALF;
+  localparam integer ADDERS = 4;  // sums and differences formed in each step
+  localparam [ADDERS-1:0] STEP_CARRY = 4'b1001;  // x_up, x_down, y_up, y_down
+  localparam [HIGH_HALF-1:0] HIGH_ONE = 1;
+  localparam [HIGH_HALF-1:0] HIGH_TWO = 2;
   localparam integer GAIN_LOW_W = 13;
   localparam integer GAIN_HIGH_W = 12;
   localparam integer GAIN_IN_W = GAIN_LOW_W + GAIN_HIGH_W;  // a longer x always overflows
@@ -66,10 +71,51 @@ module amu_sum_cordic (
   // once and picked by the quadrant, so that one adder lies on each path.
   wire signed [VEC_W-1:0] x_in = in_x_i;
   wire signed [VEC_W-1:0] y_in = in_y_i;
-  wire signed [VEC_W-1:0] sum_xy = x_in + y_in;
-  wire signed [VEC_W-1:0] sum_neg = -x_in - y_in;
-  wire signed [VEC_W-1:0] diff_xy = x_in - y_in;
-  wire signed [VEC_W-1:0] diff_neg = y_in - x_in;
+  wire signed [VEC_W-1:0] sum_xy;
+  wire signed [VEC_W-1:0] sum_neg;
+  wire signed [VEC_W-1:0] diff_xy;
+  wire signed [VEC_W-1:0] diff_neg;
+
+  // Each sum is split at LOW_HALF, and its upper half is formed for both
+  // carries and picked by the carry of the lower half. The upper halves are
+  // kept, because synthesis would otherwise join the halves into one chain
+  // of the full width.
+  wire [ADDERS*VEC_W-1:0] first_a = {y_in, x_in, ~x_in, x_in};
+  wire [ADDERS*VEC_W-1:0] first_b = {~x_in, ~y_in, ~y_in, y_in};
+  wire [ADDERS*VEC_W-1:0] first_sum;
+  localparam [ADDERS*2-1:0] FIRST_CARRY = {2'd1, 2'd1, 2'd2, 2'd0};
+
+  genvar adder;
+  generate
+    for (adder = 0; adder < ADDERS; adder = adder + 1) begin : g_first
+      wire [VEC_W-1:0] a = first_a[adder*VEC_W+:VEC_W];
+      wire [VEC_W-1:0] b = first_b[adder*VEC_W+:VEC_W];
+      wire [LOW_HALF+1:0] low = {2'b00, a[LOW_HALF-1:0]} + {2'b00, b[LOW_HALF-1:0]}
+          + {{LOW_HALF{1'b0}}, FIRST_CARRY[adder*2+:2]};
+      (* keep *) wire [HIGH_HALF-1:0] high = a[VEC_W-1:LOW_HALF] + b[VEC_W-1:LOW_HALF];
+      (* keep *)
+      wire [HIGH_HALF-1:0] high_carried = a[VEC_W-1:LOW_HALF] + b[VEC_W-1:LOW_HALF] + HIGH_ONE;
+      (* keep *)
+      wire [HIGH_HALF-1:0] high_twice = a[VEC_W-1:LOW_HALF] + b[VEC_W-1:LOW_HALF] + HIGH_TWO;
+      reg [HIGH_HALF-1:0] high_picked;
+
+      // A carry in of 2 can carry 2 out of the lower half.
+      always @(*) begin
+        case (low[LOW_HALF+1:LOW_HALF])
+          2'd0: high_picked = high;
+          2'd1: high_picked = high_carried;
+          default: high_picked = high_twice;
+        endcase
+      end
+
+      assign first_sum[adder*VEC_W+:VEC_W] = {high_picked, low[LOW_HALF-1:0]};
+    end
+  endgenerate
+
+  assign sum_xy   = first_sum[0+:VEC_W];
+  assign sum_neg  = first_sum[VEC_W+:VEC_W];
+  assign diff_xy  = first_sum[2*VEC_W+:VEC_W];
+  assign diff_neg = first_sum[3*VEC_W+:VEC_W];
   wire x_below = x_in[VEC_W-1];
   wire y_below = y_in[VEC_W-1];
   wire x_zero = x_in == {VEC_W{1'b0}};
@@ -129,10 +175,28 @@ module amu_sum_cordic (
       wire signed [VEC_W-1:0] y_shifted = y_now >>> step;
       wire signed [ANGLE_W-1:0] angle = ATAN_TABLE[step*ANGLE_W+:ANGLE_W];
 
-      wire signed [VEC_W-1:0] x_up = x_now - y_shifted;
-      wire signed [VEC_W-1:0] x_down = x_now + y_shifted;
-      wire signed [VEC_W-1:0] y_up = y_now + x_shifted;
-      wire signed [VEC_W-1:0] y_down = y_now - x_shifted;
+      wire [ADDERS*VEC_W-1:0] step_a = {y_now, y_now, x_now, x_now};
+      wire [ADDERS*VEC_W-1:0] step_b = {~x_shifted, x_shifted, y_shifted, ~y_shifted};
+      wire [ADDERS*VEC_W-1:0] step_sum;
+
+      for (adder = 0; adder < ADDERS; adder = adder + 1) begin : g_adder
+        wire [VEC_W-1:0] a = step_a[adder*VEC_W+:VEC_W];
+        wire [VEC_W-1:0] b = step_b[adder*VEC_W+:VEC_W];
+        wire [LOW_HALF:0] low = {1'b0, a[LOW_HALF-1:0]} + {1'b0, b[LOW_HALF-1:0]}
+            + {{LOW_HALF{1'b0}}, STEP_CARRY[adder]};
+        (* keep *) wire [HIGH_HALF-1:0] high = a[VEC_W-1:LOW_HALF] + b[VEC_W-1:LOW_HALF];
+        (* keep *)
+        wire [HIGH_HALF-1:0] high_carried = a[VEC_W-1:LOW_HALF] + b[VEC_W-1:LOW_HALF] + 1'b1;
+
+        assign step_sum[adder*VEC_W+:VEC_W] = {
+          low[LOW_HALF] ? high_carried : high, low[LOW_HALF-1:0]
+        };
+      end
+
+      wire signed [VEC_W-1:0] x_up = step_sum[0+:VEC_W];
+      wire signed [VEC_W-1:0] x_down = step_sum[VEC_W+:VEC_W];
+      wire signed [VEC_W-1:0] y_up = step_sum[2*VEC_W+:VEC_W];
+      wire signed [VEC_W-1:0] y_down = step_sum[3*VEC_W+:VEC_W];
       wire signed [ANGLE_W-1:0] z_up = z_now - angle;
       wire signed [ANGLE_W-1:0] z_down = z_now + angle;
       wire [VEC_W-1:0] x_next;
