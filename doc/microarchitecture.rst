@@ -614,9 +614,18 @@ previous event's last jet row.
 We pipeline the unit so that every stage holds at most one carry chain: one
 adder, one multiplier, or one carry-save sum with its final adder. A wide
 select, such as the first row of an event or the sign of a vectoring step,
-is taken from a register and applied after the adders.
+is taken from a register.
 
-The jets are summed as they pass, one row a cycle.
+The jets are summed as they pass, one row a cycle. Slot s of a row holds a
+jet of φ 4s to 4s + 3 (amu_jet places the seed of each group of four columns
+in its own slot), so the slot fixes the upper bits of φ and the coefficients
+of a slot are read from four table entries by the low two bits of φ. This
+is cheap enough to take at the input, beside the threshold. The ET is cut
+into two halves of 8 bits and each coefficient into its low 13 bits and the
+rest, which gives four kinds of product for each of COS and SIN. Each kind is
+summed over two groups of nine slots and kept in an event total of its own,
+so that the wide join of the kinds is made once per event rather than once
+per row.
 
 .. list-table:: Jet path, cycles after the jet row enters
    :header-rows: 1
@@ -624,36 +633,50 @@ The jets are summed as they pass, one row a cycle.
    * - Cycle
      - Step
    * - 1
-     - jets outside the HT range or below HT_THR are zeroed
+     - jets outside the HT range or below HT_THR are zeroed, and COS and SIN of each slot are read
    * - 2
-     - COS and SIN of each jet's φ are read from the table
+     - products of each half of the ET with each part of COS and SIN, and the HT of each group
    * - 3
-     - products of each half of the ET with COS and SIN
+     - sums of each kind over each group of nine slots, and the row HT
    * - 4
-     - sums over two groups of nine slots, and the HT of each group
+     - both groups of each kind added to its own event total
    * - 5
-     - row sums, the high halves weighing 2^8
+     - the kind totals weighed by their place and summed apart below and above bit 26
    * - 6
-     - row added to the event total, missing-HT vector out
+     - carries of the low sum added to the high sum, missing-HT vector out, row HT added to the event HT
 
 The towers are summed per column, after a register stage that zeroes the
 rows out of range. After the last row the 72 column sums are read
 ``SUM_COL_GROUP`` (8) at a time over ``SUM_COL_STEPS`` (9) cycles. Each column
 sum is cut into three parts of 8 bits and each coefficient into its low 13
-bits and the rest, and every pair is multiplied on its own. The products
-are summed over each half of the group, then over the group for each part,
-then the parts are joined, and the group is added to the event total. The
-column sums follow the same stages for S.
+bits and the rest, and every pair is multiplied on its own. The COS and SIN
+products read two copies of the eight columns in front, which load only
+while the columns are summed or read, so that each column bit and its product
+digits drive half the load. The products are summed over each half of the
+group, then over the group for each part, and each part is added to an event
+total of its own. After the last group, the three part totals are weighed
+by their place and summed apart below and above bit 28, and the carries of
+the low sum are added to the high sum as the vector is loaded. The column
+sums follow the same stages for S.
+
+Sums whose carry chain would run over about 25 bits are split. The lower
+part is added on its own, the upper part is formed once for each carry that
+the lower part can give, and the carry picks one. The upper parts are
+declared ``keep``, because synthesis otherwise joins the parts into one
+chain of the full width and sizes it down until its own layout estimate just
+meets the clock, while the timing report, which takes wires by fan-out, then
+shows the chain late. This holds for the vectoring steps, the event totals
+of both paths and the part sums of the towers.
 
 One vectoring pipeline serves both missing vectors, one vector a cycle.
 Each vector is zero outside its valid cycle, so the two are merged by an OR.
 The first stage turns the vector into its quadrant and takes step 0 at once:
 y₀ ≥ 0 always holds, so x₁ and y₁ are sums and differences of the input x
 and y, which are all formed and picked by the quadrant. Each of the next
-nine stages takes one step. The gain stage multiplies the low 13 bits and
-the next 12 bits of x₁₀ by 636751 apart, and the rounded magnitude is added
-up and limited as it is loaded into the sum word. An x₁₀ of 2^25 or more
-always gives a magnitude above 0xFFFF.
+nine stages takes one step, with its sums split as above. The gain stage
+multiplies the low 13 bits and the next 12 bits of x₁₀ by 636751 apart, and
+the rounded magnitude is added up and limited as it is loaded into the sum
+word. An x₁₀ of 2^25 or more always gives a magnitude above 0xFFFF.
 
 .. list-table:: Vector timing
    :header-rows: 1
@@ -698,6 +721,14 @@ Missing ET therefore enters SUM_JET_LAG − 10 cycles (nine) before missing HT.
      - SUM_MHT_ACC_W
      - 52 (signed)
      - 1,008 × 0xFFFF × 2^24
+   * - event total of one kind of jet product
+     - KIND_ACC_W (amu_sum_jets)
+     - 33 (signed)
+     - 1,008 × 255 × 2^13
+   * - event total of one part of the tower products
+     - PART_ACC_W (amu_sum_towers)
+     - 40 (signed)
+     - 72 × 255 × 2^24
    * - x and y of the vectoring steps, units 1/256
      - VEC_W
      - 37 (signed)
