@@ -76,7 +76,11 @@ module amu_sum_jets (
   // STAGE 1: JETS TAKEN AND COEFFICIENTS
   // Slot s holds a jet of φ 4s to 4s + 3, so the slot fixes the upper bits of
   // φ and each table shrinks to four entries, which are read at the input.
+  // The SIN products read a copy of the taken ET, which halves the load on
+  // each ET bit and its product digits. The copy holds between rows, so that
+  // it is not a twin that synthesis would merge.
   reg [CAND_ET_W-1:0] taken_et_q[0:JET_SLOTS-1];
+  reg [CAND_ET_W-1:0] taken_et_sin_q[0:JET_SLOTS-1];
   reg [TRIG_W-1:0] jet_cos_q[0:JET_SLOTS-1];
   reg [TRIG_W-1:0] jet_sin_q[0:JET_SLOTS-1];
 
@@ -105,10 +109,15 @@ module amu_sum_jets (
           .sin_o(sin_value)
       );
 
+      wire [CAND_ET_W-1:0] taken_et = (row_taken && et >= threshold) ? et : {CAND_ET_W{1'b0}};
+
       always @(posedge clk_i) begin
-        taken_et_q[slot] <= (row_taken && et >= threshold) ? et : {CAND_ET_W{1'b0}};
-        jet_cos_q[slot]  <= cos_value;
-        jet_sin_q[slot]  <= sin_value;
+        taken_et_q[slot] <= taken_et;
+        if (row_valid_i) begin
+          taken_et_sin_q[slot] <= taken_et;
+        end
+        jet_cos_q[slot] <= cos_value;
+        jet_sin_q[slot] <= sin_value;
       end
 
       for (part = 0; part < PARTS; part = part + 1) begin : g_part
@@ -131,11 +140,12 @@ module amu_sum_jets (
 
         for (half = 0; half < HALVES; half = half + 1) begin : g_half
           localparam integer ENTRY = (slot * PARTS + part) * HALVES + half;
-          wire signed [HALF_W:0] et_half = {1'b0, taken_et_q[slot][half*HALF_W+:HALF_W]};
+          wire signed [HALF_W:0] cos_half = {1'b0, taken_et_q[slot][half*HALF_W+:HALF_W]};
+          wire signed [HALF_W:0] sin_half = {1'b0, taken_et_sin_q[slot][half*HALF_W+:HALF_W]};
 
           always @(posedge clk_i) begin
-            cos_product_q[ENTRY] <= et_half * cos_part;
-            sin_product_q[ENTRY] <= et_half * sin_part;
+            cos_product_q[ENTRY] <= cos_half * cos_part;
+            sin_product_q[ENTRY] <= sin_half * sin_part;
           end
         end
       end
