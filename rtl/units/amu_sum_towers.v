@@ -116,13 +116,16 @@ module amu_sum_towers (
   end
 
   // READ WINDOWS
-  // The COS and SIN products read copies of columns 0 to SUM_COL_GROUP - 1 of
-  // their own, which keeps the load on each column bit and its product digits
-  // low. The copies load the column sums only while these are summed or read
-  // and something else when idle, so that synthesis finds no twins to merge.
-  reg [SUM_COL_W-1:0] window_cos_q[0:SUM_COL_GROUP-1];
-  reg [SUM_COL_W-1:0] window_sin_q[0:SUM_COL_GROUP-1];
-  reg [SUM_COL_W-1:0] window_next [0:SUM_COL_GROUP-1];
+  // Each product of a column with a coefficient part reads a copy of columns
+  // 0 to SUM_COL_GROUP - 1 of its own (the low COS part reads the column sums
+  // themselves), which keeps the load on each column bit and its product
+  // digits low. The copies follow the column sums while these are summed or
+  // read, and each loads another value when idle, so that synthesis finds no
+  // twins to merge.
+  reg [SUM_COL_W-1:0] window_cos_q[0:SUM_COL_GROUP-1];  // high COS part
+  reg [SUM_COL_W-1:0] window_sin_q[0:SUM_COL_GROUP-1];  // low SIN part
+  reg [SUM_COL_W-1:0] window_sin_high_q[0:SUM_COL_GROUP-1];
+  reg [SUM_COL_W-1:0] window_next[0:SUM_COL_GROUP-1];
 
   always @(*) begin
     for (phi = 0; phi < SUM_COL_GROUP; phi = phi + 1) begin
@@ -138,6 +141,7 @@ module amu_sum_towers (
     for (phi = 0; phi < SUM_COL_GROUP; phi = phi + 1) begin
       window_cos_q[phi] <= row_valid_q || read_busy_q ? window_next[phi] : {SUM_COL_W{1'b0}};
       window_sin_q[phi] <= window_next[phi];
+      window_sin_high_q[phi] <= row_valid_q || read_busy_q ? window_next[phi] : {SUM_COL_W{1'b1}};
     end
   end
 
@@ -214,14 +218,18 @@ module amu_sum_towers (
 
       for (part = 0; part < PARTS; part = part + 1) begin : g_part
         localparam integer LOW = (member * PARTS + part) * KINDS;
-        wire signed [PART_W:0] cos_piece = {1'b0, window_cos_q[member][part*PART_W+:PART_W]};
-        wire signed [PART_W:0] sin_piece = {1'b0, window_sin_q[member][part*PART_W+:PART_W]};
+        wire signed [PART_W:0] cos_low_piece = {1'b0, column_q[member][part*PART_W+:PART_W]};
+        wire signed [PART_W:0] cos_high_piece = {1'b0, window_cos_q[member][part*PART_W+:PART_W]};
+        wire signed [PART_W:0] sin_low_piece = {1'b0, window_sin_q[member][part*PART_W+:PART_W]};
+        wire signed [PART_W:0] sin_high_piece = {
+          1'b0, window_sin_high_q[member][part*PART_W+:PART_W]
+        };
 
         always @(posedge clk_i) begin
-          part_cos_q[LOW]   <= cos_piece * cos_low;
-          part_cos_q[LOW+1] <= cos_piece * cos_high;
-          part_sin_q[LOW]   <= sin_piece * sin_low;
-          part_sin_q[LOW+1] <= sin_piece * sin_high;
+          part_cos_q[LOW]   <= cos_low_piece * cos_low;
+          part_cos_q[LOW+1] <= cos_high_piece * cos_high;
+          part_sin_q[LOW]   <= sin_low_piece * sin_low;
+          part_sin_q[LOW+1] <= sin_high_piece * sin_high;
         end
       end
     end
