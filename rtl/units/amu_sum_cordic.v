@@ -22,8 +22,8 @@ module amu_sum_cordic (
   localparam integer HIGH_HALF = VEC_W - LOW_HALF;
   localparam integer ADDERS = 4;  // sums and differences formed in each step
   localparam [ADDERS-1:0] STEP_CARRY = 4'b1001;  // x_up, x_down, y_up, y_down
-  localparam [HIGH_HALF-1:0] HIGH_ONE = 1;
-  localparam [HIGH_HALF-1:0] HIGH_TWO = 2;
+  localparam integer FIRST_BLOCKS = 3;  // blocks of the sums of step 0
+  localparam integer FIRST_BLOCK_W = 12;
   localparam integer GAIN_LOW_W = 13;
   localparam integer GAIN_HIGH_W = 12;
   localparam integer GAIN_IN_W = GAIN_LOW_W + GAIN_HIGH_W;  // a longer x always overflows
@@ -76,39 +76,51 @@ module amu_sum_cordic (
   wire signed [VEC_W-1:0] diff_xy;
   wire signed [VEC_W-1:0] diff_neg;
 
-  // Each sum is split at LOW_HALF, and its upper half is formed for both
-  // carries and picked by the carry of the lower half. The upper halves are
-  // kept, because synthesis would otherwise join the halves into one chain
-  // of the full width.
+  // Each sum is cut into FIRST_BLOCKS blocks, and each block is formed for
+  // every carry that the block below can give and picked by that carry. The
+  // blocks are kept, because synthesis would otherwise join them into one
+  // chain of the full width.
   wire [ADDERS*VEC_W-1:0] first_a = {y_in, x_in, ~x_in, x_in};
   wire [ADDERS*VEC_W-1:0] first_b = {~x_in, ~y_in, ~y_in, y_in};
   wire [ADDERS*VEC_W-1:0] first_sum;
   localparam [ADDERS*2-1:0] FIRST_CARRY = {2'd1, 2'd1, 2'd2, 2'd0};
 
   genvar adder;
+  genvar block;
+  genvar carry;
   generate
     for (adder = 0; adder < ADDERS; adder = adder + 1) begin : g_first
       wire [VEC_W-1:0] a = first_a[adder*VEC_W+:VEC_W];
       wire [VEC_W-1:0] b = first_b[adder*VEC_W+:VEC_W];
-      wire [LOW_HALF+1:0] low = {2'b00, a[LOW_HALF-1:0]} + {2'b00, b[LOW_HALF-1:0]}
-          + {{LOW_HALF{1'b0}}, FIRST_CARRY[adder*2+:2]};
-      (* keep *) wire [HIGH_HALF-1:0] high = a[VEC_W-1:LOW_HALF] + b[VEC_W-1:LOW_HALF];
-      (* keep *)
-      wire [HIGH_HALF-1:0] high_carried = a[VEC_W-1:LOW_HALF] + b[VEC_W-1:LOW_HALF] + HIGH_ONE;
-      (* keep *)
-      wire [HIGH_HALF-1:0] high_twice = a[VEC_W-1:LOW_HALF] + b[VEC_W-1:LOW_HALF] + HIGH_TWO;
-      reg [HIGH_HALF-1:0] high_picked;
+      wire [1:0] block_carry[0:FIRST_BLOCKS];
 
-      // A carry in of 2 can carry 2 out of the lower half.
-      always @(*) begin
-        case (low[LOW_HALF+1:LOW_HALF])
-          2'd0: high_picked = high;
-          2'd1: high_picked = high_carried;
-          default: high_picked = high_twice;
-        endcase
+      assign block_carry[0] = FIRST_CARRY[adder*2+:2];
+
+      for (block = 0; block < FIRST_BLOCKS; block = block + 1) begin : g_block
+        localparam integer LSB = block * FIRST_BLOCK_W;
+        localparam integer WIDTH = block < FIRST_BLOCKS - 1 ? FIRST_BLOCK_W : VEC_W - LSB;
+        wire [WIDTH+1:0] sum[0:2];
+        reg [WIDTH+1:0] picked;
+
+        for (carry = 0; carry < 3; carry = carry + 1) begin : g_carry
+          localparam [WIDTH+1:0] CARRY_IN = carry;
+          (* keep *)
+          wire [WIDTH+1:0] carried = {2'b00, a[LSB+:WIDTH]} + {2'b00, b[LSB+:WIDTH]} + CARRY_IN;
+          assign sum[carry] = carried;
+        end
+
+        // A carry in of 2 can carry 2 out of a block.
+        always @(*) begin
+          case (block_carry[block])
+            2'd0: picked = sum[0];
+            2'd1: picked = sum[1];
+            default: picked = sum[2];
+          endcase
+        end
+
+        assign block_carry[block+1] = picked[WIDTH+1:WIDTH];
+        assign first_sum[adder*VEC_W+LSB+:WIDTH] = picked[WIDTH-1:0];
       end
-
-      assign first_sum[adder*VEC_W+:VEC_W] = {high_picked, low[LOW_HALF-1:0]};
     end
   endgenerate
 
