@@ -625,7 +625,8 @@ into two halves of 8 bits and each coefficient into its low 13 bits and the
 rest, which gives four kinds of product for each of COS and SIN. Each kind is
 summed over two groups of nine slots and kept in an event total of its own,
 so that the wide join of the kinds is made once per event rather than once
-per row.
+per row. The SIN products read a copy of the taken ET, which holds between
+rows, so that each ET bit drives half the load.
 
 .. list-table:: Jet path, cycles after the jet row enters
    :header-rows: 1
@@ -649,15 +650,17 @@ The towers are summed per column, after a register stage that zeroes the
 rows out of range. After the last row the 72 column sums are read
 ``SUM_COL_GROUP`` (8) at a time over ``SUM_COL_STEPS`` (9) cycles. Each column
 sum is cut into three parts of 8 bits and each coefficient into its low 13
-bits and the rest, and every pair is multiplied on its own. The COS and SIN
-products read two copies of the eight columns in front, which load only
-while the columns are summed or read, so that each column bit and its product
-digits drive half the load. The products are summed over each half of the
-group, then over the group for each part, and each part is added to an event
-total of its own. After the last group, the three part totals are weighed
-by their place and summed apart below and above bit 28, and the carries of
-the low sum are added to the high sum as the vector is loaded. The column
-sums follow the same stages for S.
+bits and the rest, and every pair is multiplied on its own. Each product
+but the one of the low COS part reads a copy of the eight columns in front
+of its own, so that each column bit and its product digits drive a quarter
+of the load. The copies follow the column sums while these are summed or
+read and load other values when idle, so that synthesis keeps them apart.
+The products are summed over each half of the group, then over the group
+for each part, and each part is added to an event total of its own. After
+the last group, the three part totals are weighed by their place and summed
+apart below and above bit 28, and the carries of the low sum are added to
+the high sum as the vector is loaded. The column sums follow the same
+stages for S.
 
 Sums whose carry chain would run over about 25 bits are split. The lower
 part is added on its own, the upper part is formed once for each carry that
@@ -673,7 +676,9 @@ Each vector is zero outside its valid cycle, so the two are merged by an OR.
 The first stage turns the vector into its quadrant and takes step 0 at once:
 y₀ ≥ 0 always holds, so x₁ and y₁ are sums and differences of the input x
 and y, which are all formed and picked by the quadrant. Each of the next
-nine stages takes one step, with its sums split as above. The gain stage
+nine stages takes one step, with its sums split as above. The sums of the
+first stage are cut into three blocks of 12 bits, because their carry in can
+be 2 (−x − y is formed as ~x + ~y + 2). The gain stage
 multiplies the low 13 bits and the next 12 bits of x₁₀ by 636751 apart, and
 the rounded magnitude is added up and limited as it is loaded into the sum
 word. An x₁₀ of 2^25 or more always gives a magnitude above 0xFFFF.
