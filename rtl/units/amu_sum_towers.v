@@ -122,8 +122,8 @@ module amu_sum_towers (
   // digits low. The copies follow the column sums while these are summed or
   // read, and each loads another value when idle, so that synthesis finds no
   // twins to merge.
-  reg [SUM_COL_W-1:0] window_cos_q[0:SUM_COL_GROUP-1];  // high COS part
-  reg [SUM_COL_W-1:0] window_sin_q[0:SUM_COL_GROUP-1];  // low SIN part
+  reg [SUM_COL_W-1:0] window_cos_high_q[0:SUM_COL_GROUP-1];
+  reg [SUM_COL_W-1:0] window_sin_low_q[0:SUM_COL_GROUP-1];
   reg [SUM_COL_W-1:0] window_sin_high_q[0:SUM_COL_GROUP-1];
   reg [SUM_COL_W-1:0] window_next[0:SUM_COL_GROUP-1];
 
@@ -131,16 +131,18 @@ module amu_sum_towers (
     for (phi = 0; phi < SUM_COL_GROUP; phi = phi + 1) begin
       window_next[phi] = row_first_q ? {{ETA_W{1'b0}}, row_et_q[phi]}
           : column_q[phi] + {{ETA_W{1'b0}}, row_et_q[phi]};
-      if (!row_valid_q) begin
+      if (!row_valid_q && phi < NUM_PHI - SUM_COL_GROUP) begin
         window_next[phi] = column_q[phi+SUM_COL_GROUP];
+      end else if (!row_valid_q) begin
+        window_next[phi] = {SUM_COL_W{1'b0}};
       end
     end
   end
 
   always @(posedge clk_i) begin
     for (phi = 0; phi < SUM_COL_GROUP; phi = phi + 1) begin
-      window_cos_q[phi] <= row_valid_q || read_busy_q ? window_next[phi] : {SUM_COL_W{1'b0}};
-      window_sin_q[phi] <= window_next[phi];
+      window_cos_high_q[phi] <= row_valid_q || read_busy_q ? window_next[phi] : {SUM_COL_W{1'b0}};
+      window_sin_low_q[phi]  <= window_next[phi];
       window_sin_high_q[phi] <= row_valid_q || read_busy_q ? window_next[phi] : {SUM_COL_W{1'b1}};
     end
   end
@@ -219,8 +221,12 @@ module amu_sum_towers (
       for (part = 0; part < PARTS; part = part + 1) begin : g_part
         localparam integer LOW = (member * PARTS + part) * KINDS;
         wire signed [PART_W:0] cos_low_piece = {1'b0, column_q[member][part*PART_W+:PART_W]};
-        wire signed [PART_W:0] cos_high_piece = {1'b0, window_cos_q[member][part*PART_W+:PART_W]};
-        wire signed [PART_W:0] sin_low_piece = {1'b0, window_sin_q[member][part*PART_W+:PART_W]};
+        wire signed [PART_W:0] cos_high_piece = {
+          1'b0, window_cos_high_q[member][part*PART_W+:PART_W]
+        };
+        wire signed [PART_W:0] sin_low_piece = {
+          1'b0, window_sin_low_q[member][part*PART_W+:PART_W]
+        };
         wire signed [PART_W:0] sin_high_piece = {
           1'b0, window_sin_high_q[member][part*PART_W+:PART_W]
         };
