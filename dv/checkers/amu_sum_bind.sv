@@ -1,6 +1,9 @@
 // Binds the amu_sum checker to every instance
 
-bind amu_sum amu_sum_chk u_amu_sum_chk (
+bind amu_sum amu_sum_chk #(
+    .CANDS    (JET_SLOTS),
+    .CAND_BITS(CAND_W)
+) u_amu_sum_chk (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .cal_row_valid_i(cal_row_valid_i),
@@ -11,6 +14,7 @@ bind amu_sum amu_sum_chk u_amu_sum_chk (
     .pus_row_first_i(pus_row_first_i),
     .pus_row_last_i (pus_row_last_i),
     .pus_row_eta_i  (pus_row_eta_i),
+    .pus_row_cand_i (pus_row_cand_i),
     .met_valid      (met_valid),
     .mht_valid      (mht_valid),
     .met_x          (met_x),

@@ -1,5 +1,8 @@
 // Assertions on the row timing, vector schedule and sum words of amu_sum.
-module amu_sum_chk (
+module amu_sum_chk #(
+    parameter int CANDS = 18,
+    parameter int CAND_BITS = 32
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic cal_row_valid_i,
@@ -10,6 +13,7 @@ module amu_sum_chk (
     input logic pus_row_first_i,
     input logic pus_row_last_i,
     input logic [5:0] pus_row_eta_i,
+    input logic [CANDS*CAND_BITS-1:0] pus_row_cand_i,
     input logic met_valid,
     input logic mht_valid,
     input logic [36:0] met_x,
@@ -35,11 +39,15 @@ module amu_sum_chk (
   // ROW TIMING
   // The jet row bank is the calibrated row's bank SUM_JET_LAG cycles earlier.
   a_jet_row_lag :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      pus_row_valid_i |-> $past(cal_row_valid_i, SUM_JET_LAG)
-      && pus_row_eta_i == $past(cal_row_eta_i, SUM_JET_LAG)
-      && pus_row_first_i == $past(cal_row_first_i, SUM_JET_LAG)
-      && pus_row_last_i == $past(cal_row_last_i, SUM_JET_LAG))
+  assert property (@(posedge clk_i) disable iff (in_reset) pus_row_valid_i |-> $past(
+      cal_row_valid_i, SUM_JET_LAG
+  ) && pus_row_eta_i == $past(
+      cal_row_eta_i, SUM_JET_LAG
+  ) && pus_row_first_i == $past(
+      cal_row_first_i, SUM_JET_LAG
+  ) && pus_row_last_i == $past(
+      cal_row_last_i, SUM_JET_LAG
+  ))
   else $error("amu_sum: jet row not %0d cycles after its calibrated row", SUM_JET_LAG);
 
   // The column sums are read after the last row and must be free again
@@ -58,6 +66,16 @@ module amu_sum_chk (
   assert property (@(posedge clk_i) disable iff (in_reset)
       pus_row_valid_i && !pus_row_last_i |=> pus_row_valid_i && !pus_row_first_i)
   else $error("amu_sum: jet rows of an event not on consecutive cycles");
+
+  // The jet products read each slot's coefficients by the low two bits of
+  // phi, so slot s must carry a column of 4s to 4s + 3.
+  for (genvar slot = 0; slot < CANDS; slot++) begin : g_slot_phi
+    a_jet_slot_columns :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        pus_row_valid_i && pus_row_cand_i[slot*CAND_BITS+CAND_ET_LSB+:CAND_ET_W] != '0
+        |-> pus_row_cand_i[slot*CAND_BITS+CAND_PHI_LSB+2+:PHI_W-2] == slot)
+    else $error("amu_sum: jet slot %0d carries a column outside its four", slot);
+  end
 
   // VECTOR SCHEDULE
   a_one_vector :
@@ -78,12 +96,15 @@ module amu_sum_chk (
   a_polar_delay :
   assert property (@(posedge clk_i) disable iff (in_reset)
       met_valid || mht_valid |-> ##POLAR_DLY polar_valid
-      && polar_is_mht == $past(mht_valid, POLAR_DLY))
+      && polar_is_mht == $past(
+      mht_valid, POLAR_DLY
+  ))
   else $error("amu_sum: magnitude and phase not %0d cycles after the vector", POLAR_DLY);
 
   a_polar_cause :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      polar_valid |-> $past(met_valid || mht_valid, POLAR_DLY))
+  assert property (@(posedge clk_i) disable iff (in_reset) polar_valid |-> $past(
+      met_valid || mht_valid, POLAR_DLY
+  ))
   else $error("amu_sum: magnitude and phase without a vector");
 
   a_sum_delay :
@@ -92,19 +113,24 @@ module amu_sum_chk (
   else $error("amu_sum: sum words not %0d cycles after the last jet row", SUM_DLY);
 
   a_sum_cause :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      sum_valid_o |-> $past(pus_row_valid_i && pus_row_last_i, SUM_DLY))
+  assert property (@(posedge clk_i) disable iff (in_reset) sum_valid_o |-> $past(
+      pus_row_valid_i && pus_row_last_i, SUM_DLY
+  ))
   else $error("amu_sum: sum words without a last jet row");
 
   a_met_first :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      sum_valid_o |-> $past(polar_valid && !polar_is_mht, MET_TO_SUM))
+  assert property (@(posedge clk_i) disable iff (in_reset) sum_valid_o |-> $past(
+      polar_valid && !polar_is_mht, MET_TO_SUM
+  ))
   else $error("amu_sum: missing ET of the event not ready before missing HT");
 
   // SUM WORDS
   a_words_held :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      !sum_valid_o && !$past(in_reset) |-> $stable(sum_words_o))
+  assert property (@(posedge clk_i) disable iff (in_reset) !sum_valid_o && !$past(
+      in_reset
+  ) |-> $stable(
+      sum_words_o
+  ))
   else $error("amu_sum: sum words changed between events");
 
   for (genvar w = 0; w < SUM_WORDS; w++) begin : g_word
@@ -112,8 +138,7 @@ module amu_sum_chk (
     assign word = sum_words_o[w*32+:32];
 
     a_spare_zero :
-    assert property (@(posedge clk_i) disable iff (in_reset)
-        word[31:SUM_OVF_BIT+1] == '0)
+    assert property (@(posedge clk_i) disable iff (in_reset) word[31:SUM_OVF_BIT+1] == '0)
     else $error("amu_sum: spare bits of sum word %0d set", w);
 
     a_overflow_limited :
@@ -134,8 +159,7 @@ module amu_sum_chk (
     end
 
     c_overflow :
-    cover property (@(posedge clk_i) disable iff (in_reset)
-        sum_valid_o ##1 word[SUM_OVF_BIT]);
+    cover property (@(posedge clk_i) disable iff (in_reset) sum_valid_o ##1 word[SUM_OVF_BIT]);
   end
 
 endmodule
