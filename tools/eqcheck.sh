@@ -1,0 +1,214 @@
+#!/usr/bin/env bash
+# Equivalence of a unit's netlist (synthesized or routed) with its RTL.
+# Usage: tools/eqcheck.sh UNIT BUILD "PARAM=VALUE ..." NETLIST WORK_DIR
+set -euo pipefail
+
+unit=${1:?unit}
+build=${2:?build}
+params=${3:-}
+netlist=${4:?netlist}
+work=${5:?work dir}
+threads=${EQ_THREADS:-2}
+budget=${EQ_BUDGET_S:-3600}
+stages=${EQ_STAGES:-}
+
+fail() {
+  echo "eqcheck.sh: $*" >&2
+  echo "equivalence $unit $build: ERROR 0 s"
+  exit 1
+}
+
+# PATHS
+# Arguments are taken from the caller's folder, the RTL from this repository.
+[ -f "$netlist" ] || fail "no netlist $netlist"
+netlist=$(cd "$(dirname "$netlist")" && pwd -P)/$(basename "$netlist")
+if [ -n "$stages" ]; then
+  [ -f "$stages/ladder.txt" ] || fail "EQ_STAGES=$stages holds no ladder.txt"
+  stages=$(cd "$stages" && pwd -P)
+fi
+mkdir -p "$work"
+work=$(cd "$work" && pwd -P)
+root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd -P)
+cd "$root"
+list=rtl/amu_$build.f
+[ -f "$list" ] || fail "no file list $list"
+
+platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
+lib_dir=$platform/lib/NLDM
+cell_libs=(
+  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+)
+macro_libs=()
+for model in $(sed -n 's:^dv/models/\(fake[a-z0-9_]*\)\.v$:\1:p' dv/models/macros.f); do
+  macro_libs+=("$lib_dir/$model.lib")
+done
+for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
+  [ -f "$lib" ] || fail "missing $lib"
+done
+
+# eqcheck reads its inputs from one folder below the folder it runs in, and
+# refuses any path that passes a symbolic link, so everything is copied.
+rm -rf "$work/in" "$work/report.json" "$work/eqcheck.log"
+mkdir -p "$work/in"
+export TMPDIR=${TMPDIR:-/tmp}
+
+# STAGES
+# Without the stages of the run that made the netlist, the unit is
+# synthesized again with the settings of the unit synthesis, which gives the
+# same netlist and so the same stages.
+if [ -z "$stages" ]; then
+  synth=$work/synth
+  rm -rf "$synth"
+  mkdir -p "$synth"
+  # shellcheck disable=SC2086
+  gatesyn tools/eqcheck_synth.tcl "$unit" "$list" syn/amu_unit.sdc "$synth" "$threads" \
+    "${cell_libs[@]}" -- "${macro_libs[@]}" -- $params >"$synth/gatesyn.log" 2>&1 ||
+    fail "synthesis of the stages failed (log $synth/gatesyn.log)"
+  [ -f "$synth/stages/ladder.txt" ] || fail "synthesis wrote no stages to $synth/stages"
+  stages=$synth/stages
+fi
+cp -r "$stages" "$work/in/stages"
+
+# REFERENCE
+# The macros are read from their Liberty files only, so they stay boxes and
+# are compared at their pins.
+ref_options=(--top "$unit" -o "$work/in/ref.v" --findings "$work/in/findings.txt" --threads "$threads")
+for lib in "${macro_libs[@]}"; do
+  ref_options+=(--lib "$lib")
+done
+for param in $params; do
+  ref_options+=(-G "$param")
+done
+gatesyn ref "${ref_options[@]}" -f "$list" >"$work/ref.log" 2>&1 ||
+  fail "the reference was not written (log $work/ref.log)"
+[ -s "$work/in/ref.v" ] && [ -f "$work/in/ref.v.boxes" ] || fail "no reference in $work/in"
+if grep -q '^stop' "$work/in/findings.txt"; then
+  fail "the reference was stopped: $(grep '^stop' "$work/in/findings.txt" | head -1)"
+fi
+
+# NETLIST
+# Tap, filler and decap cells have no logic and no Liberty view, so they are
+# taken out of a copy. Every other cell stays, buffers and clock tree included.
+python3 - "$netlist" "$work/in/net.v" >"$work/physical.txt" <<'EOF' ||
+import re
+import sys
+from collections import Counter
+
+text = open(sys.argv[1]).read()
+physical = re.compile(
+    r"^[ \t]*((?:TAPCELL|FILLER|DECAP)\w*)[ \t]+(?:\\\S+|\w+)[ \t]*\([^;]*\)[ \t]*;[ \t]*\n",
+    re.MULTILINE)
+removed = Counter(match.group(1) for match in physical.finditer(text))
+open(sys.argv[2], "w").write(physical.sub("", text))
+for cell, count in sorted(removed.items()):
+    print(f"removed {count} {cell}")
+print(f"removed_total {sum(removed.values())}")
+EOF
+  fail "the netlist could not be copied"
+
+# CLOCKS
+# Every input that clocks a register of the reference is a clock of the job.
+mapfile -t clocks < <(sed -n 's/^ *\.CLK(\\\?\([A-Za-z0-9_$]*\) *).*/\1/p' "$work/in/ref.v" | sort -u)
+[ "${#clocks[@]}" -gt 0 ] || fail "no clock found in the reference"
+for clock in "${clocks[@]}"; do
+  grep -qE "^ *input +(wire +)?$clock;" "$work/in/ref.v" || fail "clock $clock is no input of $unit"
+done
+
+# JOB
+write_job() {
+  local golden_x=$1
+  {
+    echo "input_paths:"
+    echo "  - ['in/ref.v', 'in/ref.v.boxes']"
+    echo "  - ['in/net.v', 'in/ref.v.boxes']"
+    echo "verilog_design1_top: '$unit'"
+    echo "verilog_design2_top: '$unit'"
+    printf "liberty_files: ["
+    printf "'%s', " "${cell_libs[@]}" "${macro_libs[@]}" | sed 's/, $//'
+    echo "]"
+    echo "mode: replace"
+    echo "golden_x: $golden_x"
+    echo "coarse_cells: true"
+    printf "clock: ["
+    printf "'%s', " "${clocks[@]}" | sed 's/, $//'
+    echo "]"
+    # Several clocks: the guard against pulses and crossings can't be kept,
+    # so glitches and clock crossings are not checked.
+    if [ "${#clocks[@]}" -gt 1 ]; then
+      echo "control_rule: off"
+    fi
+    echo "hints: ['in/stages']"
+    echo "threads: $threads"
+    echo "budget_wall_s: $budget"
+    echo "report_json: 'report.json'"
+    echo "log_file: 'eqcheck.log'"
+  } >"$work/job.yaml"
+}
+
+run_check() {
+  write_job "$1"
+  local status=0
+  (cd "$work" && eqcheck --config job.yaml >eqcheck.out 2>&1) || status=$?
+  return "$status"
+}
+
+# CHECK
+# An x of the RTL is first held to every value (golden_x free). Only where
+# that fails and the findings name an x or a case without default is the
+# check repeated with the x as a free choice (dont_care).
+start=$(date +%s)
+status=0
+golden_x=free
+run_check free || status=$?
+if [ "$status" -ne 0 ] && [ "$status" -le 2 ] &&
+  grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/findings.txt"; then
+  mv "$work/eqcheck.out" "$work/eqcheck_free.out"
+  [ -f "$work/report.json" ] && mv "$work/report.json" "$work/report_free.json"
+  golden_x=dont_care
+  status=0
+  run_check dont_care || status=$?
+fi
+seconds=$(($(date +%s) - start))
+
+# VERDICT
+case $status in
+  0) verdict=PROVED ;;
+  1) verdict=FAILED ;;
+  2) verdict=UNDECIDED ;;
+  *) verdict=ERROR ;;
+esac
+if [ "$verdict" = PROVED ] && ! grep -q '"verdict": *"EQUIVALENT"' "$work/report.json" 2>/dev/null; then
+  verdict=ERROR
+fi
+# What was compared, from the report
+python3 - "$work" "$golden_x" "${clocks[@]}" >"$work/summary.txt" <<'EOF' || true
+import json
+import sys
+
+work, golden_x, clocks = sys.argv[1], sys.argv[2], sys.argv[3:]
+report = json.load(open(f"{work}/report.json"))
+counted = report.get("counted", {})
+golden, candidate = report["designs"][0], report["designs"][1]
+stores = counted.get("stores", ["?", "?"])
+print(f"eqcheck verdict {report.get('verdict')} exit {report.get('exit_code')}"
+      f" wall {report['resources']['wall_s']:.1f} s cpu {report['resources']['cpu_s']:.1f} s"
+      f" rss {report['resources']['peak_rss_mb']} MB")
+print(f"compared outputs {counted.get('outputs_compared')} macro pins {counted.get('box_pins_compared')}"
+      f" registers rtl {stores[0]} netlist {stores[1]}")
+print(f"clocks {' '.join(clocks)} golden_x {golden_x}"
+      f" control_rule {'off' if len(clocks) > 1 else 'on'}")
+for assume in report.get("assumes", []):
+    print(f"assumes {assume}")
+for difference in report["comparison"].get("differences", [])[:8]:
+    print(f"difference {json.dumps(difference)[:300]}")
+if report.get("why"):
+    print(f"why {report['why']}")
+EOF
+cat "$work/physical.txt" "$work/summary.txt"
+tail -1 "$work/eqcheck.out" | sed 's/^.*Verdict: /eqcheck: /'
+echo "equivalence $unit $build: $verdict $seconds s"
+[ "$verdict" = PROVED ]
