@@ -20,7 +20,7 @@ WRAPPER_SHAPES := \
 	amu_ram_1r1w:64:100 \
 	amu_ram_1r1w:200:64
 
-.PHONY: all lint test test-random test-verilator coverage elab synth synth-unit reconfig-long accuracy mutants formal clean
+.PHONY: all lint test test-random test-verilator coverage elab synth synth-unit reconfig-long accuracy mutants formal pnr clean
 
 all: lint test elab
 
@@ -124,6 +124,26 @@ synth:
 synth-unit:
 	@test -n "$(UNIT)" || { echo "usage: make synth-unit UNIT=<module> [BUILD=large|small] [PARAMS='NAME=VALUE ...']"; exit 2; }
 	$(SYNTH_RUNNER) $(UNIT) $(BUILD) "$(PARAMS)"
+
+# Layout runs of syn/pnr/runs, PNR_JOBS at a time on PNR_CORES threads each.
+# RUN=<name> runs one. The table of figures follows, and any failed run
+# fails the target.
+PNR_JOBS ?= 2
+PNR_CORES ?= 2
+RUN ?=
+PNR_ALL_RUNS = $(shell sed -e 's/\#.*//' syn/pnr/runs | awk 'NF { print $$1 }')
+PNR_RUNS = $(if $(RUN),$(RUN),$(PNR_ALL_RUNS))
+
+pnr:
+	@mkdir -p build/pnr
+	@status=0; \
+	$(MAKE) --no-print-directory -k -j $(PNR_JOBS) $(addprefix pnr-run.,$(PNR_RUNS)) || status=1; \
+	scripts/pnr_report.py --table $(addprefix build/pnr/,$(PNR_RUNS)) || status=1; \
+	exit $$status
+
+pnr-run.%:
+	@PNR_CORES=$(PNR_CORES) $(PNR_RUNNER) $* > build/pnr/$*.log 2>&1; status=$$?; \
+	tail -n 20 build/pnr/$*.log; exit $$status
 
 clean:
 	rm -rf build

@@ -1,0 +1,112 @@
+# Figures of the routed design for scripts/pnr_report.py, one per line
+set ::figures_file [open $::env(REPORTS_DIR)/6_figures.rpt w]
+
+proc figure {args} {
+  puts $::figures_file [join $args " "]
+}
+
+# CELLS
+# Fillers and taps are left out, as in the routed netlist.
+set physical_only [find_physical_only_masters]
+set block [ord::get_db_block]
+set cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[lsearch -exact $physical_only [$master getName]] >= 0} {
+    continue
+  }
+  incr cells
+  if {[$master isBlock]} {
+    incr macros
+  }
+}
+figure cells $cells
+figure macros $macros
+figure registers [llength [all_registers -cells]]
+
+# AREA
+# Cell area over core area, as the flow's own design area line gives it
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+set cell_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if {[lsearch -exact $physical_only [$master getName]] >= 0} {
+    continue
+  }
+  set cell_area [expr {$cell_area + double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+}
+figure area_um2 [format %.1f $cell_area]
+figure core_um2 [format %.1f $core_area]
+figure utilisation_pct [format %.1f [expr {100.0 * $cell_area / $core_area}]]
+
+# TIMING
+# Worst slack and total negative slack of the paths that each clock
+# captures, at each corner. Recovery and removal count as setup and hold.
+proc clock_slack {corner clock delay} {
+  set paths [find_timing_paths -path_delay $delay -scenes $corner -to [get_clocks $clock] \
+    -group_path_count 100000 -endpoint_path_count 1 -sort_by_slack]
+  if {[llength $paths] == 0} {
+    return "none 0.0"
+  }
+  set worst [get_property [lindex $paths 0] slack]
+  set total 0.0
+  foreach path $paths {
+    set slack [get_property $path slack]
+    if {$slack < 0} {
+      set total [expr {$total + $slack}]
+    }
+  }
+  return [list [format %.1f $worst] [format %.1f $total]]
+}
+
+foreach corner $::env(CORNERS) {
+  foreach clock [get_clocks *] {
+    set name [get_name $clock]
+    foreach {check delay} {setup max hold min} {
+      lassign [clock_slack $corner $name $delay] worst total
+      figure timing $corner $name $check $worst $total
+    }
+  }
+}
+
+# Reset recovery and removal alone, to show that they are timed
+set reset_pins [all_registers -async_pins]
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {recovery max removal min} {
+    if {[llength $reset_pins] == 0} {
+      figure resets $corner $check none
+      continue
+    }
+    set paths [find_timing_paths -path_delay $delay -scenes $corner -to $reset_pins -sort_by_slack]
+    if {[llength $paths] == 0} {
+      figure resets $corner $check none
+    } else {
+      figure resets $corner $check [format %.1f [get_property [lindex $paths 0] slack]]
+    }
+  }
+}
+
+# ROUTING
+# A signal net with more than one pin needs a wire.
+set routed 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] ne "SIGNAL"} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+figure nets routed $routed unrouted $unrouted
+
+close $::figures_file
