@@ -3,119 +3,125 @@
 # Usage: tools/pnr.sh RUN   (from the repository root)
 set -euo pipefail
 
-run=${1:?run}
-run_list=syn/pnr/runs
-config=$PWD/syn/pnr/config.mk
-sdc=syn/pnr/amu_pnr.sdc
-cores=${PNR_CORES:-2}
-flow_home=${FLOW_HOME:-/opt/orfs/flow}
-platform=$flow_home/platforms/asap7
-lib_dir=$platform/lib/NLDM
-out=$PWD/build/pnr/$run
+# The whole script is read before it runs, so that it can be edited while
+# runs are under way.
+main() {
+  run=${1:?run}
+  run_list=syn/pnr/runs
+  config=$PWD/syn/pnr/config.mk
+  sdc=syn/pnr/amu_pnr.sdc
+  cores=${PNR_CORES:-2}
+  flow_home=${FLOW_HOME:-/opt/orfs/flow}
+  platform=$flow_home/platforms/asap7
+  lib_dir=$platform/lib/NLDM
+  out=$PWD/build/pnr/$run
 
-fail() {
-  echo "pnr $run: $*" >&2
-  exit 1
+  fail() {
+    echo "pnr $run: $*" >&2
+    exit 1
+  }
+
+  # RUN LIST
+  line=$(sed -e 's/#.*//' "$run_list" | awk -v run="$run" '$1 == run')
+  [ -n "$line" ] || fail "no run $run in $run_list"
+  read -r _ unit build params settings <<<"$line"
+  [ "$params" = "-" ] && params=""
+  [ "$settings" = "-" ] && settings=""
+  params=${params//,/ }
+  settings=${settings//,/ }
+
+  command -v gatesyn >/dev/null || fail "gatesyn not found"
+  laypnr=$(command -v laypnr) || fail "laypnr not found"
+  [ -f "rtl/amu_$build.f" ] || fail "no file list rtl/amu_$build.f"
+  [ -f "$flow_home/Makefile" ] || fail "no flow in $flow_home"
+  rm -rf "$out"
+  mkdir -p "$out/synth"
+  echo "run $run unit $unit build $build parameters ${params:--}" >"$out/run.txt"
+  start=$(date +%s)
+
+  # SYNTHESIS
+  lefs=("$platform/lef/asap7_tech_1x_201209.lef" "$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef")
+  cell_libs=(
+    "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
+    "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
+    "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
+    "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
+    "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
+  )
+  macro_libs=()
+  for model in $(sed -n 's:^dv/models/\(fake[a-z0-9_]*\)\.v$:\1:p' dv/models/macros.f); do
+    macro_libs+=("$lib_dir/$model.lib")
+    lefs+=("$platform/lef/$model.lef")
+  done
+  for file in "${lefs[@]}" "${cell_libs[@]}" "${macro_libs[@]}"; do
+    [ -f "$file" ] || fail "missing $file"
+  done
+
+  export TMPDIR=/tmp
+  # shellcheck disable=SC2086
+  if ! gatesyn tools/pnr_synth.tcl "$unit" "rtl/amu_$build.f" "$sdc" "$out/synth" "$cores" \
+    "${lefs[@]}" -- "${cell_libs[@]}" -- "${macro_libs[@]}" -- $params >"$out/synth/gatesyn.log" 2>&1; then
+    tail -30 "$out/synth/gatesyn.log"
+    fail "synthesis failed (log $out/synth/gatesyn.log)"
+  fi
+  [ -s "$out/synth/netlist.v" ] || fail "no netlist from synthesis"
+  if grep -E '\[SDC-00[2-7]\]' "$out/synth/gatesyn.log" >"$out/synth/sdc_notes.txt"; then
+    cat "$out/synth/sdc_notes.txt" >&2
+    fail "synthesis did not read the constraints in full"
+  fi
+  echo "$(($(date +%s) - start))" >"$out/synth_seconds.txt"
+
+  # LAYOUT
+  # The netlist and constraints stand in the flow's results as its own
+  # synthesis would leave them, and -o keeps make from rebuilding them.
+  results=$out/results/asap7/$run/base
+  mkdir -p "$results"
+  cp "$out/synth/netlist.v" "$results/1_2_yosys.v"
+  cp "$sdc" "$results/1_2_yosys.sdc"
+  flow_vars=(
+    "DESIGN_CONFIG=$config"
+    "DESIGN_NAME=$unit"
+    "DESIGN_NICKNAME=$run"
+    "WORK_HOME=$out"
+    "SYNTH_NETLIST_FILES=$out/synth/netlist.v"
+    "OPENROAD_EXE=$laypnr"
+    "NUM_CORES=$cores"
+  )
+  for setting in $settings; do
+    flow_vars+=("$setting")
+  done
+  echo "${flow_vars[*]}" >"$out/flow_settings.txt"
+  # The flow's steps leave files that later steps need, so it runs serially
+  # whatever make flags the caller passes down.
+  if ! MAKEFLAGS= MAKELEVEL= make -j1 -f "$flow_home/Makefile" "${flow_vars[@]}" \
+    -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish >"$out/flow.log" 2>&1; then
+    tail -30 "$out/flow.log"
+    flow_status="the flow failed (log $out/flow.log)"
+  else
+    flow_status=ok
+  fi
+  echo "$(($(date +%s) - start))" >"$out/layout_seconds.txt"
+
+  # EQUIVALENCE
+  # Only exit 0 of the check is a proof. The stages of the synthesis above
+  # guide it.
+  netlist=$results/6_final.v
+  if [ "$flow_status" != ok ]; then
+    echo "not run: no routed netlist" >"$out/equivalence.txt"
+  elif [ ! -x tools/eqcheck.sh ]; then
+    echo "not run: tools/eqcheck.sh missing" >"$out/equivalence.txt"
+  elif EQ_STAGES=$out/synth/stages EQ_THREADS=$cores \
+    tools/eqcheck.sh "$unit" "$build" "$params" "$netlist" "$out/eq" >"$out/eq.log" 2>&1; then
+    echo "proved" >"$out/equivalence.txt"
+  else
+    echo "not proved, exit $?" >"$out/equivalence.txt"
+  fi
+
+  echo "$(($(date +%s) - start))" >"$out/run_seconds.txt"
+
+  # FIGURES
+  [ "$flow_status" = ok ] || fail "$flow_status"
+  scripts/pnr_report.py --check "$out" || fail "layout checks failed"
 }
 
-# RUN LIST
-line=$(sed -e 's/#.*//' "$run_list" | awk -v run="$run" '$1 == run')
-[ -n "$line" ] || fail "no run $run in $run_list"
-read -r _ unit build params settings <<<"$line"
-[ "$params" = "-" ] && params=""
-[ "$settings" = "-" ] && settings=""
-params=${params//,/ }
-settings=${settings//,/ }
-
-command -v gatesyn >/dev/null || fail "gatesyn not found"
-laypnr=$(command -v laypnr) || fail "laypnr not found"
-[ -f "rtl/amu_$build.f" ] || fail "no file list rtl/amu_$build.f"
-[ -f "$flow_home/Makefile" ] || fail "no flow in $flow_home"
-rm -rf "$out"
-mkdir -p "$out/synth"
-echo "run $run unit $unit build $build parameters ${params:--}" >"$out/run.txt"
-start=$(date +%s)
-
-# SYNTHESIS
-lefs=("$platform/lef/asap7_tech_1x_201209.lef" "$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef")
-cell_libs=(
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
-macro_libs=()
-for model in $(sed -n 's:^dv/models/\(fake[a-z0-9_]*\)\.v$:\1:p' dv/models/macros.f); do
-  macro_libs+=("$lib_dir/$model.lib")
-  lefs+=("$platform/lef/$model.lef")
-done
-for file in "${lefs[@]}" "${cell_libs[@]}" "${macro_libs[@]}"; do
-  [ -f "$file" ] || fail "missing $file"
-done
-
-export TMPDIR=/tmp
-# shellcheck disable=SC2086
-if ! gatesyn tools/pnr_synth.tcl "$unit" "rtl/amu_$build.f" "$sdc" "$out/synth" "$cores" \
-  "${lefs[@]}" -- "${cell_libs[@]}" -- "${macro_libs[@]}" -- $params >"$out/synth/gatesyn.log" 2>&1; then
-  tail -30 "$out/synth/gatesyn.log"
-  fail "synthesis failed (log $out/synth/gatesyn.log)"
-fi
-[ -s "$out/synth/netlist.v" ] || fail "no netlist from synthesis"
-if grep -E '\[SDC-00[2-7]\]' "$out/synth/gatesyn.log" >"$out/synth/sdc_notes.txt"; then
-  cat "$out/synth/sdc_notes.txt" >&2
-  fail "synthesis did not read the constraints in full"
-fi
-echo "$(($(date +%s) - start))" >"$out/synth_seconds.txt"
-
-# LAYOUT
-# The netlist and constraints stand in the flow's results as its own
-# synthesis would leave them, and -o keeps make from rebuilding them.
-results=$out/results/asap7/$run/base
-mkdir -p "$results"
-cp "$out/synth/netlist.v" "$results/1_2_yosys.v"
-cp "$sdc" "$results/1_2_yosys.sdc"
-flow_vars=(
-  "DESIGN_CONFIG=$config"
-  "DESIGN_NAME=$unit"
-  "DESIGN_NICKNAME=$run"
-  "WORK_HOME=$out"
-  "SYNTH_NETLIST_FILES=$out/synth/netlist.v"
-  "OPENROAD_EXE=$laypnr"
-  "NUM_CORES=$cores"
-)
-for setting in $settings; do
-  flow_vars+=("$setting")
-done
-echo "${flow_vars[*]}" >"$out/flow_settings.txt"
-# The flow's steps leave files that later steps need, so it runs serially
-# whatever make flags the caller passes down.
-if ! MAKEFLAGS= MAKELEVEL= make -j1 -f "$flow_home/Makefile" "${flow_vars[@]}" \
-  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish >"$out/flow.log" 2>&1; then
-  tail -30 "$out/flow.log"
-  flow_status="the flow failed (log $out/flow.log)"
-else
-  flow_status=ok
-fi
-echo "$(($(date +%s) - start))" >"$out/layout_seconds.txt"
-
-# EQUIVALENCE
-# Only exit 0 of the check is a proof. The stages of the synthesis above
-# guide it.
-netlist=$results/6_final.v
-if [ "$flow_status" != ok ]; then
-  echo "not run: no routed netlist" >"$out/equivalence.txt"
-elif [ ! -x tools/eqcheck.sh ]; then
-  echo "not run: tools/eqcheck.sh missing" >"$out/equivalence.txt"
-elif EQ_STAGES=$out/synth/stages EQ_THREADS=$cores \
-  tools/eqcheck.sh "$unit" "$build" "$params" "$netlist" "$out/eq" >"$out/eq.log" 2>&1; then
-  echo "proved" >"$out/equivalence.txt"
-else
-  echo "not proved, exit $?" >"$out/equivalence.txt"
-fi
-
-echo "$(($(date +%s) - start))" >"$out/run_seconds.txt"
-
-# FIGURES
-[ "$flow_status" = ok ] || fail "$flow_status"
-scripts/pnr_report.py --check "$out" || fail "layout checks failed"
+main "$@"
