@@ -22,6 +22,20 @@ fail() {
 # Arguments are taken from the caller's folder, the RTL from this repository.
 [ -f "$netlist" ] || fail "no netlist $netlist"
 netlist=$(cd "$(dirname "$netlist")" && pwd -P)/$(basename "$netlist")
+
+# A layout run keeps its synthesis beside the flow's results, a few folders
+# above the routed netlist, so the stages are looked for there first.
+if [ -z "$stages" ]; then
+  folder=$(dirname "$netlist")
+  for _ in 1 2 3 4 5 6; do
+    for candidate in "$folder/stages" "$folder/synth/stages"; do
+      if [ -z "$stages" ] && [ -f "$candidate/ladder.txt" ]; then
+        stages=$candidate
+      fi
+    done
+    folder=$(dirname "$folder")
+  done
+fi
 if [ -n "$stages" ]; then
   [ -f "$stages/ladder.txt" ] || fail "EQ_STAGES=$stages holds no ladder.txt"
   stages=$(cd "$stages" && pwd -P)
@@ -71,6 +85,7 @@ if [ -z "$stages" ]; then
   [ -f "$synth/stages/ladder.txt" ] || fail "synthesis wrote no stages to $synth/stages"
   stages=$synth/stages
 fi
+echo "stages $stages"
 cp -r "$stages" "$work/in/stages"
 
 # REFERENCE
@@ -103,7 +118,11 @@ physical = re.compile(
     r"^[ \t]*((?:TAPCELL|FILLER|DECAP)\w*)[ \t]+(?:\\\S+|\w+)[ \t]*\([^;]*\)[ \t]*;[ \t]*\n",
     re.MULTILINE)
 removed = Counter(match.group(1) for match in physical.finditer(text))
-open(sys.argv[2], "w").write(physical.sub("", text))
+text = physical.sub("", text)
+open(sys.argv[2], "w").write(text)
+instances = re.findall(r"^[ \t]*([A-Za-z]\w*)[ \t]+(?:\\\S+|\w+)[ \t]*\(", text, re.MULTILINE)
+cells = [cell for cell in instances if cell not in ("module", "input", "output", "wire")]
+print(f"netlist_cells {len(cells)}")
 for cell, count in sorted(removed.items()):
     print(f"removed {count} {cell}")
 print(f"removed_total {sum(removed.values())}")
@@ -111,11 +130,32 @@ EOF
   fail "the netlist could not be copied"
 
 # CLOCKS
-# Every input that clocks a register of the reference is a clock of the job.
-mapfile -t clocks < <(sed -n 's/^ *\.CLK(\\\?\([A-Za-z0-9_$]*\) *).*/\1/p' "$work/in/ref.v" | sort -u)
+# Every input that clocks a register of the reference, directly or through
+# plain assigns, is a clock of the job.
+mapfile -t clocks < <(python3 - "$work/in/ref.v" <<'EOF'
+import re
+import sys
+
+text = open(sys.argv[1]).read()
+name = r"(\\\S+ |[A-Za-z_][\w$]*)"
+inputs = {found.strip() for found in
+          re.findall(rf"^\s*input\s+(?:wire\s+)?{name}\s*;", text, re.MULTILINE)}
+assigns = {left.strip(): right.strip() for left, right in
+           re.findall(rf"^\s*assign\s+{name}\s*=\s*{name}\s*;", text, re.MULTILINE)}
+clocks = set()
+for net in re.findall(rf"\.CLK\(\s*{name}\s*\)", text):
+    net = net.strip()
+    seen = set()
+    while net in assigns and net not in seen:
+        seen.add(net)
+        net = assigns[net]
+    clocks.add(net if net in inputs else "!" + net)
+print("\n".join(sorted(clocks)))
+EOF
+)
 [ "${#clocks[@]}" -gt 0 ] || fail "no clock found in the reference"
 for clock in "${clocks[@]}"; do
-  grep -qE "^ *input +(wire +)?$clock;" "$work/in/ref.v" || fail "clock $clock is no input of $unit"
+  [ "${clock#!}" = "$clock" ] || fail "a register clock of $unit comes from no input (${clock#!})"
 done
 
 # JOB
@@ -157,21 +197,17 @@ run_check() {
 }
 
 # CHECK
-# An x of the RTL is first held to every value (golden_x free). Only where
-# that fails and the findings name an x or a case without default is the
-# check repeated with the x as a free choice (dont_care).
+# Where the findings name an x of the RTL (a case without default, a read past
+# the end of an array, an undriven net), synthesis may have given it any value,
+# so such an x is a free choice (dont_care). Elsewhere the netlist has to agree
+# for every value an x could hold (free).
+golden_x=free
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/findings.txt"; then
+  golden_x=dont_care
+fi
 start=$(date +%s)
 status=0
-golden_x=free
-run_check free || status=$?
-if [ "$status" -ne 0 ] && [ "$status" -le 2 ] &&
-  grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/findings.txt"; then
-  mv "$work/eqcheck.out" "$work/eqcheck_free.out"
-  [ -f "$work/report.json" ] && mv "$work/report.json" "$work/report_free.json"
-  golden_x=dont_care
-  status=0
-  run_check dont_care || status=$?
-fi
+run_check "$golden_x" || status=$?
 seconds=$(($(date +%s) - start))
 
 # VERDICT
