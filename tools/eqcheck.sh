@@ -19,7 +19,8 @@ fail() {
 }
 
 # PATHS
-# Arguments are taken from the caller's folder, the RTL from this repository.
+# Arguments are taken from the caller's folder. The RTL, the macro list and
+# the unit constraints come from this repository or from EQ_RTL_ROOT.
 [ -f "$netlist" ] || fail "no netlist $netlist"
 netlist=$(cd "$(dirname "$netlist")" && pwd -P)/$(basename "$netlist")
 
@@ -42,7 +43,10 @@ if [ -n "$stages" ]; then
 fi
 mkdir -p "$work"
 work=$(cd "$work" && pwd -P)
-root=$(cd "$(dirname "${BASH_SOURCE[0]}")/.." && pwd -P)
+tools_dir=$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd -P)
+root=${EQ_RTL_ROOT:-$tools_dir/..}
+[ -d "$root/rtl" ] || fail "no rtl folder in $root"
+root=$(cd "$root" && pwd -P)
 cd "$root"
 list=rtl/amu_$build.f
 [ -f "$list" ] || fail "no file list $list"
@@ -79,7 +83,7 @@ if [ -z "$stages" ]; then
   rm -rf "$synth"
   mkdir -p "$synth"
   # shellcheck disable=SC2086
-  gatesyn tools/eqcheck_synth.tcl "$unit" "$list" syn/amu_unit.sdc "$synth" "$threads" \
+  gatesyn "$tools_dir/eqcheck_synth.tcl" "$unit" "$list" syn/amu_unit.sdc "$synth" "$threads" \
     "${cell_libs[@]}" -- "${macro_libs[@]}" -- $params >"$synth/gatesyn.log" 2>&1 ||
     fail "synthesis of the stages failed (log $synth/gatesyn.log)"
   [ -f "$synth/stages/ladder.txt" ] || fail "synthesis wrote no stages to $synth/stages"

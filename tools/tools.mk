@@ -8,3 +8,4 @@ TEST_RUNNER := $(TOOLS_DIR)/run_tests.py
 ELAB_RUNNER := $(TOOLS_DIR)/elab.sh
 SYNTH_RUNNER := $(TOOLS_DIR)/synth_unit.sh
 SYNTH_TOP_RUNNER := $(TOOLS_DIR)/synth.sh
+EQ_RUNNER := $(TOOLS_DIR)/eqcheck.sh
