@@ -9,3 +9,4 @@ ELAB_RUNNER := $(TOOLS_DIR)/elab.sh
 SYNTH_RUNNER := $(TOOLS_DIR)/synth_unit.sh
 SYNTH_TOP_RUNNER := $(TOOLS_DIR)/synth.sh
 PNR_RUNNER := $(TOOLS_DIR)/pnr.sh
+EQ_RUNNER := $(TOOLS_DIR)/eqcheck.sh
