@@ -8,19 +8,29 @@ if {$has_tck} {
   create_clock -name jtag_tck_i -period $tck_period [get_ports jtag_tck_i]
 }
 
+# The registers of the neighbouring units are clocked by the same tree. Port
+# delays are given on a virtual clock of each domain, which the layout gives
+# the latency of this unit's tree once it is built.
+create_clock -name clk_i_ports -period $core_period
+set core_clocks [get_clocks {clk_i clk_i_ports}]
+if {$has_tck} {
+  create_clock -name jtag_tck_i_ports -period $tck_period
+  set tck_clocks [get_clocks {jtag_tck_i jtag_tck_i_ports}]
+}
+
 # The clock tree and the wires are real after layout, so the setup
 # uncertainty keeps room for jitter and for the skew between the trees of
 # units that are laid out apart.
-set_clock_uncertainty -setup 100 [get_clocks clk_i]
-set_clock_uncertainty -hold 30 [get_clocks clk_i]
+set_clock_uncertainty -setup 100 $core_clocks
+set_clock_uncertainty -hold 30 $core_clocks
 if {$has_tck} {
-  set_clock_uncertainty -setup 1000 [get_clocks jtag_tck_i]
-  set_clock_uncertainty -hold 30 [get_clocks jtag_tck_i]
+  set_clock_uncertainty -setup 1000 $tck_clocks
+  set_clock_uncertainty -hold 30 $tck_clocks
 }
 
 # PORT GROUPS
 # Every port but the clocks falls in exactly one group. The async group is
-# timed on the core clock that samples it, so that no port goes without a
+# timed in the core domain that samples it, so that no port goes without a
 # delay, and its paths are cut below.
 set tck_input_names {jtag_tms_i jtag_tdi_i jtag_trst_ni}
 set tck_output_names {jtag_tdo_o jtag_tdo_oe_o}
@@ -67,20 +77,20 @@ set tck_out_max 4000
 set tck_out_min -500
 
 foreach port [concat $core_inputs $async_inputs] {
-  set_input_delay -max $core_in_max -clock clk_i $port
-  set_input_delay -min $core_in_min -clock clk_i $port
+  set_input_delay -max $core_in_max -clock clk_i_ports $port
+  set_input_delay -min $core_in_min -clock clk_i_ports $port
 }
 foreach port $core_outputs {
-  set_output_delay -max $core_out_max -clock clk_i $port
-  set_output_delay -min $core_out_min -clock clk_i $port
+  set_output_delay -max $core_out_max -clock clk_i_ports $port
+  set_output_delay -min $core_out_min -clock clk_i_ports $port
 }
 foreach port $tck_inputs {
-  set_input_delay -max $tck_in_max -clock jtag_tck_i $port
-  set_input_delay -min $tck_in_min -clock jtag_tck_i $port
+  set_input_delay -max $tck_in_max -clock jtag_tck_i_ports $port
+  set_input_delay -min $tck_in_min -clock jtag_tck_i_ports $port
 }
 foreach port $tck_outputs {
-  set_output_delay -max $tck_out_max -clock jtag_tck_i $port
-  set_output_delay -min $tck_out_min -clock jtag_tck_i $port
+  set_output_delay -max $tck_out_max -clock jtag_tck_i_ports $port
+  set_output_delay -min $tck_out_min -clock jtag_tck_i_ports $port
 }
 
 # EXCEPTIONS
@@ -111,12 +121,10 @@ if {$has_tck} {
   # timed against one core period, with clock latency ignored because the
   # two trees have no relation. Hold between unrelated clocks is not a
   # meaningful check, since the handshake keeps the payload still.
-  set_max_delay $core_period -ignore_clock_latency \
-    -from [get_clocks jtag_tck_i] -to [get_clocks clk_i]
-  set_max_delay $core_period -ignore_clock_latency \
-    -from [get_clocks clk_i] -to [get_clocks jtag_tck_i]
-  set_false_path -hold -from [get_clocks jtag_tck_i] -to [get_clocks clk_i]
-  set_false_path -hold -from [get_clocks clk_i] -to [get_clocks jtag_tck_i]
+  set_max_delay $core_period -ignore_clock_latency -from $tck_clocks -to $core_clocks
+  set_max_delay $core_period -ignore_clock_latency -from $core_clocks -to $tck_clocks
+  set_false_path -hold -from $tck_clocks -to $core_clocks
+  set_false_path -hold -from $core_clocks -to $tck_clocks
 }
 
 # Resets are asserted asynchronously and reach the register reset pins
