@@ -54,8 +54,9 @@ synthesize() {
 
 # The netlist and constraints stand in the flow's results as its own
 # synthesis would leave them, and -o keeps make from rebuilding them. The
-# virtual clocks of the port delays follow this unit's clock tree, as
-# align_virtual_clocks -follow.
+# flow erases variables that it does not know before each step, so the
+# virtual clocks are set to follow the tree by a hook after the floorplan,
+# which the design keeps.
 lay_out() {
   local flow_vars setting
   mkdir -p "$results"
@@ -69,7 +70,7 @@ lay_out() {
     "SYNTH_NETLIST_FILES=$out/synth/netlist.v"
     "OPENROAD_EXE=$laypnr"
     "NUM_CORES=$cores"
-    "PNR_ALIGN_VIRTUAL_CLOCKS=1"
+    "POST_FLOORPLAN_TCL=$PWD/tools/pnr_follow_tree.tcl"
   )
   for setting in $settings; do
     flow_vars+=("$setting")
