@@ -36,3 +36,7 @@ export PLACE_DENSITY ?= 0.60
 export PRE_CTS_TCL = $(PNR_DIR)/time_resets.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/final_figures.tcl
 export SKIP_INCREMENTAL_REPAIR ?= 0
+
+# Hold is repaired to 20 ps above zero before routing, because the routed
+# wires shift early paths at the fast corner by a few ps.
+export HOLD_SLACK_MARGIN ?= 20
