@@ -64,13 +64,17 @@ foreach port [all_outputs] {
 }
 
 # PORT DELAYS
-# A fifth of the period is spent outside the unit at each end. The minimum
-# input delay is the earliest the driver can change after the edge, and the
-# negative minimum output delay is the hold time of the receiver.
+# A fifth of the period is spent outside the unit at each end. The core
+# ports face registers of other units on the same tree, so the minimum
+# delays are one budget seen from both sides: an output changes no earlier
+# than 20 ps after the edge, which the hold check of the output holds every
+# unit to, and an input may change that early. The TCK ports face the
+# debugger, whose minimum input delay is the earliest it can change after
+# the edge and whose hold time is the negative minimum output delay.
 set core_in_max 500
-set core_in_min 100
+set core_in_min 20
 set core_out_max 500
-set core_out_min -100
+set core_out_min -20
 set tck_in_max 4000
 set tck_in_min 500
 set tck_out_max 4000
