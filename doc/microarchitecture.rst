@@ -1284,3 +1284,104 @@ Unit synthesis, ``make synth-unit UNIT=<unit> BUILD=small`` and
 Cell counts include the RAM macros. amu_sum keeps most of its size, because
 its CORDIC and its eight-column product group do not depend on the build
 figures, and it misses the clock here as in the shipped builds.
+
+Layout runs
+-----------
+
+We lay out every unit of amu_top in a run of its own, because the whole
+design has about 685,000 cells and a layout run takes at most 40,000. A
+unit with fewer cells than that at the small build is laid out there, and
+the others at the layout build. amu_srt is laid out once with the
+parameters of each of its two instances, and amu_dbg with its spy RAM
+macros. The runs are the lines of ``syn/pnr/runs``, and ``make pnr`` runs
+them all (``make pnr RUN=<run>`` one of them).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Unit
+     - Build
+     - Parameters
+   * - dbg_access
+     - amu_dbg_access
+     - small
+     -
+   * - ofm
+     - amu_ofm
+     - small
+     -
+   * - lbf
+     - amu_lbf
+     - layout
+     -
+   * - cfg
+     - amu_cfg
+     - small
+     -
+   * - cal
+     - amu_cal
+     - layout
+     -
+   * - pus
+     - amu_pus
+     - layout
+     -
+   * - jet_srt
+     - amu_srt
+     - small
+     - ``SLOTS`` = 18, ``LIST_N`` = 6
+   * - jet
+     - amu_jet
+     - layout
+     -
+   * - lnk
+     - amu_lnk
+     - layout
+     -
+   * - dbg
+     - amu_dbg
+     - small
+     -
+   * - eg
+     - amu_eg
+     - layout
+     -
+   * - eg_srt
+     - amu_srt
+     - small
+     - ``SLOTS`` = 36, ``LIST_N`` = 6
+   * - sum
+     - amu_sum
+     - layout
+     -
+
+Each run synthesizes the unit at the ASAP7 slow corner and places and
+routes it in the ASAP7 flow of OpenROAD, with one configuration
+(``syn/pnr/config.mk``) and one set of constraints (``syn/pnr/amu_pnr.sdc``)
+for all runs. RAMs over 4,096 bits are SRAM macros with a halo of 2 µm.
+
+The constraints clock the core at 2,500 ps and TCK at 20,000 ps and keep
+the clock relationships and false paths of ``syn/amu_top.sdc``. Every port
+has a minimum and a maximum delay. The maximum takes a fifth of the period
+outside the unit at each end. On the core clock the minimum is a budget of
+20 ps between two units: every output changes no earlier than 20 ps after
+the edge, so every input may change that early. The delays are given on a
+virtual clock of the port's domain, which takes the latency of the unit's
+own clock tree once it is built, because the registers of the neighbouring
+units hang on the same tree. The setup uncertainty
+is 100 ps on the core clock (1,000 ps on TCK) and the hold uncertainty
+30 ps, because the clock tree and the wires are real after layout. Until
+placement has buffered the reset nets only data pins are timed. From the
+clock tree on, recovery and removal are timed too.
+
+A run passes when
+
+* every net is routed and the router leaves no DRC violation,
+* no setup or hold slack (recovery and removal included) is negative at
+  the slow (WC) or the fast (BC) corner, on either clock, and
+* the routed netlist is proved equal to the RTL of the unit at its build.
+
+A run shows each unit against port budgets, not against its neighbours.
+The paths between units, the clock tree of the whole chip and the units of
+the shipped builds that are larger than the layout build are not laid out.
