@@ -34,6 +34,7 @@ export PLACE_DENSITY ?= 0.60
 # TIMING
 # Recovery and removal are timed once placement has buffered the reset nets.
 export PRE_CTS_TCL = $(PNR_DIR)/time_resets.tcl
+export POST_CTS_TCL = $(PNR_DIR)/repair_hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)/final_figures.tcl
 export SKIP_INCREMENTAL_REPAIR ?= 0
 
