@@ -211,18 +211,32 @@ def print_run(result):
     print(f"  equivalence {result['equivalence']}, run time {result['seconds'] / 60:.1f} min")
 
 
+def domain_slack(figures, domain, corner, check):
+    """Worst slack of a clock domain, its port clock included."""
+    slacks = [figures["timing"][(corner, clock, check)][0] for clock in figures["clocks"]
+              if clock in (domain, f"{domain}_ports")]
+    slacks = [slack for slack in slacks if slack is not None]
+    return min(slacks) if slacks else None
+
+
 def print_table(results):
-    print("| Run | Unit | Build | Cells | Clock | WC setup | WC hold | BC setup | BC hold "
+    print("| Run | Unit | Build | Cells | Core WC setup | Core WC hold | Core BC setup "
+          "| Core BC hold | TCK WC setup | TCK WC hold | TCK BC setup | TCK BC hold "
           "| DRC | Unrouted | Equivalence | Minutes |")
-    print("|---|---|---|---|---|---|---|---|---|---|---|---|---|")
+    print("|" + "---|" * 16)
     for result in results:
         figures = result["figures"]
-        for clock in figures["clocks"]:
-            cells = [slack_text(figures["timing"][(corner, clock, check)][0])
-                     for corner in CORNERS for check in ("setup", "hold")]
-            print(f"| {result['run']} | {result['unit']} | {result['build']} | {figures['cells']} "
-                  f"| {clock} | {' | '.join(cells)} | {result['drc']} | {figures['unrouted']} "
-                  f"| {result['equivalence']} | {result['seconds'] / 60:.0f} |")
+        slacks = []
+        for domain in ("clk_i", "jtag_tck_i"):
+            for corner in CORNERS:
+                for check in ("setup", "hold"):
+                    if domain in figures["clocks"]:
+                        slacks.append(slack_text(domain_slack(figures, domain, corner, check)))
+                    else:
+                        slacks.append("")
+        print(f"| {result['run']} | {result['unit']} | {result['build']} | {figures['cells']:,} "
+              f"| {' | '.join(slacks)} | {result['drc']} | {figures['unrouted']} "
+              f"| {result['equivalence']} | {result['seconds'] / 60:.0f} |")
 
 
 def main():
