@@ -1356,6 +1356,9 @@ them all (``make pnr RUN=<run>`` one of them).
      - layout
      -
 
+amu_lbf is laid out at a utilisation of 20 % instead of 40 %, because its
+2,726 ports need a die perimeter of over 262 µm at the layout build.
+
 Each run synthesizes the unit at the ASAP7 slow corner and places and
 routes it in the ASAP7 flow of OpenROAD, with one configuration
 (``syn/pnr/config.mk``) and one set of constraints (``syn/pnr/amu_pnr.sdc``)
