@@ -1,11 +1,5 @@
 #!/usr/bin/env python3
-"""Figures of layout runs from their reports and logs.
-
-Each argument is a run folder of build/pnr. A missing file, a missing section
-or a line that cannot be read stops the script with exit 1. With --check it
-also exits 1 when a run has negative slack, an unrouted net, a router DRC
-violation or no equivalence proof.
-"""
+"""Figures of layout runs from their reports and logs."""
 
 import argparse
 import re
@@ -241,6 +235,7 @@ def print_table(results):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    # A missing file, section or unreadable line is exit 1 in every mode.
     parser.add_argument("runs", nargs="+", help="run folders under build/pnr")
     parser.add_argument("--check", action="store_true",
                         help="exit 1 when a run misses timing, routing, DRC or equivalence")

@@ -1,8 +1,9 @@
-# One configuration for every layout run. The run script sets DESIGN_NAME,
-# DESIGN_NICKNAME, SYNTH_NETLIST_FILES, WORK_HOME and NUM_CORES, and a run of
-# syn/pnr/runs may override the settings marked ?=.
 PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 
+# DESIGN
+# The run script sets DESIGN_NAME, DESIGN_NICKNAME, SYNTH_NETLIST_FILES,
+# WORK_HOME and NUM_CORES, and a line of syn/pnr/runs may override the
+# settings marked ?=.
 export PLATFORM = asap7
 export DESIGN_NAME ?= amu_cfg
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)

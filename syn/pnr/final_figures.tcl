@@ -1,4 +1,5 @@
-# Figures of the routed design for scripts/pnr_report.py, one per line
+# FIGURES FILE
+# One figure a line, in the form that scripts/pnr_report.py reads
 set ::figures_file [open $::env(REPORTS_DIR)/6_figures.rpt w]
 
 proc figure {args} {
