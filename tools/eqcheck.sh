@@ -112,11 +112,16 @@ fi
 # NETLIST
 # Tap, filler and decap cells have no logic and no Liberty view, so they are
 # taken out of a copy. Every other cell stays, buffers and clock tree included.
-python3 - "$netlist" "$work/in/net.v" >"$work/physical.txt" <<'EOF' ||
+# Where the layout's DEF lies beside the netlist, its other cells must be
+# exactly those of the netlist.
+layout_def=${netlist%.v}.def
+[ -f "$layout_def" ] || layout_def=""
+python3 - "$netlist" "$work/in/net.v" "$layout_def" >"$work/physical.txt" <<'EOF' ||
 import re
 import sys
 from collections import Counter
 
+physical_cell = re.compile(r"(?:TAPCELL|FILLER|DECAP)\w*")
 text = open(sys.argv[1]).read()
 physical = re.compile(
     r"^[ \t]*((?:TAPCELL|FILLER|DECAP)\w*)[ \t]+(?:\\\S+|\w+)[ \t]*\([^;]*\)[ \t]*;[ \t]*\n",
@@ -130,6 +135,15 @@ print(f"netlist_cells {len(cells)}")
 for cell, count in sorted(removed.items()):
     print(f"removed {count} {cell}")
 print(f"removed_total {sum(removed.values())}")
+if sys.argv[3]:
+    layout = open(sys.argv[3]).read()
+    section = re.search(r"^COMPONENTS \d+ ;(.*?)^END COMPONENTS", layout, re.MULTILINE | re.DOTALL)
+    placed = re.findall(r"^\s*-\s+\S+\s+(\S+)", section.group(1), re.MULTILINE)
+    logic = [cell for cell in placed if not physical_cell.fullmatch(cell)]
+    print(f"layout_cells {len(logic)} of {len(placed)} in {sys.argv[3]}")
+    if len(logic) != len(cells):
+        print(f"layout and netlist differ: {len(logic)} and {len(cells)} cells", file=sys.stderr)
+        sys.exit(1)
 EOF
   fail "the netlist could not be copied"
 
