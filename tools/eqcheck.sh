@@ -19,6 +19,10 @@ fail() {
 }
 
 # PATHS
+for tool in gatesyn eqcheck python3; do
+  command -v "$tool" >/dev/null || fail "$tool not found"
+done
+
 # Arguments are taken from the caller's folder. The RTL, the macro list and
 # the unit constraints come from this repository or from EQ_RTL_ROOT.
 [ -f "$netlist" ] || fail "no netlist $netlist"
@@ -121,10 +125,10 @@ import re
 import sys
 from collections import Counter
 
-physical_cell = re.compile(r"(?:TAPCELL|FILLER|DECAP)\w*")
+physical_cell = r"(?:TAPCELL|FILLER|DECAP)\w*"
 text = open(sys.argv[1]).read()
 physical = re.compile(
-    r"^[ \t]*((?:TAPCELL|FILLER|DECAP)\w*)[ \t]+(?:\\\S+|\w+)[ \t]*\([^;]*\)[ \t]*;[ \t]*\n",
+    rf"^[ \t]*({physical_cell})[ \t]+(?:\\\S+|\w+)[ \t]*\([^;]*\)[ \t]*;[ \t]*\n",
     re.MULTILINE)
 removed = Counter(match.group(1) for match in physical.finditer(text))
 text = physical.sub("", text)
@@ -139,13 +143,13 @@ if sys.argv[3]:
     layout = open(sys.argv[3]).read()
     section = re.search(r"^COMPONENTS \d+ ;(.*?)^END COMPONENTS", layout, re.MULTILINE | re.DOTALL)
     placed = re.findall(r"^\s*-\s+\S+\s+(\S+)", section.group(1), re.MULTILINE)
-    logic = [cell for cell in placed if not physical_cell.fullmatch(cell)]
+    logic = [cell for cell in placed if not re.fullmatch(physical_cell, cell)]
     print(f"layout_cells {len(logic)} of {len(placed)} in {sys.argv[3]}")
     if len(logic) != len(cells):
         print(f"layout and netlist differ: {len(logic)} and {len(cells)} cells", file=sys.stderr)
         sys.exit(1)
 EOF
-  fail "the netlist could not be copied"
+  fail "the netlist could not be copied, or it differs from its DEF"
 
 # CLOCKS
 # Every input that clocks a register of the reference, directly or through
@@ -246,7 +250,6 @@ import sys
 work, golden_x, clocks = sys.argv[1], sys.argv[2], sys.argv[3:]
 report = json.load(open(f"{work}/report.json"))
 counted = report.get("counted", {})
-golden, candidate = report["designs"][0], report["designs"][1]
 stores = counted.get("stores", ["?", "?"])
 print(f"eqcheck verdict {report.get('verdict')} exit {report.get('exit_code')}"
       f" wall {report['resources']['wall_s']:.1f} s cpu {report['resources']['cpu_s']:.1f} s"
