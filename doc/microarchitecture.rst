@@ -1092,10 +1092,11 @@ acts on the windows and frames in progress.
 * A window whose link record has not left (window position up to the record
   cycle) is closed. Its vote gives no record and changes no count state, and
   its frame is stopped if it had started.
-* A frame whose position lies between row 0 and the last row is cut, unless
-  a resync is seen in the same cycle. Frames of started events, of slots
-  without an event and of events dropped by an earlier resync are cut alike,
-  and only a started event that no resync dropped gets the cut flag.
+* A frame whose position lies between row 0 and the last row is cut, also
+  when a resync is seen in the same cycle. Frames of started events, of
+  slots without an event and of events dropped by a resync are cut alike.
+  Only a started event that no resync dropped, earlier or in the marker's
+  cycle, gets the cut flag. The flag is taken when the marker is seen.
 * The first word due after the marker leaves the deskew buffer four cycles
   after the marker is seen. There the frame's checks close: each link's
   error bit takes the errors found so far, the frame counts as not good, and
@@ -1113,12 +1114,23 @@ acts on the windows and frames in progress.
   before that cycle is not seen in slot 0.
 * The first marker after the sweep (no event has run since reset) is exempt
   from the slot 0 rule. A marker in the same cycle as a resync finds the run
-  state already low, so it neither cuts nor uses a number.
+  state already low, so it uses no number. It still cuts the frame in
+  progress.
+
+A second marker may come while the tail still carries the rows of an
+event cut by the first one.
+
+* A frame that is already cut is not cut again. A marker seen before its
+  checks close (within CUT_LEAD cycles) leaves that frame alone.
+* The frame then in the frame position is slot 0 of the first marker,
+  which holds no event. It is cut as usual, but the tail keeps the earlier
+  event's rows, and the links' error bits keep the errors of that event
+  for its error record. The cut only closes the checks of the slot 0 frame.
+* A tail that carries no event is taken over by the next cut.
 
 A window that finds the frame position still busy with an event that was
 not cut starts no frame and no event. This happens when WINDOW is written
-while events run, and after a marker that comes with a resync, whose slot 0
-runs no event anyway.
+while events run.
 
 Resync inside the pipeline
 --------------------------

@@ -248,6 +248,10 @@ module amu_lnk (
   reg frm_end_q;
   reg [FRM_POS_W-1:0] frm_pos_next;
   reg [CUT_LEAD-1:0] cut_pipe_q;
+  reg cut_tail_q;  // the pending cut takes the tail
+  reg cut_live_q;
+  reg cut_flag_q;
+  reg cut_record_q;  // the closing cut frame gives the error links
   reg win_framed_q;  // the open window started its frame
   reg evt_live_q;
   reg evt_resync_q;  // a resync came after the record, so the event is dropped
@@ -299,7 +303,7 @@ module amu_lnk (
       end else if (raw_pos_q != RAW_POS_IDLE) begin
         raw_pos_q <= raw_pos_q + 1'b1;
       end
-      if (cut_handover) begin
+      if (cut_handover & cut_tail_q) begin
         tail_pos_q <= frm_pos_q + 1'b1;
       end else if (tail_pos_q == END_POS) begin
         tail_pos_q <= FRM_POS_IDLE;
@@ -338,24 +342,39 @@ module amu_lnk (
 
   // CUT
   // A frame whose record cycle is at or before the marker and whose trailer
-  // is due after it is cut, whether or not it carries an event. Words due
-  // after the marker leave the buffer from CUT_LEAD cycles after the marker
-  // is seen, when the frame's checks close and the tail takes over its rows.
-  // A resync with the marker cuts nothing, and an event dropped by an
-  // earlier resync is cut without the flag.
-  wire cut_start = phase_jump & ~tmg_resync_i & (frm_pos_q >= ROW_WORD0)
+  // is due after it is cut, whether or not it carries an event and also with
+  // a resync in the marker's cycle. Words due after the marker leave the
+  // buffer from CUT_LEAD cycles after the marker is seen, when the frame's
+  // checks close and the tail takes over its rows. An event dropped by a
+  // resync, earlier or with the marker, is cut without the flag.
+  // A later marker leaves a cut in progress alone. While the tail carries
+  // the rows of an earlier cut, a new cut closes only the checks of its own
+  // frame and keeps the tail and the error links. That frame is slot 0 of
+  // the earlier marker, which holds no event.
+  wire cut_start = phase_jump & ~(|cut_pipe_q[CUT_LEAD-2:0]) & (frm_pos_q >= ROW_WORD0)
       & (frm_pos_q <= CUT_POS_LAST);
+  wire tail_busy = tail_live_q & (tail_pos_q != FRM_POS_IDLE);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cut_pipe_q  <= {CUT_LEAD{1'b0}};
-      tail_live_q <= 1'b0;
-      tail_flag_q <= 1'b0;
+      cut_pipe_q   <= {CUT_LEAD{1'b0}};
+      cut_tail_q   <= 1'b0;
+      cut_live_q   <= 1'b0;
+      cut_flag_q   <= 1'b0;
+      cut_record_q <= 1'b0;
+      tail_live_q  <= 1'b0;
+      tail_flag_q  <= 1'b0;
     end else begin
-      cut_pipe_q <= {cut_pipe_q[CUT_LEAD-2:0], cut_start};
+      cut_pipe_q   <= {cut_pipe_q[CUT_LEAD-2:0], cut_start};
+      cut_record_q <= cut_handover & cut_tail_q;
       if (cut_start) begin
-        tail_live_q <= evt_live_q;
-        tail_flag_q <= evt_live_q & ~evt_resync_q;
+        cut_tail_q <= ~tail_busy;
+        cut_live_q <= evt_live_q;
+        cut_flag_q <= evt_live_q & ~evt_resync_q & ~tmg_resync_i;
+      end
+      if (cut_handover & cut_tail_q) begin
+        tail_live_q <= cut_live_q;
+        tail_flag_q <= cut_flag_q;
       end
     end
   end
@@ -408,6 +427,7 @@ module amu_lnk (
           .frm_trailer_i (frm_trailer_q),
           .frm_end_i     (frm_end_q),
           .cut_close_i   (cut_close),
+          .cut_record_i  (cut_record_q),
           .row_cut_i     (tail_row),
           .row_en_i      (row_live),
           .evt_emit_i    (lnk_evt_valid_o),

@@ -16,6 +16,7 @@ module amu_lnk_rx (
     frm_trailer_i,
     frm_end_i,
     cut_close_i,
+    cut_record_i,
     row_cut_i,
     row_en_i,
     evt_emit_i,
@@ -72,6 +73,7 @@ module amu_lnk_rx (
   input wire frm_trailer_i;
   input wire frm_end_i;
   input wire cut_close_i;  // the frame's checks end at a marker that moved the phase
+  input wire cut_record_i;  // and its errors go to the error record
   input wire row_cut_i;  // row due after such a marker
   input wire row_en_i;
   input wire evt_emit_i;
@@ -311,7 +313,7 @@ module amu_lnk_rx (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_o <= 1'b0;
-    end else if (frm_end_i | cut_close_i) begin
+    end else if (frm_end_i | cut_record_i) begin
       err_o <= frm_loss_q | mismatch | frame_broken;
     end
   end
