@@ -25,7 +25,7 @@ WRAPPER_SHAPES := \
 all: lint test elab
 
 lint:
-	scripts/lint.sh "$(WRAPPER_SHAPES)" $(BENCH)
+	scripts/lint.sh -j $(JOBS) "$(WRAPPER_SHAPES)" $(BENCH)
 
 # Fixed-start tests and the random-start lines marked sample. The planted
 # faults of units whose own tests pass run with the full suite.

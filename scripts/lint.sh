@@ -1,13 +1,21 @@
 #!/usr/bin/env bash
 # Lint of both builds with Verilator and slang, and a Verilator read of every testbench.
-# Usage: scripts/lint.sh "SHAPES" [BENCH...]   (from the repository root)
+# Usage: scripts/lint.sh [-j JOBS] "SHAPES" [BENCH...]   (from the repository root)
 set -euo pipefail
 
+jobs=1
+if [ "${1:-}" = -j ]; then
+  jobs=${2:?lint: -j needs a count}
+  shift 2
+fi
 shapes=${1:-}
 shift || true
 benches=("$@")
 builds=(large small)
 failures=0
+out=build/lint
+rm -rf "$out"
+mkdir -p "$out"
 
 # Source files of a list, without options and comments
 list_files() {
@@ -25,18 +33,33 @@ list_tops() {
   fi
 }
 
-check() {
-  local what=$1
-  shift
-  local output
-  if output=$("$@" 2>&1); then
-    echo "ok     $what"
-  else
-    echo "FAIL   $what"
-    echo "$output" | grep -v '^- ' | head -40
-    failures=$((failures + 1))
-  fi
+# CHECK LIST
+# Each check is a label and a command, kept as files so that xargs can run them.
+first=()
+slow=()
+fast=()
+count=0
+add() {
+  local queue=$1 label=$2
+  shift 2
+  count=$((count + 1))
+  printf '%s\n' "$label" >"$out/$count.label"
+  printf '%q ' "$@" >"$out/$count.command"
+  case $queue in
+    first) first+=("$count") ;;
+    slow) slow+=("$count") ;;
+    *) fast+=("$count") ;;
+  esac
 }
+
+if [ ${#benches[@]} -gt 0 ]; then
+  bench_tests=()
+  for bench in "${benches[@]}"; do
+    bench_tests+=("dv/tb/$bench/tests")
+  done
+else
+  bench_tests=(dv/tb/*/tests)
+fi
 
 for build in "${builds[@]}"; do
   list=rtl/amu_$build.f
@@ -48,31 +71,25 @@ for build in "${builds[@]}"; do
 
   # RTL
   for top in $tops; do
-    check "verilator $build $top" verilator --lint-only -Wall -f "$list" -f dv/models/macros.f \
+    add slow "verilator $build $top" verilator --lint-only -Wall -f "$list" -f dv/models/macros.f \
       --top-module "$top"
-    check "slang $build $top" slang --quiet -Werror -f "$list" -f dv/models/macros.f --top "$top"
+    add fast "slang $build $top" slang --quiet -Werror -f "$list" -f dv/models/macros.f --top "$top"
   done
 
   # WRAPPER SHAPES
   for shape in $shapes; do
     IFS=: read -r top depth width <<<"$shape"
-    check "verilator $build $top ${depth}x$width" verilator --lint-only -Wall -f "$list" \
+    add fast "verilator $build $top ${depth}x$width" verilator --lint-only -Wall -f "$list" \
       -f dv/models/macros.f --top-module "$top" -GDEPTH="$depth" -GWIDTH="$width"
-    check "slang $build $top ${depth}x$width" slang --quiet -Werror -f "$list" -f dv/models/macros.f \
+    add fast "slang $build $top ${depth}x$width" slang --quiet -Werror -f "$list" -f dv/models/macros.f \
       --top "$top" -GDEPTH="$depth" -GWIDTH="$width"
   done
 
   # TESTBENCHES
   # Verilator runs the benches later for coverage, so it must accept them now.
-  # Style and width warnings of testbench code are not a failure here.
-  if [ ${#benches[@]} -gt 0 ]; then
-    bench_tests=()
-    for bench in "${benches[@]}"; do
-      bench_tests+=("dv/tb/$bench/tests")
-    done
-  else
-    bench_tests=(dv/tb/*/tests)
-  fi
+  # Style and width warnings of testbench code are not a failure here. The
+  # dead-assignment passes (life) are turned off because they took half of
+  # the read of the top-level bench and can neither warn nor fail.
   for tests in "${bench_tests[@]}"; do
     if [ ! -f "$tests" ]; then
       echo "FAIL   $tests missing"
@@ -82,11 +99,43 @@ for build in "${builds[@]}"; do
     bench_dir=$(dirname "$tests")
     for top in $(sed -e 's/#.*//' "$tests" | awk -v build="$build" \
       'NF >= 4 && ($2 == build || $2 == "both") { print $4 }' | sort -u); do
-      check "verilator $build $(basename "$bench_dir")/$top" verilator --lint-only --timing --timescale 1ns/1ps \
-        -Wno-fatal -Wno-lint -Wno-style -f "$list" -f dv/models/macros.f dv/common/amu_dpi_pkg.sv -f "$bench_dir/bench.f" \
+      queue=slow
+      [ "$bench_dir" = dv/tb/top ] && queue=first
+      add "$queue" "verilator $build $(basename "$bench_dir")/$top" verilator --lint-only --timing \
+        --timescale 1ns/1ps -fno-life -fno-life-post -Wno-fatal -Wno-lint -Wno-style \
+        -f "$list" -f dv/models/macros.f dv/common/amu_dpi_pkg.sv -f "$bench_dir/bench.f" \
         --top-module "$top"
     done
   done
+done
+
+# RUN
+# The slow checks start first, the top-level bench ahead of all, so that the
+# run does not end on one of them.
+run_check() {
+  local index=$1
+  if bash "$out/$index.command" >"$out/$index.log" 2>&1; then
+    echo "ok     $(cat "$out/$index.label")"
+  else
+    echo "FAIL   $(cat "$out/$index.label")"
+    touch "$out/$index.failed"
+  fi
+  touch "$out/$index.done"
+}
+export -f run_check
+export out
+
+printf '%s\n' "${first[@]}" "${slow[@]}" "${fast[@]}" | xargs -P "$jobs" -I{} bash -c 'run_check {}' || true
+
+for index in $(seq 1 "$count"); do
+  if [ ! -f "$out/$index.done" ]; then
+    echo "FAIL   $(cat "$out/$index.label") (not run)"
+    failures=$((failures + 1))
+  elif [ -f "$out/$index.failed" ]; then
+    echo "--- $(cat "$out/$index.label") ($out/$index.log)"
+    grep -v '^- ' "$out/$index.log" | head -40
+    failures=$((failures + 1))
+  fi
 done
 
 if [ $failures -gt 0 ]; then
