@@ -148,6 +148,10 @@ def main():
     for problem in problems:
         print(f"FAIL   {problem}")
 
+    # The top-level tests run up to a hundred times as long as a unit test, so
+    # they start first, the large build ahead, and the run ends on short tests.
+    tests.sort(key=lambda test: (test["bench"] != "top", test["build"] != "large"))
+
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         verdicts = list(pool.map(
             lambda test: run(test, zlib, options.timeout, options.out, options.rtl_dir), tests))
