@@ -32,7 +32,7 @@ lint:
 test:
 	$(TEST_RUNNER) -j $(JOBS) $(BENCH)
 ifeq ($(BENCH),)
-	dv/mutants/run.sh --joined
+	dv/mutants/run.sh -j $(JOBS) --joined
 endif
 
 # every random-start line, sampled or not
@@ -73,7 +73,7 @@ accuracy:
 
 # every planted fault of dv/mutants/mutants.tsv
 mutants:
-	dv/mutants/run.sh
+	dv/mutants/run.sh -j $(JOBS)
 
 # Bounded and inductive proofs, one sby task a job, run in parallel on JOBS
 FORMAL_JOBS := amu_srt:list3_2 amu_srt:list3_3 amu_srt:list3_4 amu_srt:free2_2 amu_srt:free2_3

@@ -1,6 +1,6 @@
 #!/usr/bin/env bash
 # Apply each mutant of mutants.tsv to a copy of rtl/ and run its bench.
-# Usage: dv/mutants/run.sh [--joined] [ID ...]
+# Usage: dv/mutants/run.sh [-j JOBS] [--joined] [ID ...]
 # With --joined only the units listed in dv/mutants/joined are run. A row
 # listed in dv/mutants/equivalent is proved equivalent instead of simulated.
 set -euo pipefail
@@ -8,12 +8,18 @@ cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 joined_only=0
+jobs=$(nproc)
 ids=()
-for argument in "$@"; do
-  case $argument in
+while [ $# -gt 0 ]; do
+  case $1 in
     --joined) joined_only=1 ;;
-    *) ids+=("$argument") ;;
+    -j)
+      jobs=${2:?mutants: -j needs a count}
+      shift
+      ;;
+    *) ids+=("$1") ;;
   esac
+  shift
 done
 [ -f "$table" ] || { echo "mutants: $table missing"; exit 1; }
 out=build/mutants
@@ -21,7 +27,7 @@ mkdir -p "$out"
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 bench=$7
-  local folder=$out/$id
+  local folder=$out/$id start=$SECONDS
   rm -rf "$folder"
   mkdir -p "$folder"
   # A line that moved is found again by its text, if it is unique.
@@ -47,8 +53,10 @@ PY
   for build in large small; do
     sed -E "s#^(\+incdir\+)?rtl/#\1$folder/rtl/#" "rtl/amu_$build.f" > "$folder/amu_$build.f"
   done
-  if ! verilator --lint-only -Wno-fatal -Wno-lint -Wno-style -f "$folder/amu_large.f" \
-    -f dv/models/macros.f --top-module amu_top >"$folder/build.log" 2>&1; then
+  # slang elaborates the whole design in about a second, where Verilator took
+  # half a minute of CPU a row. Warnings are no build error.
+  if ! slang --quiet -f "$folder/amu_large.f" -f dv/models/macros.f --top amu_top \
+    >"$folder/build.log" 2>&1; then
     echo "NOBUILD  $id $file:$line"
     return
   fi
@@ -71,7 +79,7 @@ PY
     result=$(head -n 1 <<<"$result")
     case $result in
       FAIL*time-out*) echo "TIMEOUT  $id $bench/$name (wall clock, no kill)"; return ;;
-      FAIL*) echo "KILLED   $id by $bench/$name"; return ;;
+      FAIL*) echo "KILLED   $id by $bench/$name ($((SECONDS - start)) s)"; return ;;
     esac
   done < <(if [ -n "$only" ]; then
     tr ',' '\n' <<<"$only"
@@ -79,23 +87,31 @@ PY
     sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e '/xfail:/d' "dv/tb/$bench/tests" \
       | awk '$2 != "small"'
   fi)
-  echo "SURVIVED $id $unit $file:$line"
+  echo "SURVIVED $id $unit $file:$line ($((SECONDS - start)) s)"
 }
 export -f run_one
 export out
 
+# ROW ORDER
+# The rows that run longest start first: a waived row runs all of its tests,
+# a proof takes minutes, and the top-level tests are the slowest.
 rows=$(tail -n +2 "$table")
 selected=$(while IFS=$'\t' read -r id unit file line class operator old new test; do
   if [ ${#ids[@]} -gt 0 ] && [[ ! " ${ids[*]} " =~ " $id " ]]; then continue; fi
   if [ $joined_only = 1 ] && ! grep -qx "$unit" dv/mutants/joined 2>/dev/null; then continue; fi
-  printf '%s\n' "$id"
-done <<<"$rows")
+  rank=3
+  [[ $test == top* ]] && rank=2
+  if grep -q "^$id[[:space:]]" dv/mutants/waived dv/mutants/equivalent 2>/dev/null; then
+    rank=1
+  fi
+  printf '%s %s\n' "$rank" "$id"
+done <<<"$rows" | sort -s -n -k1,1 | cut -d' ' -f2)
 
 results=$(for id in $selected; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   IFS=$'\t' read -r _ unit file line _ _ old new test <<<"$row"
   printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
-done | xargs -0 -n 7 -P "$(nproc)" bash -c 'run_one "$@"' _)
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _)
 echo "$results" | sort -k2
 killed=$(grep -c '^KILLED' <<<"$results" || true)
 proved=$(grep -c '^EQUIV' <<<"$results" || true)
