@@ -28,6 +28,11 @@ COVERAGE_FLAGS = ["--coverage-line", "--coverage-user", "dv/coverage/rtl_only.vl
 # default -Os, and its smoke test ran about four times as long.
 MAKE_FLAGS = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
 
+# Verilator's dead-assignment passes (life) are off. They took half of its
+# own time on the top-level bench, and they only remove assignments whose
+# value is never read.
+VERILATOR_FLAGS = ["-fno-life", "-fno-life-post"]
+
 BUILD_TIMEOUT = 3600
 
 
@@ -104,7 +109,7 @@ def build(key, out, coverage, cpu_times):
         if ok:
             command = [
                 "verilator", "--binary", "--timing", "--assert",
-            ] + (COVERAGE_FLAGS if coverage else []) + [
+            ] + VERILATOR_FLAGS + (COVERAGE_FLAGS if coverage else []) + [
                 "--timescale", "1ns/1ps",
                 "-Wno-fatal", "-Wno-lint", "-Wno-style",
                 "-f", f"rtl/amu_{build_name}.f",
