@@ -81,7 +81,7 @@ def run_logged(command, log):
     return result
 
 
-def build(key, out, coverage, cpu_times):
+def build(key, out, coverage, cpu_times, build_jobs=1):
     bench, build_name, top = key
     folder = os.path.join(out, bench, build_name, top)
     shutil.rmtree(folder, ignore_errors=True)
@@ -121,7 +121,7 @@ def build(key, out, coverage, cpu_times):
                 "--top-module", top,
                 "--Mdir", os.path.join(folder, "obj"),
                 "-o", top,
-                "--build-jobs", "1",
+                "--build-jobs", str(build_jobs),
                 "-MAKEFLAGS", MAKE_FLAGS,
             ]
             code, seconds = run_logged(command, log)
@@ -260,7 +260,10 @@ def main():
     verdict_futures = []
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         def build_and_queue(key):
-            binary = build(key, out, options.coverage, cpu_times)
+            # The top-level builds hold up the longest tests, so each compiles
+            # its C++ on half of the jobs.
+            build_jobs = max(1, options.jobs // 2) if key[0] == "top" else 1
+            binary = build(key, out, options.coverage, cpu_times, build_jobs)
             for test in tests:
                 if (test["bench"], test["build"], test["top"]) == key:
                     verdict_futures.append(pool.submit(
