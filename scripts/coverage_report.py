@@ -188,7 +188,7 @@ def main():
     # REPORT
     width = max(len(path) for path in totals) + 2
     out = []
-    out.append("Line and branch coverage of rtl/, large and small builds merged")
+    out.append("Line and branch coverage of rtl/")
     out.append(f"data {options.merged}, exclusions {options.exclusions} "
                f"({len(excluded)} points)")
     out.append("")
