@@ -125,9 +125,13 @@ not be taken, and an orbit marker inside the sweep.
      -
      - A commit stays armed past predicted events and switches at the loaded count, then TOO_LATE.
    * - drain
-     - large, small (2 lines)
-     - Small build: a BANK_CRC write that meets the drain's last retire
+     - both
+     -
      - Shadow and BANK_CRC writes refused until the old bank's events have retired.
+   * - lock_meet
+     - both
+     -
+     - Writes and commits from two cycles before to two after a last retire, a refusing check end and a switch.
    * - resync
      - both
      -
@@ -572,6 +576,10 @@ Commits and banks
      - both
      -
      - Every host-port SLVERR case, the shadow locked by a check and by a drain.
+   * - shadow_unlock_meet
+     - both
+     -
+     - BANK_CRC and COMMIT written in the cycle of the old bank's last CRC word.
 
 Links and orbit
 ^^^^^^^^^^^^^^^
@@ -630,8 +638,24 @@ Links and orbit
      - A resync, then a restart marker that moves the phase, restarting one slot later.
    * - resync_then_phase_marker_overlap
      - large, small (2 lines)
-     - Large build: the links are unmasked one event later than the model predicts
-     - resync_then_phase_marker with the resync and marker at tag + 8.
+     -
+     - resync_then_phase_marker with the resync and marker at tag + 8, no link errored by words after the marker.
+   * - resync_then_phase_marker_truncate
+     - both
+     -
+     - The overlap case with the transmitters ending the frame at the marker.
+   * - orbit_two_markers
+     - both
+     -
+     - A second marker 4 and 9 cycles after the first, the first cut standing.
+   * - orbit_two_markers_after_tag
+     - large, small (2 lines)
+     -
+     - A second marker after the tag of the first one's slot 0, inside the cut event's rows.
+   * - orbit_move_window_early
+     - both
+     -
+     - WINDOW 12 with links leading by up to 16, some returning or recovering across the marker.
    * - ispy_cut_record
      - both
      -
@@ -896,7 +920,7 @@ and ``make test-random`` runs every random-start line.
      - Random-start tests
      - Marked ``sample``
    * - cfg
-     - 13 (26 runs)
+     - 14 (28 runs)
      - registers, commit_refusals, reset_midway
    * - common_tb
      - 5 (9 runs)
@@ -920,9 +944,8 @@ and ``make test-random`` runs every random-start line.
      - 6 (12 runs)
      - sum_overflow, sum_banks_gap14
    * - top
-     - 74 (148 runs)
-     - smoke, startup_solo, reconfig, reset_midtraffic, reset_noclk,
-       jtag_core_reset, jtag_stopped_reset, jtag_tck_reset, spy_reset
+     - 78 (156 runs)
+     - smoke, reset_noclk, jtag_tck_reset, spy_reset
 
 Every reset pin (``rst_ni``, ``jtag_trst_ni`` and the reset of each unit
 bench) starts high and falls 1 ns after time zero, before the first clock
@@ -963,14 +986,13 @@ Coverage
 ``make coverage`` builds the benches again in Verilator with
 ``--coverage-line --coverage-user`` and runs the fixed-start tests listed in
 ``dv/coverage/runs``, each writing its own data file to
-``build/coverage/data/``. The list holds eight top-level tests on the large
-build, smoke on the small build, and short tests of the cfg, lnk, sum and
-common_tb benches on the large build. It was chosen from coverage runs of
-every unit test on the large build, 36 of the 58 top-level tests on the
-large build and five on the small build, keeping a test where it hit points
-that the cheaper tests left. A coverage run takes up to six times the
-simulator's CPU time (the JTAG tests), and each top-level build took 8 to 10
-CPU-minutes on a loaded machine, so the list is kept short.
+``build/coverage/data/``. The list holds top-level tests and short tests of
+the cfg, lnk, sum and common_tb benches, all on the large build. A test is
+in it where it hits points that the others leave. A run of the small build
+added no point to those of the large build, so the figures are those of the
+large build. A coverage run takes up to six times the simulator's CPU time
+(the JTAG tests), and the top-level build about ten CPU-minutes, so the list
+is kept short.
 ``dv/coverage/rtl_only.vlt`` turns line coverage off for everything under
 ``dv/``, so that the benches, checkers and RAM models carry no counters,
 while their cover properties and covergroups are still counted. The target
@@ -991,7 +1013,7 @@ each a block of statements, branch points (``v_branch``), each arm of an
 ``if`` or of a conditional operator, and user points (``v_user`` for cover
 properties, ``v_covergroup`` for bins). A case item is a line point. The
 report counts a point by its source position, so a point is covered when any
-instance in either build hit it. The line figure is the share of line points
+instance hit it. The line figure is the share of line points
 hit, and the branch figure the share of branch points hit.
 
 The target fails when the total line or branch figure of ``rtl/`` is below
@@ -1285,26 +1307,6 @@ top/host_slverr, top/spy_burst_meet and top/sum_met_overflow reach points
 that no earlier test reached. The first five keep every tower at zero, so
 their frames carry no jets, clusters or sums.
 
-The points were tried in Verilator on the small build, with
-``--coverage-user`` added to a copy of ``scripts/run_verilator.py`` and each
-run writing its own file (``+verilator+coverage+file+``), and merged by
-``verilator_coverage``: top/smoke and 22 more top-level tests (the first
-five above, plateau_wrap, saturated_masked, commit_link_drop, resync_commit,
-resync_high_number, sum_overflow, the three ``xtrig_*`` and five ``spy_*``
-tests, jtag_tap, jtag_tck_reset, jtag_disable and jtag_core_reset) and
-cfg/registers, cfg/slverr and cfg/commit_refusals. The script found 127 of
-the 130 points. The overflow of missing ET was not reached, and
-top/sum_met_overflow was written for it after the trial. The bridge meeting
-a core reset was missed because the bench cleared the open access on the
-reset, which is now fixed, and the meeting with a host access is made by
-top/jtag_host_mix, which was not run to its end. The trial ran with the
-reference model as it was before the sum reduction took ten vectoring steps,
-because the sum RTL of this tree still takes twelve and frames with nonzero
-missing ET or HT then differ from the model. A model built with Verilator
-writes no coverage file when a test ends in ``$fatal``, so a failing test
-adds no counts, and a run that does not name its file writes
-``coverage.dat`` in the working folder, where the next run overwrites it.
-
 Some points are narrower than their names suggest.
 
 * WRITE_PENDING is reached only in the configuration bench, because the
@@ -1320,7 +1322,14 @@ Some points are narrower than their names suggest.
 * A host handshake counts as meeting a bridge access when it falls anywhere
   in the access, not only when both request one channel in the same cycle.
 
-Not yet run
------------
+Gate level
+----------
 
-Gate level simulation.
+``make gls`` runs the small build's netlist from ``make synth`` in the
+simulator with the ASAP7 cell models and no timing. The top-level bench
+without its bound checkers (``dv/tb/gls/bench.f``) runs top/smoke against
+the reference model, and ``dv/tb/gls/tb_gls_xstart.sv`` starts the netlist
+from X and checks that every control output of amu_top is known from the
+first clock edge after the resets are released, for 600 cycles. The data
+outputs are checked only while their valid or enable is high. The target
+is not part of CI.
