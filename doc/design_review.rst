@@ -1,10 +1,12 @@
 Design review
 =============
 
-The architecture was reviewed twice before and during the RTL work. Each
-fault below was shown on a concrete case, and the specification in
-``interface.rst`` carries the fix. The last column names the test that
-covers the case, or says that it does not exist yet.
+:Release: 1.0
+
+The architecture was reviewed before and during the RTL work, and the frame
+and orbit change again before its RTL. Each fault below was shown on a
+concrete case, and the specification in ``interface.rst`` carries the fix.
+The last column names the test or the run that covers the case.
 
 Test names are ``<bench>/<test>`` and run under ``make test``.
 

@@ -1,6 +1,8 @@
 Interface specification
 =======================
 
+:Release: 1.0
+
 Amudarya-L1Calo is a level-1 calorimeter trigger processor for a grid of
 NUM_ROWS η rows by 72 φ columns. One event arrives in every slot of
 SLOT_CYCLES core cycles on 36 input links, one η row per cycle. The block

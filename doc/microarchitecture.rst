@@ -1,6 +1,8 @@
 Microarchitecture
 =================
 
+:Release: 1.0
+
 The processor is one synchronous pipeline in the core clock. It moves one
 η row of 72 towers per cycle from the link receivers to the output framer.
 Every unit has a fixed delay and never stalls, so the latency is the sum of

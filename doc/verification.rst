@@ -1,6 +1,8 @@
 Verification plan
 =================
 
+:Release: 1.0
+
 Expected values come from references written from ``interface.rst`` by
 engineers who did not read the RTL. The block has one transaction-level
 reference model, ``dv/model/amu_model_pkg.sv``, which takes the link words of
