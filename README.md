@@ -1,5 +1,7 @@
 # Amudarya-L1Calo
 
+Release 1.0.
+
 Amudarya-L1Calo is a time-multiplexed level-1 calorimeter trigger processor
 in Verilog-2005. It takes one event per slot on 36 input links, finds jets,
 e/γ clusters and energy sums over a 72-column tower grid, and sends one frame
@@ -28,8 +30,9 @@ its event ran under.
 - Two builds from one source: large (56 rows, 90-cycle slot, top-12 lists)
   and small (24 rows, 40-cycle slot, top-6 lists), chosen by the file list
   (`rtl/amu_large.f`, `rtl/amu_small.f`).
-- A layout build (8 columns, 4 links, 20 rows, `rtl/amu_layout.f`) for
-  unit layout and equivalence runs only, never simulated.
+- A layout build (8 columns, 4 links, 20 rows, `rtl/amu_layout.f`) from the
+  same RTL, for the layout and equivalence runs of the units that are too
+  large at the small build. It is never simulated.
 - Per-link CRC-32 check, deskew of up to 16 cycles, lock and alignment to the
   slot, masking at event boundaries and recovery after 16 good frames.
 - The event number is the chip's own count, loaded by majority vote of the
@@ -56,7 +59,9 @@ its event ran under.
 - An orbit marker that moves the slot phase cuts the event in progress at
   the marker: its later rows read as zero, its frame is sent on time with a
   rows cut flag and counted in ROWS_CUT, and the slot that begins at the
-  marker uses up one event number without an event.
+  marker uses up one event number without an event. The link checks of the
+  frames in progress end at the marker, and a second marker leaves the
+  first one's cut standing.
 - Debug plane after the pattern of the debug block in "DTP debug and
   cross-trigger overview" (sections 1 to 3): an IEEE 1149.1 TAP with a
   JTAG-to-AXI4-Lite bridge that reaches the host's register window through a
@@ -67,9 +72,10 @@ its event ran under.
   events, read over a 64-bit AXI4 port.
 
 The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
-the unit interfaces in [doc/microarchitecture.rst](doc/microarchitecture.rst),
-the verification plan in [doc/verification.rst](doc/verification.rst) and the
-review findings in [doc/design_review.rst](doc/design_review.rst). The C
+the unit interfaces, the builds and the layout runs in
+[doc/microarchitecture.rst](doc/microarchitecture.rst), the verification plan
+with every test and cover point in [doc/verification.rst](doc/verification.rst)
+and the review findings in [doc/design_review.rst](doc/design_review.rst). The C
 register header is [sw/amu_regs.h](sw/amu_regs.h).
 
 ## Building and testing
@@ -80,40 +86,31 @@ The test command, which CI runs through `.ci/run`, is
 make lint test elab coverage formal
 ```
 
-- `lint` runs Verilator `-Wall` and slang on both builds, and reads every
-  bench top in Verilator.
-- `test` runs every testbench in `dv/tb/` on both builds with assertions on
-  and fixed seeds, the random-start lines marked `sample` (the reset tests,
-  smoke, startup_solo, reconfig and two or three a unit bench), and the
-  planted faults of the units listed in `dv/mutants/joined`.
-- `elab` checks the whole design in synthesis for latches, loops and
-  undriven or multiply driven nets.
-- `coverage` runs the tests of `dv/coverage/runs` in Verilator, merges both
-  builds, and fails below 90 % of the lines or branches of `rtl/` in total,
-  when a file of `rtl/` is missing from the report, or when a cover point of
-  `dv/coverage/cover_points.txt` is not hit.
-- `formal` runs every SymbiYosys task of `FORMAL_JOBS` in parallel. An
-  undecided or timed-out proof fails it.
+| Target | In CI | What it runs |
+|---|---|---|
+| `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes, and a Verilator read of every bench top (large and small) |
+| `make test` | yes | every fixed-start test of every bench in `dv/tb/`, both builds, with assertions on; the random-start lines marked `sample` (top smoke, reset_noclk, jtag_tck_reset and spy_reset, and two or three a unit bench); then the planted faults of the units in `dv/mutants/joined` |
+| `make elab` | yes | the whole design of each build in synthesis, for latches, loops and undriven or multiply driven nets |
+| `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (large build); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
+| `make formal` | yes | every SymbiYosys task of `FORMAL_JOBS`; an undecided or timed-out proof fails it |
+| `make test-random` | no | every random-start line of every bench |
+| `make test-verilator` | no | every bench built and run in Verilator |
+| `make mutants` | no | every planted fault of `dv/mutants/mutants.tsv`, joined units or not |
+| `make reconfig-long` | no | 500 commits at random times under traffic with link faults and the debug plane active, both builds |
+| `make accuracy` | no | jets, missing ET and missing HT of top-level runs against a double-precision NumPy model |
+| `make synth` | no | synthesis of the whole of amu_top at 400 MHz, ASAP7 slow corner, `BUILD=large`, `small` or `layout` |
+| `make synth-unit UNIT=<module>` | no | synthesis of one module at 400 MHz, ASAP7 slow corner |
+| `make pnr` | no | every layout run of `syn/pnr/runs`: synthesis, place and route, the figures and the equivalence of the routed netlist with the RTL |
+| `make gls` | no | the small build's synthesized netlist in the simulator from X: the smoke test and a check of every control output after reset |
 
 `make test BENCH=<bench>` runs one bench. The team tools behind these
-targets, their versions and the testbench conventions are described in
-[tools/README.rst](tools/README.rst).
-
-Other targets, outside CI:
-
-| Target | What it does |
-|---|---|
-| `make test-random` | every random-start line of every bench |
-| `make reconfig-long` | 500 commits at random times under traffic with link faults and the debug plane active, both builds |
-| `make accuracy` | jets, missing ET and missing HT of top-level runs against a double-precision NumPy model |
-| `make synth` | synthesis of the whole of amu_top at 400 MHz at the ASAP7 slow corner, `BUILD=large` or `small` |
-| `make synth-unit UNIT=<module>` | synthesis of one module at 400 MHz at the ASAP7 slow corner |
-| `make mutants` | every planted fault of `dv/mutants/mutants.tsv` against its tests |
-| `make test-verilator` | every bench built and run in Verilator |
+targets, their versions, which tool runs each step and the testbench
+conventions are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-The targets are those of the requirements.
+The targets are those of the requirements. Unless a row says otherwise,
+the figures were measured on this tree.
 
 | Figure | Target | Large | Small | Measured by |
 |---|---|---|---|---|
@@ -125,131 +122,185 @@ The targets are those of the requirements.
 | Missing ET magnitude | within 2 LSB or 0.5% | 1,280 events, largest error 0.53 LSB, 0.12% | 1,282 events, largest error 0.52 LSB, 0.12% | `make accuracy` |
 | Missing HT magnitude | within 2 LSB or 0.5% | 995 events, largest error 0.57 LSB, 0.10% | 1,127 events, largest error 0.56 LSB, 0.10% | `make accuracy` |
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (19 events below 4 LSB not counted) | at most 1 bin (35 events below 4 LSB not counted) | `make accuracy` |
-| Line and branch coverage of `rtl/` | 90 % each | 97.0 % of lines (651 of 671), 97.8 % of branches (862 of 881), both builds merged, 37 points excluded with their reasons | | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 97.4 % of lines (666 of 684), 97.8 % of branches (883 of 903), large build, 37 points excluded with their reasons | | `make coverage` |
 | Cover points of the test plan | every point hit | 130 of 130 hit | | `make coverage` |
-| Planted faults | 30 killed or proved equivalent, at most two waived | 51 rows: 47 killed by their tests, 3 proved equivalent, 1 waived (argued, not proved) | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined`) |
-| Formal proofs | every job proved or passed at its stated depth | 16 tasks pass: 6 proved by k-induction, 8 bounded checks at their stated depths, 2 cover runs reached | | `make formal` |
-| CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 47 minutes on six of the eight cores (one test then failing, since listed, so the planted faults did not run in it). On two cores lint, test and elab took 60 minutes, and the run was stopped in coverage (Known issues) | | `.ci/run` |
+| Planted faults | 30 killed or proved equivalent, at most two waived | 51 rows: 46 killed by their tests, 3 proved equivalent, 2 waived (argued, not proved) | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined`) |
+| Formal proofs | every job proved or passed at its stated depth | 22 tasks pass: 12 proved for all depths (6 by k-induction, 6 by PDR), 7 bounded checks of the sorter at depth 31 or 24, 3 cover runs reached | | `make formal` |
+| Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +85 ps worst slack (u_jet), 700,588 cells | +28 ps worst slack (u_cfg), 659,186 cells | `make synth` |
+| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 12 of 13 runs pass; amu_lbf misses hold at BC by 58 ps (Known issues) | | `make pnr` |
+| Routed netlist equal to the RTL | every run | 13 of 13 proved | | `make pnr` |
+| Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact), X-start passes | `make gls` |
+| CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 34 minutes (2,031 s: lint 75, test with the planted faults 1,086, elab 7, coverage 643, formal 220), 200 CPU-minutes in all | | `.ci/run` |
+| CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | well inside 120 minutes | 105 minutes on the tree before the last merges, with the other six cores loaded (Known issues) | | `.ci/run` |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
 and the remote trigger ports active beside the host (1,292 bridge accesses
 and 299 spy entries checked in the large build, 738 and 175 in the small).
 
-The planted faults are the rows of `dv/mutants/mutants.tsv`: the first draw
+The planted faults are the rows of `dv/mutants/mutants.tsv`, which are
+deliberate one-line test bugs applied to a copy of `rtl/`: the first draw
 across the units, later draws on the e/γ finder, the sums, the debug plane
 and the JTAG bridge handshake and host-port arbiter. Rows whose line was
-rewritten have left the table. The waiver is in `dv/mutants/waived` with its
-reason, and the rows proved equal in `dv/mutants/equivalent`.
+rewritten have left the table. The waivers are in `dv/mutants/waived` with
+their reasons, and the rows proved equal in `dv/mutants/equivalent`.
 
 The proofs cover the sorter, the commit and tag logic, the framer's record
 queue, the control of a spy buffer with the spy port, the host-port arbiter
 and the JTAG bridge crossing, each at small sizes. Every proof property is
 also a concurrent assertion in its unit's bound checker, run by `make
-test`. The properties, depths and assumptions are listed in
+test`. The properties, depths, bounds and assumptions are listed in
 [dv/formal/README.rst](dv/formal/README.rst).
 
+### Synthesis
+
 Whole-design synthesis at 400 MHz (2,500 ps) with the ASAP7 RVT cells of the
-slow corner, ideal clocks, and a setup uncertainty of 250 ps in the
-constraints (`syn/amu_top.sdc`), so a slack of zero keeps 250 ps for layout.
-The constraints time the JTAG bridge payload between TCK and the core clock
+slow corner, ideal clocks and a setup uncertainty of 250 ps
+(`syn/amu_top.sdc`), so a slack of zero keeps 250 ps for layout. The
+constraints time the JTAG bridge payload between TCK and the core clock
 against one core period and cut only the paths into the crossing
-synchronizers. The slack columns are those of the timing report, which
-takes wires by fan-out alone. The last column is the tool's estimate of the
-layout (wires, clock tree, port buffers). Nothing has been placed or
-routed.
+synchronizers. The timing report takes wires by fan-out alone. The layout
+estimate is the tool's own (wires, clock tree, port buffers).
 
-| Run | Cells (registers) | Worst setup slack, core clock | Worst setup slack, TCK | Layout estimate, core clock | Measured by |
-|---|---|---|---|---|---|
-| whole design, sums before the ten-step rework, TCK and core as unrelated groups | 684,869 (148,851) | −324 ps in amu_sum, every other unit positive | +3,900 ps (no path between the clocks) | not recorded | `make synth BUILD=large` |
-| whole design, sums one carry chain a stage, frame free of the sums | 693,848 (152,229) | −342 ps in amu_sum (jet products), every other unit positive (lowest amu_ofm +76, amu_jet +85) | +2,290 ps, payload timed | missed by 22 ps | `make synth BUILD=large` |
-| the same, small build | 663,439 (146,008) | −249 ps in amu_sum (jet products) | +2,288 ps, payload timed | met, 49 ps to spare | `make synth BUILD=small` |
+| Run | Cells (registers) | Worst setup slack, core clock | Lowest units | TCK | Layout estimate, core clock | Measured by |
+|---|---|---|---|---|---|---|
+| large build | 700,588 (153,134) | +85 ps | u_jet +85, u_ofm +91, u_pus +110, u_sum +111 | +2,289 ps | met, 45 ps to spare | `make synth BUILD=large` |
+| small build | 659,186 (146,917) | +28 ps | u_cfg +28, u_jet +85, u_pus +115, u_eg +137 | +2,281 ps | met, 15 ps to spare | `make synth BUILD=small` |
 
-Unit synthesis of amu_sum, large build, `make synth-unit UNIT=amu_sum`
-(ideal clocks, no uncertainty, port delays of 500 ps):
+amu_sum alone (`make synth-unit UNIT=amu_sum`, ideal clocks, no
+uncertainty, port delays of 500 ps) has 86,936 cells and +449 ps in both
+builds. Its long carry chains are split, with the upper half formed for
+each carry and kept from merging by a keep attribute.
 
-| amu_sum | Cells | Registers | Worst setup slack | Layout estimate |
-|---|---|---|---|---|
-| two CORDIC steps a stage, twelve steps | 81,373 | 9,094 | −29 ps | met, 42 ps to spare |
-| one step a stage, ten steps, split sums | 85,984 | 12,460 | −138 ps | missed by 2 ps |
+### Layout
+
+`make pnr` lays out every unit of amu_top on its own in the stock
+OpenROAD flow on ASAP7, from `syn/pnr/config.mk` and `syn/pnr/amu_pnr.sdc`:
+the core clock at 400 MHz and TCK at 50 MHz, the slow (WC) and fast (BC)
+corners, minimum and maximum delays on every port. A unit is laid out at
+the small build where it has under 40,000 cells, and at the layout build
+(8 columns, 4 links, 20 rows) otherwise. amu_srt is laid out with the
+parameters of each of its instances, and amu_dbg with its spy RAM macros.
+Each run ends with the equivalence check of the routed netlist against the
+unit's RTL at its build. Slacks are in ps, worst over the unit's registers
+and ports, recovery and removal included, and cells are counted after
+layout, buffers included. Every run has no router DRC violation and no
+unrouted net.
+
+| Run | Unit | Build | Cells (synthesis / layout) | WC setup | WC hold | BC setup | BC hold | Routed netlist |
+|---|---|---|---|---|---|---|---|---|
+| dbg_access | amu_dbg_access | small | 1,172 / 1,980 | +1,204.7 (TCK +2,304.3) | +49.4 (TCK +74.5) | +1,301.9 (TCK +2,408.9) | +21.4 (TCK +19.1) | proved |
+| ofm | amu_ofm | small | 5,551 / 9,726 | +703.7 | +24.7 | +1,508.8 | +19.9 | proved |
+| lbf | amu_lbf | layout, utilisation 20 % | 5,629 / 25,825 | +1,456.2 | +23.8 | +1,682.2 | **−58.3** | proved |
+| cfg | amu_cfg | small | 7,523 / 11,874 | +453.1 | +21.3 | +1,158.9 | +18.7 | proved |
+| cal | amu_cal | layout | 8,908 / 13,340 | +878.4 | +31.6 | +1,118.7 | +16.5 | proved |
+| pus | amu_pus | layout | 9,885 / 14,216 | +394.0 | +33.6 | +1,045.7 | +17.8 | proved |
+| jet_srt | amu_srt, 18 slots | small | 14,692 / 22,919 | +1,218.6 | +51.8 | +1,714.2 | +17.4 | proved |
+| jet | amu_jet | layout | 16,606 / 26,539 | +435.8 | +36.3 | +1,119.5 | +18.8 | proved |
+| lnk | amu_lnk | layout | 17,108 / 23,948 | +702.6 | +41.4 | +1,038.9 | +18.9 | proved |
+| dbg | amu_dbg, 19 macros | small | 17,084 / 44,709 | +529.6 | +29.6 | +1,053.4 | +14.1 | proved |
+| eg | amu_eg | layout | 20,671 / 28,464 | +636.2 | +33.1 | +1,147.6 | +17.8 | proved |
+| eg_srt | amu_srt, 36 slots | small | 35,951 / 52,353 | +1,151.6 | +52.5 | +1,679.1 | +16.3 | proved |
+| sum | amu_sum | layout | 31,830 / 35,780 | +588.6 | +53.1 | +1,363.1 | +17.0 | proved |
+
+The paths between units, the clock tree of the whole chip and the shipped
+sizes of the units laid out at the layout build are not laid out. The port
+budgets and uncertainties of the layout constraints are described in
+doc/microarchitecture.rst ("Layout runs").
 
 ## Known issues
 
-- amu_sum misses 400 MHz. Its stages were split to one carry chain each
-  (one CORDIC step a stage, ten steps, jet-row and column-group sums over two
-  stages), but the jet products (16 × 25 bits in one stage) still fail by
-  342 ps in whole-design synthesis of the large build (92 ps beyond the
-  clock before the 250 ps uncertainty) and 249 ps in the small build, and by
-  138 ps in unit synthesis, where the design before the rework failed by
-  324 ps and 29 ps. Two rounds of restructuring in this rework did not close
-  it. Synthesis sizes each stage down until its own layout estimate just
-  meets the clock, so shorter stages turned into area rather than slack; by
-  that estimate the large build misses by 22 ps and the small build meets
-  the clock.
+- amu_lbf misses hold at the fast corner in its layout run (layout build,
+  `make pnr RUN=lbf`): −58.3 ps at its output ports and −6.8 ps between
+  registers, 441 endpoints. Hold repair stops at its buffer cap on the shift
+  chains and the 2,726 registered outputs of a die that must be sparse (20 %)
+  to give the ports their perimeter. Two attempts were made: the standard
+  repair gave −60.9 ps, a second repair after the clock tree −58.3 ps, and a
+  denser die was worse (−66.9 ps at WC).
+- Hold buffers take a large share of some layouts (amu_dbg 22,578 of 44,709
+  cells), because the port constraints count the whole spread of a unit's
+  clock tree as skew to its neighbours. With them the layouts of amu_dbg and
+  of the 36-slot amu_srt pass 40,000 cells, though their netlists from
+  synthesis have 17,084 and 35,951.
+- The layout runs cover each unit against port budgets. The paths between
+  units, the clock tree of the whole chip and the shipped sizes of the units
+  laid out at the layout build are not laid out. The layout build (8
+  columns, 4 links, 20 rows) is never simulated. At 8 columns the jet window
+  wraps onto itself, so its results have no physical meaning. Its change to
+  amu_ofm's header word was proved equal for the shipped builds on that word
+  alone, not for the whole module (the top-level tests compare whole
+  frames).
+- Synthesis margins are thin: +28 ps in the small build (u_cfg) with a layout
+  estimate 15 ps inside the clock, and unit slacks moved by tens and at times
+  hundreds of ps between runs whose RTL differed elsewhere. amu_sum's split
+  sums meet the clock only while synthesis honours their keep attributes.
 - The latency keeps one cycle of margin to each limit (47 of 48 and 63 of
-  64 in both builds). The frame start follows the jet list, the sums bound
-  only the last payload word, and the fixed latency is 29 + SUM_DLY with
-  SUM_DLY = 18.
-- A bridge write that the TCK side ends FAILED because it still sees a short
-  core reset through its synchronizer can be performed by the core side,
-  which had already left reset when the request rose (top/jtag_late_core_reset
-  accepts it performed once or not at all). The specification says an access
-  ended by a core reset is never performed after the reset.
+  64 in both builds). The fixed latency is 29 + SUM_DLY with SUM_DLY = 18.
 - The TCK domain has no reset of its own but TRST. TRST must be pulsed after
-  power-up, with TMS high over the two TCK edges that release it. A core
-  reset shorter than a TCK period can be missed by the TCK side.
-- Under a WINDOW below 16, the window of the slot that begins at a marker
-  that moves the phase can only open at the marker. A link whose
-  start-of-frame word for that slot arrives before the marker's cycle is
-  not seen in that slot, so it neither votes nor locks there, while the
-  reference model reads it from the link history. The bench does not
-  exercise this.
-- top/resync_then_phase_marker_overlap, large build (expected to fail): a
-  resync and a marker that moves the phase in one cycle, at tag + 8 of an
-  event, make every link fail the check of that event's frame, which the
-  transmitters ended at the marker. The links are then unmasked one event
-  later than the reference model predicts. The specification does not yet
-  say where the link checks of a dropped frame end at such a marker.
-- Two markers that move the phase within one frame are not specified or
-  tested. The second one restarts the cut of the first.
-- cfg/drain, small build, fixed and random start (expected to fail): a
-  BANK_CRC write that meets the last retire of the old bank, as that retire
-  unlocks the shadow, is refused by the design and accepted by the
-  configuration bench's reference. The specification takes the refusal
-  conditions of a commit in the cycle of acceptance but does not say in
-  which cycle the lock of a shadow write is taken. The case appeared when
-  the bench's random stream changed with the new retire input.
-- The host port takes a posted write about every four cycles, not one per
-  cycle. The arbiter in front of it adds no delay of its own.
+  power-up, with TMS high over the two TCK edges that release it.
+- The bridge crossing's bounds (answer within 8, settled within 10 and both
+  sides in agreement within 7 TCK edges after a reset of either side) are
+  proved for a slave that answers within two core cycles and for at least
+  two core edges per TCK edge. The proof harness lets both synchronizer
+  chains settle in the same cycle, so a skew between them is not covered.
+  The sorter proofs are bounded, and the commit proofs leave the CRC verdict
+  free.
+- Planted faults m33 and m51 are waived with their reasons
+  (`dv/mutants/waived`), argued and not proved. m51 survives since the
+  bridge's core side waits for the TCK side after each reset.
 - jet/jet_plateau_claim (expected to fail): the requirement that a plateau
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
   window can give two seeds, and the specification says so.
-- The JTAG bridge crossing is checked to a depth of one access from
-  power-up (48 steps), not proved for all depths, and the agreement of both
-  sides within a bound after a reset of either one is not proved
-  (`dv/formal/README.rst`). The sorter proofs are bounded, and the commit
-  proofs leave the CRC verdict free.
+- The host port takes a posted write about every four cycles, not one per
+  cycle. The arbiter in front of it adds no delay of its own.
+- The reference model has no WRITE_PENDING refusal, so that outcome is
+  predicted and covered only in the configuration-unit bench. The
+  precedence of BUSY over WRITE_PENDING is covered only by the formal proof,
+  because the two conditions cannot hold together from the host port. The
+  cycle in which the refusal counters move is consistent with the tests but
+  not checked to the cycle.
+- Two markers that move the phase fewer than four cycles apart are not
+  exercised. The link unit keeps an earlier cut by the rule that a frame cut
+  while an earlier event's cut tail is running holds no event. That rule
+  follows from the slot timing but is not asserted. The first marker after
+  the sweep or after a resync, under a WINDOW below 16 with links leading by
+  more than WINDOW + 1, is not exercised either.
 - From a random start, a reset synchronizer output drawn at its asserted
   value gives the simulator no edge, so the flops behind it take their reset
   value only at the first clock edge. The random-start lines therefore check
   readies and TDO in reset one edge later than the four-state runs.
   Verilator runs the benches from a fixed start only.
-- The reference model has no WRITE_PENDING refusal, so that outcome is
-  predicted and covered only in the configuration-unit bench. The
-  precedence of BUSY over WRITE_PENDING is covered only by the formal proof,
-  because the two conditions cannot hold together from the host port.
-- CI on two cores has not been measured to the end. On two of this
-  machine's cores (JOBS 2), lint, test and elab took 60 minutes, partly
-  beside other work, and coverage (about 60 CPU-minutes, most of it in the
-  Verilator builds and the top-level tests that reach the cover points),
-  formal (about 9 CPU-minutes) and the planted faults remain, so the whole
-  run would come close to the 120-minute limit there. The random-start
-  sample is already small, so the next cut has to come from the coverage
-  runs or from the planted-fault runs.
+- The equivalence checks let an x of the RTL take any value in the netlist
+  for amu_cfg, amu_dbg_access, amu_lnk, amu_eg, amu_ofm and amu_dbg. The
+  reference reads past the end of an array in three places that the design
+  does not reach in the tests (the row words of amu_dbg_axi, the flop RAMs
+  of depth 6 in amu_eg and 18 in amu_lnk). amu_dbg_access is checked without
+  the control rule, because it has two clocks, so glitches and the crossing
+  are not checked there. Registers are matched freely, and amu_top as a
+  whole, the large build and the inside of the RAM macros are not compared.
+- Gate-level simulation covers the small build only, one test at one seed,
+  without timing (no SDF), so hold and the crossings are not checked at gate
+  level. The bound checkers do not run on the netlist, and
+  top/jtag_answer_reset cannot run there because it waits on an internal
+  net.
+- CI on two cores stays inside the 120-minute limit but not well inside it.
+  Pinned to two of this machine's cores (`JOBS=2`), with the other six
+  loaded by other work, `.ci/run` took 105 minutes on the tree before the
+  last merges: lint 4, test 66 (most of it the 157 fixed-start top-level
+  runs and the planted faults), elab 0.1, coverage 31 and formal 4.5
+  minutes. Since that run the small-build coverage run (about 13
+  CPU-minutes) and 13 coverage runs whose points the others hit were taken
+  out, and the six proof tasks of the bridge crossing (about 10
+  CPU-minutes) and ten top-level runs (about 7 CPU-minutes) were added. The
+  two-core run was not measured again. The eight-job run of this tree used
+  200 CPU-minutes in all, so two cores need at least 100 minutes. The cuts so far (parallel lint, the
+  planted faults' build check in slang and on all jobs, a smaller random-start
+  sample, a shorter coverage list) leave the fixed-start tests, which must
+  not be dropped, as the bulk of the run.
 - The coverage holes left are the bank re-read of a ring word when a host
   write meets an event in amu_cal and amu_pus, requests of the JTAG bridge
   that meet debug disable or a core reset while waiting on the other
-  domain, two default arms and a few single branches. None is excluded.
-- Not run: place and route, hold timing, equivalence of netlists and
-  gate-level simulation.
+  domain, a few arms of the link unit's marker handling (a window that opens
+  late in the slot of a marker, a tail row meeting a second cut), default
+  arms and a few single branches. None is excluded.
