@@ -87,7 +87,8 @@ if [ -z "$stages" ]; then
   rm -rf "$synth"
   mkdir -p "$synth"
   # shellcheck disable=SC2086
-  gatesyn "$tools_dir/eqcheck_synth.tcl" "$unit" "$list" syn/amu_unit.sdc "$synth" "$threads" \
+  SYNTH_STAGES=$synth/stages gatesyn "$tools_dir/synth_unit.tcl" "$unit" "$list" syn/amu_unit.sdc \
+    "$synth" "$threads" \
     "${cell_libs[@]}" -- "${macro_libs[@]}" -- $params >"$synth/gatesyn.log" 2>&1 ||
     fail "synthesis of the stages failed (log $synth/gatesyn.log)"
   [ -f "$synth/stages/ladder.txt" ] || fail "synthesis wrote no stages to $synth/stages"

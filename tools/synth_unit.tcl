@@ -46,7 +46,12 @@ foreach param $params {
 read_rtl -top $top {*}$includes {*}$defines {*}$parameter_options {*}$sources
 set_design_rules -same_polarity
 read_sdc $sdc_file
-synthesize
+# The equivalence check asks for the inner stages through SYNTH_STAGES
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
 
 report_results > $out_dir/results.txt
 report_checks > $out_dir/worst_path.txt
