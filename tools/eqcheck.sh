@@ -55,22 +55,9 @@ cd "$root"
 list=rtl/amu_$build.f
 [ -f "$list" ] || fail "no file list $list"
 
-platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
-lib_dir=$platform/lib/NLDM
-cell_libs=(
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
-macro_libs=()
-for model in $(sed -n 's:^dv/models/\(fake[a-z0-9_]*\)\.v$:\1:p' dv/models/macros.f); do
-  macro_libs+=("$lib_dir/$model.lib")
-done
-for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
-  [ -f "$lib" ] || fail "missing $lib"
-done
+# shellcheck source=tools/asap7_libs.sh
+. "$tools_dir/asap7_libs.sh"
+[ ${#missing_libs[@]} -eq 0 ] || fail "missing ${missing_libs[*]}"
 
 # eqcheck reads its inputs from one folder below the folder it runs in, and
 # refuses any path that passes a symbolic link, so everything is copied.

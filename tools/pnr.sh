@@ -21,23 +21,17 @@ fail() {
 }
 
 synthesize() {
-  local lefs cell_libs macro_libs model file
+  local lefs model
+  # shellcheck source=tools/asap7_libs.sh
+  . tools/asap7_libs.sh
   lefs=("$platform/lef/asap7_tech_1x_201209.lef" "$platform/lef/asap7sc7p5t_28_R_1x_220121a.lef")
-  cell_libs=(
-    "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-    "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-    "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-    "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-    "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-  )
-  macro_libs=()
-  for model in $(sed -n 's:^dv/models/\(fake[a-z0-9_]*\)\.v$:\1:p' dv/models/macros.f); do
-    macro_libs+=("$lib_dir/$model.lib")
+  for model in "${macro_models[@]}"; do
     lefs+=("$platform/lef/$model.lef")
   done
-  for file in "${lefs[@]}" "${cell_libs[@]}" "${macro_libs[@]}"; do
-    [ -f "$file" ] || fail "missing $file"
+  for model in "${lefs[@]}"; do
+    [ -f "$model" ] || missing_libs+=("$model")
   done
+  [ ${#missing_libs[@]} -eq 0 ] || fail "missing ${missing_libs[*]}"
 
   # shellcheck disable=SC2086
   if ! gatesyn tools/pnr_synth.tcl "$unit" "rtl/amu_$build.f" "$sdc" "$out/synth" "$cores" \

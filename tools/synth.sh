@@ -8,8 +8,6 @@ top=amu_top
 sdc=syn/amu_top.sdc
 clocks="clk_i jtag_tck_i"
 threads=${SYNTH_THREADS:-$(nproc)}
-platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
-lib_dir=$platform/lib/NLDM
 out=build/synth/$top/$build
 
 fail() {
@@ -23,20 +21,9 @@ command -v gatesyn >/dev/null || fail "gatesyn not found"
 rm -rf "$out"
 mkdir -p "$out"
 
-cell_libs=(
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
-macro_libs=()
-for model in $(sed -n 's:^dv/models/\(fake[a-z0-9_]*\)\.v$:\1:p' dv/models/macros.f); do
-  macro_libs+=("$lib_dir/$model.lib")
-done
-for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
-  [ -f "$lib" ] || fail "missing $lib"
-done
+# shellcheck source=tools/asap7_libs.sh
+. tools/asap7_libs.sh
+[ ${#missing_libs[@]} -eq 0 ] || fail "missing ${missing_libs[*]}"
 
 # SYNTHESIS
 export TMPDIR=/tmp

@@ -6,26 +6,13 @@ set -euo pipefail
 unit=${1:?unit}
 build=${2:-large}
 params=${3:-}
-platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7
-lib_dir=$platform/lib/NLDM
 out=build/synth/$unit/$build
 [ -f "rtl/amu_$build.f" ] || { echo "synth-unit: no file list rtl/amu_$build.f" >&2; exit 1; }
 mkdir -p "$out"
 
-cell_libs=(
-  "$lib_dir/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib_dir/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib_dir/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib_dir/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
-macro_libs=()
-for model in $(sed -n 's:^dv/models/\(fake[a-z0-9_]*\)\.v$:\1:p' dv/models/macros.f); do
-  macro_libs+=("$lib_dir/$model.lib")
-done
-for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
-  [ -f "$lib" ] || { echo "synth-unit: missing $lib" >&2; exit 1; }
-done
+# shellcheck source=tools/asap7_libs.sh
+. tools/asap7_libs.sh
+[ ${#missing_libs[@]} -eq 0 ] || { echo "synth-unit: missing ${missing_libs[*]}" >&2; exit 1; }
 
 export TMPDIR=${TMPDIR:-/tmp}
 # shellcheck disable=SC2086
