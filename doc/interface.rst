@@ -1,13 +1,13 @@
 Interface specification
 =======================
 
-:Release: 1.0
+:Release: 1.1
 
 Amudarya-L1Calo is a level-1 calorimeter trigger processor for a grid of
 NUM_ROWS η rows by 72 φ columns. One event arrives in every slot of
 SLOT_CYCLES core cycles on 36 input links, one η row per cycle. The block
-finds jets, e/γ clusters and energy sums, and sends one frame per event on
-four output links at a constant latency. Every run-time parameter is held in
+finds jets, e/γ clusters, hadronic τ candidates and energy sums, and sends
+one frame per event on four output links at a constant latency. Every run-time parameter is held in
 two configuration banks. The host fills the shadow bank and commits it for a
 named event number, and every output frame names the bank its event used.
 
@@ -39,10 +39,10 @@ Builds
    * - list length (TOP_N)
      - 12
      - 6
-   * - payload words per output frame
-     - 4
-     - 2
-   * - e/γ isolation η bins
+   * - payload words per output frame (P)
+     - 5
+     - 3
+   * - e/γ and τ isolation η bins
      - 14
      - 6
 
@@ -518,6 +518,72 @@ effect on the seeds around it.
 The ET bin uses C as summed, so a saturated cluster is always in bin 15. A
 cluster whose rounded ET is 0 never enters the list.
 
+τ candidates
+~~~~~~~~~~~~
+
+The τ finder looks at the calibrated towers of rows η − 3 to η + 3 around
+each centre, with the same φ wrap and zero rows outside the grid as the e/γ
+finder. It looks for narrow hadronic deposits of one or two prongs.
+
+A position (η, φ) with calibrated ET e is a τ seed when every condition
+holds:
+
+* e ≥ TAU_SEED_THR × 256.
+* e is strictly greater than the towers of rows η + 1 and η + 2 in
+  columns φ − 2 to φ + 2.
+* e is greater than or equal to the towers of rows η − 1 and η − 2 in
+  columns φ − 2 to φ + 2.
+* In row η, the centre-row condition of the jet seed rule holds with a reach
+  of two. T(φ) holds when e(φ) ≥ e(φ ± k) for k = 1 and 2, and F(φ) holds
+  when e(φ) = e(φ + k) for k = 1 or 2, indices modulo 72. The condition
+  holds when T(φ) holds and either F(φ) is false, or no position of the row
+  has T true and F false and φ is the highest position with T true.
+
+A seed thus dominates every tower of its 5 × 5 neighbourhood. Two equal
+towers two columns apart in one row give one seed, at the higher φ in index
+order across the wrap (towers at φ 71 and 1 give the seed at φ 1). Two τ
+seeds in one row are at least three columns apart.
+
+Each seed has these sums of calibrated ET, all with the eight fraction bits
+kept:
+
+* The core C over rows η − 1 to η + 1 and columns φ − 1 to φ + 1, the e/γ
+  cluster sum.
+* Four strips of three towers that border the core: N over row η + 2 and
+  S over row η − 2, both in columns φ − 1 to φ + 1, and E over column
+  φ + 2 and W over column φ − 2, both in rows η − 1 to η + 1.
+* The τ energy T = C + max(N, S, E, W). Only the value of the largest strip
+  matters, so equal strips need no tie rule.
+* The isolation energy I = S7 − T, with S7 the sum over rows η − 3 to
+  η + 3 and columns φ − 3 to φ + 3. I is never negative.
+* The τ is saturated when the seed tower is saturated. Because the seed
+  dominates its core and strips, a saturated tower among them always comes
+  with a saturated seed.
+
+The seed gives a τ when its hadronic code is at least TAU_HAD_MIN and
+either T ≥ TAU_THR × 256 or the τ is saturated. TAU_HAD_MIN = 0 accepts
+every seed. A seed that gives no τ is still a seed.
+
+.. list-table:: τ candidate fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ET
+     - 0xFFFF when the τ is saturated, otherwise floor((T + 128) / 256)
+   * - η, φ
+     - the seed
+   * - saturated
+     - the τ is saturated
+   * - isolated
+     - I ≤ TAU_ISO[b][k] × 256, with η bin b = floor(η / 4) and ET bin
+       k = min(15, floor(T / 4096))
+
+A τ whose rounded ET is 0 never enters the list. The cleared bank has every
+τ parameter at 0, so every seed gives a τ. Its calibration gives 0 for
+every tower except a raw ET of 511, which is saturated, so before the first
+commit the only τs are those of saturated seeds, as for jets.
+
 Energy sums
 ~~~~~~~~~~~
 
@@ -669,7 +735,7 @@ Lists with fewer candidates end in zero words.
    * - 29
      - saturated
    * - 30
-     - isolated (e/γ only)
+     - isolated (e/γ and τ only)
    * - 31
      - zero
 
@@ -705,7 +771,7 @@ with ``ofm_valid_o`` high. ``ofm_sof_o`` is high with word 0. Outside frames
    * - 1
      - header word 1
    * - 2 to 1 + P
-     - payload, P = 4 (large) or 2 (small)
+     - payload, P = 5 (large) or 3 (small)
    * - 2 + P
      - CRC-32 of words 0 to 1 + P in bits 31:0, saturation in bit 32, zero in bits 63:33
 
@@ -758,8 +824,10 @@ payload word.
 The payload is a sequence of 32-bit slots. Payload word p of output link k
 holds slot 8p + 2k in bits 31:0 and slot 8p + 2k + 1 in bits 63:32. The
 jet list takes slots 0 to TOP_N − 1, the e/γ list slots TOP_N to
-2 × TOP_N − 1, and the sum words ET, HT, missing ET and missing HT the next
-four slots. The large build's slots 28 to 31 are zero.
+2 × TOP_N − 1, the τ list slots 2 × TOP_N to 3 × TOP_N − 1, and the sum
+words ET, HT, missing ET and missing HT the next four slots. A frame is
+therefore 8 words long in the large build, whose 40 slots are all used, and
+6 words in the small build, whose slots 22 and 23 are zero.
 
 Latency
 -------
@@ -1062,6 +1130,15 @@ view). Ring r runs from 0 to NUM_ROWS − 1.
    * - 0x0020
      - HT_THR
      - 15:0 jet ET threshold for HT
+   * - 0x0024
+     - TAU_SEED_THR
+     - 9:0 τ seed threshold, integer ET
+   * - 0x0028
+     - TAU_THR
+     - 13:0 τ threshold on T, integer ET
+   * - 0x002C
+     - TAU_HAD_MIN
+     - 2:0 lowest hadronic code of a τ seed
    * - 0x0800 + 4(8r + s)
      - CAL_SEG
      - 8:0 breakpoint, 20:9 slope, 30:21 offset of tower segment s
@@ -1077,13 +1154,16 @@ view). Ring r runs from 0 to NUM_ROWS − 1.
    * - 0x3000 + 4(16b + k)
      - EG_ISO
      - 15:0 isolation limit of η bin b (0 to NUM_ROWS / 4 − 1) and ET bin k (0 to 15), integer ET
+   * - 0x3800 + 4(16b + k)
+     - TAU_ISO
+     - 15:0 τ isolation limit of η bin b and ET bin k, as EG_ISO
 
 The bank CRC is the zlib CRC-32 of the implemented banked words of the
-shadow in the order of the table (scalars from 0x0000 to 0x0020, then every
-CAL_SEG, TOWER_MASK, JCAL_SEG0, JCAL_SEG1 and EG_ISO word in ascending
-address), each word as read (reserved bits zero) and taken least
-significant byte first. That is CFG_CRC_WORDS words, 1,745 in the large
-build and 753 in the small one.
+shadow in ascending address, which is the order of the table (scalars from
+0x0000 to 0x002C, then every CAL_SEG, TOWER_MASK, JCAL_SEG0, JCAL_SEG1,
+EG_ISO and TAU_ISO word), each word as read (reserved bits zero) and taken
+least significant byte first. That is CFG_CRC_WORDS words, 1,972 in the
+large build and 852 in the small one.
 
 Commit
 ------
@@ -1105,7 +1185,7 @@ that applies:
 
 Otherwise the commit is checking. The shadow is locked and read in the CRC
 order, one word per cycle. The check ends in cycle
-a + CFG_CHECK_CYCLES (1,753 in the large build, 761 in the small one).
+a + CFG_CHECK_CYCLES (1,980 in the large build, 860 in the small one).
 
 * A CRC mismatch with BANK_CRC refuses the commit with CRC_MISMATCH, which
   takes precedence over TOO_LATE.

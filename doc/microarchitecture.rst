@@ -1,7 +1,7 @@
 Microarchitecture
 =================
 
-:Release: 1.0
+:Release: 1.1
 
 The processor is one synchronous pipeline in the core clock. It moves one
 η row of 72 towers per cycle from the link receivers to the output framer.
@@ -18,6 +18,7 @@ from outside are in ``interface.rst``.
    lnk_* -> amu_lnk -> amu_cal -> amu_lbf -> amu_jet -> amu_pus -> amu_srt -> amu_ofm -> ofm_*
               |  ^        ^  \-----------------------------------> amu_sum ------^
               |  ^        ^                    \-> amu_eg -> amu_srt (e/g) --/   ^
+              |  ^        ^                          \-> amu_tau -> amu_srt (tau) ^
               |  |        |                                                     |
               v  |        | tagged record                                      |
             amu_cfg ------+-------------------------------------------------------+
@@ -232,14 +233,17 @@ host port and starts no event until every ``clear_done`` is high.
    * - amu_eg
      - η bin × 16 + ET bin
      - isolation limits (banked)
+   * - amu_tau
+     - η bin × 16 + ET bin
+     - τ isolation limits (banked)
    * - amu_dbg
      - 0x000 to 0x015, (host address − 0x1000) / 4
      - debug block registers (``interface.rst``, Cross-trigger and spy)
 
 amu_cfg selects the unit with a three-bit code: 0 amu_lnk, 1 amu_cal,
-2 amu_pus, 3 amu_eg and 4 amu_dbg. Codes 5 to 7 are free for further units.
-The commit check reads the tables in CRC order, amu_cal first, then amu_pus,
-then amu_eg.
+2 amu_pus, 3 amu_eg, 4 amu_dbg and 5 amu_tau. Codes 6 and 7 are free for
+further units. The commit check reads the scalars held in amu_cfg and then
+the tables in CRC order, amu_cal first, then amu_pus, amu_eg and amu_tau.
 
 Unit ports
 ----------
@@ -324,8 +328,8 @@ amu_cfg
    * - ``cfgbus_*_o``, ``cfgbus_*_i``
      -
      -
-     - shared request, and ``lnk_``, ``cal_``, ``pus_``, ``eg_``, ``dbg_`` valid, ready, rvalid and rdata
-   * - ``cal_clear_done_i``, ``pus_clear_done_i``, ``eg_clear_done_i``
+     - shared request, and ``lnk_``, ``cal_``, ``pus_``, ``eg_``, ``dbg_``, ``tau_`` valid, ready, rvalid and rdata
+   * - ``cal_clear_done_i``, ``pus_clear_done_i``, ``eg_clear_done_i``, ``tau_clear_done_i``
      - in
      - 1 each
      - bank-clear sweep finished
@@ -349,6 +353,18 @@ amu_cfg
      - out
      - 2 × 3
      - highest hadronic code kept, per bank
+   * - ``cfg_tau_seed_thr_o``
+     - out
+     - 2 × 10
+     - τ seed threshold per bank
+   * - ``cfg_tau_thr_o``
+     - out
+     - 2 × 14
+     - τ threshold per bank
+   * - ``cfg_tau_had_min_o``
+     - out
+     - 2 × 3
+     - lowest hadronic code of a τ seed, per bank
    * - ``ofm_retire_valid_i``, ``ofm_retire_bank_i``, ``ofm_retire_sent_i``, ``ofm_retire_sat_i``, ``ofm_retire_cut_i``
      - in
      - 1 each
@@ -539,6 +555,14 @@ amu_eg
      - EG_SLOTS × 32
      - candidate words; slot k holds the cluster of φ 2k or 2k + 1, and a
        slot without a cluster, or with rounded ET 0, is zero
+   * - ``tau_valid_o``, ``tau_first_o``, ``tau_last_o``, ``tau_eta_o``, ``tau_bank_o``
+     - out
+     -
+     - row sideband of the τ slots, ``TAU_PORT_DLY`` after the window
+   * - ``tau_slot_o``
+     - out
+     - TAU_SLOTS × TAU_SLOT_W
+     - τ local maxima; slot k holds the one of φ 3k, 3k + 1 or 3k + 2
    * - ``clear_done_o``
      - out
      - 1
@@ -549,12 +573,111 @@ has at most one cluster and the 36 slots hold every cluster of the row. The
 isolation table holds one word of 16 limits per η bin and bank, read by the
 pipeline once per row.
 
+amu_eg also finds the τ local maxima of each row, that is the positions
+that meet the τ seed rule (``interface.rst``, τ candidates) without its
+threshold, and forms the four strips beside the cluster sums. Two τ local
+maxima of a row are at least three columns apart, so each column triple
+holds at most one, and the row is compacted into TAU_SLOTS slots (24, and 3
+in the layout build, whose last triple has two columns). The e/γ path is
+not changed by this. A τ slot word holds the fields below, named in
+``amu_defs.vh``. A slot without a local maximum is zero.
+
+.. list-table:: τ slot word
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - valid
+     - 0
+     - a τ local maximum is in the triple
+   * - column
+     - 2:1
+     - its column inside the triple, φ = 3k + column
+   * - seed
+     - 12:3
+     - integer part of the seed tower's calibrated ET (for TAU_SEED_THR)
+   * - saturated
+     - 13
+     - the seed tower is saturated
+   * - hadronic
+     - 16:14
+     - the seed tower's hadronic code
+   * - core
+     - 38:17
+     - C, the 3 × 3 sum (EG_CLUSTER_W)
+   * - ring
+     - 62:39
+     - S7 − C, the e/γ isolation energy (EG_ISO_SUM_W)
+   * - strips
+     - 142:63
+     - strip s at 63 + 20s: s = 0 row η + 2, 1 row η − 2, 2 column φ + 2, 3 column φ − 2
+
+amu_tau
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``tau_valid_i``, ``tau_first_i``, ``tau_last_i``, ``tau_eta_i``, ``tau_bank_i``
+     - in
+     -
+     - row sideband from amu_eg
+   * - ``tau_slot_i``
+     - in
+     - TAU_SLOTS × TAU_SLOT_W
+     - τ slots from amu_eg
+   * - ``cfg_tau_seed_thr_i``
+     - in
+     - 2 × 10
+     - seed threshold per bank, integer ET
+   * - ``cfg_tau_thr_i``
+     - in
+     - 2 × 14
+     - τ threshold per bank, integer ET
+   * - ``cfg_tau_had_min_i``
+     - in
+     - 2 × 3
+     - lowest hadronic code, per bank
+   * - ``tau_row_valid_o``, ``tau_row_first_o``, ``tau_row_last_o``, ``tau_row_eta_o``
+     - out
+     -
+     - row sideband, ``TAU_DLY`` after the τ slots
+   * - ``tau_row_cand_o``
+     - out
+     - TAU_SLOTS × 32
+     - candidate words; slot k holds the τ of triple k, and a slot without a
+       τ, or with rounded ET 0, is zero
+   * - ``clear_done_o``
+     - out
+     - 1
+     - both banks cleared after reset
+
+amu_tau applies the τ rules of the bank named by each row in four stages,
+each with one carry chain:
+
+#. The six compares between the four strips, the seed and hadronic tests,
+   and the read of the row's η bin from the isolation table.
+#. The pick of the largest strip and T = C + max.
+#. I = ring − max, the ET bin of T and the pick of the limit, and the
+   threshold test on T.
+#. The isolation compare, rounding and the candidate word.
+
+The isolation table is the e/γ table block (``amu_eg_table``) with its own
+RAMs, so it is cleared by the reset sweep and served on the configuration
+bus in the same way, with the pipeline's row read first.
+
 amu_srt
 ~~~~~~~
 
-Parameters ``SLOTS`` and ``LIST_N``. There are two instances, one for the
-jets (``SLOTS`` = JET_SLOTS) and one for the e/γ clusters (``SLOTS`` =
-EG_SLOTS), both with ``LIST_N`` = TOP_N. Ports ``row_valid_i``,
+Parameters ``SLOTS`` and ``LIST_N``. There are three instances, one for the
+jets (``SLOTS`` = JET_SLOTS), one for the e/γ clusters (``SLOTS`` =
+EG_SLOTS) and one for the τs (``SLOTS`` = TAU_SLOTS), all with ``LIST_N`` =
+TOP_N. Ports ``row_valid_i``,
 ``row_first_i``, ``row_last_i``, ``row_cand_i[SLOTS*32]``, ``list_valid_o``
 and ``list_o[LIST_N*32]``. The list is valid exactly ``SRT_DLY`` cycles after
 the last row and holds until the next list. Entry 0 is the best and empty
@@ -775,6 +898,10 @@ amu_ofm
      - in
      - 1, TOP_N × 32
      - e/γ list
+   * - ``tau_list_valid_i``, ``tau_list_i``
+     - in
+     - 1, TOP_N × 32
+     - τ list
    * - ``sum_valid_i``, ``sum_words_i``
      - in
      - 1, 4 × 32
@@ -803,7 +930,7 @@ starts. The sum words are read only by the last payload word, and the CRC
 word adds their overflow bits to the tower saturation in bit 32. The frame
 therefore starts ``OFM_SUM_WAIT`` cycles after the jet list alone would
 allow, enough for the sums to be loaded by the cycle the last payload word
-is formed (7 cycles in the large build and 9 in the small one with
+is formed (6 cycles in the large build and 8 in the small one with
 ``SUM_DLY`` = 18). The lists and sums are held in their units until the last
 payload word. The cut flag of the error record goes to bit 45 of header word
 1. amu_ofm queues up to four tagged records, and two are in flight at a
@@ -1117,6 +1244,10 @@ at fixed cycles.
      - R + CAL_DLY + LBF_DLY + EG_DLY + η
    * - e/γ list valid
      - L − (JET_DLY + PUS_DLY − EG_DLY)
+   * - τ slots of row η leave amu_eg, τ row η leaves amu_tau
+     - R + CAL_DLY + LBF_DLY + TAU_PORT_DLY + η, + TAU_DLY
+   * - τ list valid
+     - L − (JET_DLY + PUS_DLY − TAU_PORT_DLY − TAU_DLY)
    * - last jet row leaves amu_pus (J)
      - R + NUM_ROWS − 1 + CAL_DLY + SUM_JET_LAG
    * - jet list valid (L)
@@ -1128,10 +1259,12 @@ at fixed cycles.
    * - frame CRC word
      - L + OFM_SUM_WAIT + OFM_PAYLOAD_WORDS + 1
 
-The e/γ list must be valid by L, and the sum words by the cycle in which the
-last payload word is formed, L + OFM_SUM_WAIT + OFM_PAYLOAD_WORDS − 2. The e/γ list holds until the next event's list, which comes at least
-SLOT_CYCLES − (JET_DLY + PUS_DLY − EG_DLY) cycles after L, well after the
-payload has left.
+The e/γ and τ lists must be valid by L (they are 5 and 3 cycles early), and the sum words by the cycle in which the
+last payload word is formed, L + OFM_SUM_WAIT + OFM_PAYLOAD_WORDS − 2.
+Each list holds until the next event's list, which comes at least
+SLOT_CYCLES − 5 cycles after L, well after the payload has left. The τ list
+took a payload word, so OFM_SUM_WAIT dropped by one (6 cycles in the large
+build and 8 in the small one) and the latency did not change.
 
 Markers that move the phase
 ---------------------------

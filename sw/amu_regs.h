@@ -125,11 +125,15 @@
 #define AMU_B_SUM_ETA               0x0018u
 #define AMU_B_HT_ETA                0x001Cu
 #define AMU_B_HT_THR                0x0020u
+#define AMU_B_TAU_SEED_THR          0x0024u
+#define AMU_B_TAU_THR               0x0028u
+#define AMU_B_TAU_HAD_MIN           0x002Cu
 #define AMU_B_CAL_SEG(r, s)         (0x0800u + 4u * (8u * (r) + (s)))
 #define AMU_B_TOWER_MASK(r, w)      (0x1000u + 4u * (4u * (r) + (w)))
 #define AMU_B_JCAL_SEG0(r, s)       (0x2000u + 4u * (16u * (r) + 2u * (s)))
 #define AMU_B_JCAL_SEG1(r, s)       (0x2004u + 4u * (16u * (r) + 2u * (s)))
 #define AMU_B_EG_ISO(b, k)          (0x3000u + 4u * (16u * (b) + (k)))
+#define AMU_B_TAU_ISO(b, k)         (0x3800u + 4u * (16u * (b) + (k)))
 
 /* Segment word fields */
 #define AMU_CAL_SEG(bp, slope, ofs) \
@@ -139,6 +143,7 @@
 #define AMU_EG_ISO(limit)           ((unsigned)(limit) & 0xFFFFu)
 #define AMU_EG_ET_BINS              16u
 #define AMU_EG_ETA_BIN(eta)         ((unsigned)(eta) / 4u)
+#define AMU_TAU_ISO(limit)          ((unsigned)(limit) & 0xFFFFu)
 
 /* JTAG debug access: TAP instructions and the DBG_ACCESS data register */
 #define AMU_JTAG_IR_LEN             5u

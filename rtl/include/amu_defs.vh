@@ -113,6 +113,30 @@ localparam integer EG_ET_BIN_LSB = CAL_FRAC_W + 4;  // ET bin is C / 16 in integ
 localparam integer EG_ISO_W = 16;
 localparam integer EG_ISO_WORDS = EG_ETA_BINS * EG_ET_BINS;
 
+// TAU
+localparam integer TAU_REACH = 2;  // seed rule and strips
+localparam integer TAU_SLOTS = (NUM_PHI + 2) / 3;  // one per column triple
+localparam integer TAU_SEED_THR_W = 10;
+localparam integer TAU_THR_W = 14;
+localparam integer TAU_HAD_MIN_W = 3;
+localparam integer TAU_STRIP_W = CAL_ET_W + 2;  // 3 towers
+localparam integer TAU_STRIPS = 4;  // row eta+2, row eta-2, column phi+2, column phi-2
+localparam integer TAU_ET_W = EG_CLUSTER_W;  // C plus one strip, 12 towers
+localparam integer TAU_ISO_WORDS = EG_ISO_WORDS;
+
+// TAU SLOT FROM AMU_EG
+localparam integer TAU_SLOT_VALID_BIT = 0;
+localparam integer TAU_SLOT_COL_LSB = 1;  // 0 to 2 inside the column triple
+localparam integer TAU_SLOT_COL_W = 2;
+localparam integer TAU_SLOT_SEED_LSB = 3;  // integer ET of the seed tower
+localparam integer TAU_SLOT_SEED_W = CAL_INT_W;
+localparam integer TAU_SLOT_SAT_BIT = 13;  // seed tower saturated
+localparam integer TAU_SLOT_HAD_LSB = 14;
+localparam integer TAU_SLOT_CORE_LSB = 17;  // C, 3 x 3
+localparam integer TAU_SLOT_RING_LSB = TAU_SLOT_CORE_LSB + EG_CLUSTER_W;  // 7 x 7 less 3 x 3
+localparam integer TAU_SLOT_STRIP_LSB = TAU_SLOT_RING_LSB + EG_ISO_SUM_W;
+localparam integer TAU_SLOT_W = TAU_SLOT_STRIP_LSB + TAU_STRIPS * TAU_STRIP_W;
+
 // CANDIDATE WORD
 localparam integer CAND_W = 32;
 localparam integer CAND_ET_LSB = 0;
@@ -168,7 +192,8 @@ localparam integer OFM_FRAME_WORDS = OFM_HDR_WORDS + OFM_PAYLOAD_WORDS + 1;
 localparam integer OFM_SLOTS = OFM_LINKS * OFM_PAYLOAD_WORDS * 2;
 localparam integer OFM_JET_SLOT0 = 0;
 localparam integer OFM_EG_SLOT0 = TOP_N;
-localparam integer OFM_SUM_SLOT0 = 2 * TOP_N;
+localparam integer OFM_TAU_SLOT0 = 2 * TOP_N;
+localparam integer OFM_SUM_SLOT0 = 3 * TOP_N;
 localparam integer OFM_SUM_SLOTS = 4;
 localparam integer LINKS_PER_OFM = NUM_LINKS / OFM_LINKS;
 localparam integer HDR0_EVT_LSB = 0;
@@ -185,9 +210,9 @@ localparam integer HDR1_CUT_BIT = 45;
 localparam integer CRCW_SAT_BIT = 32;  // in the CRC word, not covered by the CRC
 
 // COMMIT CHECK
-localparam integer CFG_SCALAR_WORDS = 9;
+localparam integer CFG_SCALAR_WORDS = 12;
 localparam integer CFG_CRC_WORDS = CFG_SCALAR_WORDS + NUM_ROWS * (CAL_SEGMENTS + CAL_MASK_WORDS
-    + 2 * JCAL_SEGMENTS) + EG_ISO_WORDS;
+    + 2 * JCAL_SEGMENTS) + EG_ISO_WORDS + TAU_ISO_WORDS;
 localparam integer CFG_CHECK_CYCLES = CFG_CRC_WORDS + 8;
 
 // CONFIGURATION BUS
@@ -208,6 +233,8 @@ localparam integer LBF_DLY = 8;
 localparam integer JET_DLY = 5;
 localparam integer PUS_DLY = 6;
 localparam integer EG_DLY = 6;  // window centre to e/gamma row out
+localparam integer TAU_PORT_DLY = 4;  // window centre to the tau slots of amu_eg
+localparam integer TAU_DLY = 4;  // tau slots to tau row out
 localparam integer SRT_DLY = 8;
 localparam integer OFM_PAYLOAD_LAG = 1;  // list valid to payload word 0 on the pins
 localparam integer PIPE_LIST_DLY = CAL_DLY + LBF_DLY + JET_DLY + PUS_DLY + SRT_DLY;
