@@ -31,6 +31,7 @@ rtl/units/amu_eg.v
 rtl/units/amu_eg_seed.v
 rtl/units/amu_eg_sums.v
 rtl/units/amu_eg_table.v
+rtl/units/amu_eg_tau.v
 rtl/units/amu_jet.v
 rtl/units/amu_jet_pack.v
 rtl/units/amu_jet_seed.v
@@ -53,4 +54,5 @@ rtl/units/amu_sum_cordic.v
 rtl/units/amu_sum_jets.v
 rtl/units/amu_sum_towers.v
 rtl/units/amu_sum_trig.v
+rtl/units/amu_tau.v
 rtl/amu_top.v

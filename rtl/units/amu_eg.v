@@ -24,7 +24,13 @@ module amu_eg (
     eg_row_first_o,
     eg_row_last_o,
     eg_row_eta_o,
-    eg_row_cand_o
+    eg_row_cand_o,
+    tau_valid_o,
+    tau_first_o,
+    tau_last_o,
+    tau_eta_o,
+    tau_bank_o,
+    tau_slot_o
 );
 
   `include "amu_defs.vh"
@@ -33,6 +39,8 @@ module amu_eg (
   localparam integer ISO_ROWS = 2 * EG_ISO_REACH + 1;
   localparam integer ISO_FIRST_ROW = WIN_HALF - EG_ISO_REACH;  // in the window
   localparam integer CENTRE_ROW = WIN_HALF;
+  localparam integer TAU_ROWS = 2 * TAU_REACH + 1;
+  localparam integer TAU_FIRST_ROW = WIN_HALF - TAU_REACH;  // in the window
   localparam integer FIND_DLY = 3;  // rows to seeds and sums
   localparam integer ET_BIN_W = $clog2(EG_ET_BINS);
   localparam integer BIN_ADDR_W = $clog2(EG_ETA_BINS);
@@ -50,6 +58,7 @@ module amu_eg (
   localparam integer SIDE_READ = 1;  // table read
   localparam integer SIDE_PICK = FIND_DLY - 1;  // cluster tests and slot choice
   localparam integer SIDE_OUT = EG_DLY - 1;
+  localparam integer SIDE_TAU = TAU_PORT_DLY - 1;
 
   input wire clk_i;
   input wire rst_ni;
@@ -79,6 +88,12 @@ module amu_eg (
   output wire eg_row_last_o;
   output wire [ETA_W-1:0] eg_row_eta_o;
   output reg [EG_SLOTS*CAND_W-1:0] eg_row_cand_o;
+  output wire tau_valid_o;
+  output wire tau_first_o;
+  output wire tau_last_o;
+  output wire [ETA_W-1:0] tau_eta_o;
+  output wire tau_bank_o;
+  output wire [TAU_SLOTS*TAU_SLOT_W-1:0] tau_slot_o;
 
   genvar phi;
   genvar slot;
@@ -100,6 +115,7 @@ module amu_eg (
   wire [SIDE_W-1:0] side_read = side_q[SIDE_READ*SIDE_W+:SIDE_W];
   wire [SIDE_W-1:0] side_pick = side_q[SIDE_PICK*SIDE_W+:SIDE_W];
   wire [SIDE_W-1:0] side_out = side_q[SIDE_OUT*SIDE_W+:SIDE_W];
+  wire [SIDE_W-1:0] side_tau = side_q[SIDE_TAU*SIDE_W+:SIDE_W];
 
   // WINDOW ROWS
   wire [ROW_ET_W-1:0] above_et;
@@ -127,6 +143,9 @@ module amu_eg (
   wire [NUM_PHI*EG_CLUSTER_W-1:0] cluster;
   wire [NUM_PHI*EG_ISO_SUM_W-1:0] iso;
   wire [NUM_PHI-1:0] cluster_sat;
+  wire [NUM_PHI*TAU_STRIP_W-1:0] column3;
+  wire [NUM_PHI*TAU_STRIP_W-1:0] north;
+  wire [NUM_PHI*TAU_STRIP_W-1:0] south;
 
   amu_eg_seed u_seed (
       .clk_i      (clk_i),
@@ -142,7 +161,10 @@ module amu_eg (
       .rows_i   (iso_rows),
       .cluster_o(cluster),
       .iso_o    (iso),
-      .sat_o    (cluster_sat)
+      .sat_o    (cluster_sat),
+      .column3_o(column3),
+      .north_o  (north),
+      .south_o  (south)
   );
 
   reg [NUM_PHI*TWR_HAD_W-1:0] had_q[0:FIND_DLY-1];
@@ -154,6 +176,20 @@ module amu_eg (
       had_q[stage] <= had_q[stage-1];
     end
   end
+
+  // TAU LOCAL MAXIMA AND SLOTS
+  amu_eg_tau u_tau (
+      .clk_i      (clk_i),
+      .rows_i     (win_full_i[TAU_FIRST_ROW*ROW_CAL_W+:TAU_ROWS*ROW_CAL_W]),
+      .row_valid_i(side_pick[SIDE_W-1]),
+      .had_i      (had_q[FIND_DLY-1]),
+      .cluster_i  (cluster),
+      .iso_i      (iso),
+      .column3_i  (column3),
+      .north_i    (north),
+      .south_i    (south),
+      .slot_o     (tau_slot_o)
+  );
 
   // ISOLATION TABLE
   wire [EG_ET_BINS*EG_ISO_W-1:0] limits;  // the row's eta bin, in time for the lookup
@@ -295,5 +331,10 @@ module amu_eg (
   assign eg_row_first_o = side_out[SIDE_W-2];
   assign eg_row_last_o  = side_out[SIDE_W-3];
   assign eg_row_eta_o   = side_out[1+:ETA_W];
+  assign tau_valid_o    = side_tau[SIDE_W-1];
+  assign tau_first_o    = side_tau[SIDE_W-2];
+  assign tau_last_o     = side_tau[SIDE_W-3];
+  assign tau_eta_o      = side_tau[1+:ETA_W];
+  assign tau_bank_o     = side_tau[0];
 
 endmodule

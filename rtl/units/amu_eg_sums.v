@@ -1,10 +1,13 @@
-// Cluster sums, isolation energies and saturation for every centre of a row.
+// Cluster sums, isolation energies, tau strips and saturation for every centre of a row.
 module amu_eg_sums (
     clk_i,
     rows_i,
     cluster_o,
     iso_o,
-    sat_o
+    sat_o,
+    column3_o,
+    north_o,
+    south_o
 );
 
   `include "amu_defs.vh"
@@ -27,6 +30,9 @@ module amu_eg_sums (
   output reg [NUM_PHI*EG_CLUSTER_W-1:0] cluster_o;  // three cycles after the rows
   output reg [NUM_PHI*EG_ISO_SUM_W-1:0] iso_o;
   output reg [NUM_PHI-1:0] sat_o;
+  output reg [NUM_PHI*TAU_STRIP_W-1:0] column3_o;  // rows eta-1 to eta+1 of column phi
+  output reg [NUM_PHI*TAU_STRIP_W-1:0] north_o;  // row eta+2, columns phi-1 to phi+1
+  output reg [NUM_PHI*TAU_STRIP_W-1:0] south_o;  // row eta-2, columns phi-1 to phi+1
 
   genvar phi;
   genvar row;
@@ -116,6 +122,49 @@ module amu_eg_sums (
   always @(posedge clk_i) begin
     cluster_o <= cluster2_q;
     sat_o     <= sat2_q;
+  end
+
+  // TAU STRIPS
+  // The east and west strips of phi are the three-row columns of phi+2 and
+  // phi-2, so only one column sum per phi is carried to the output.
+  reg [NUM_PHI*TAU_STRIP_W-1:0] north1_q;
+  reg [NUM_PHI*TAU_STRIP_W-1:0] south1_q;
+  reg [NUM_PHI*TAU_STRIP_W-1:0] column3_2q;
+  reg [NUM_PHI*TAU_STRIP_W-1:0] north2_q;
+  reg [NUM_PHI*TAU_STRIP_W-1:0] south2_q;
+
+  generate
+    for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin : g_strip
+      localparam integer NEXT = (phi + 1) % NUM_PHI;
+      localparam integer PREV = (phi + NUM_PHI - 1) % NUM_PHI;
+      localparam integer PAD = TAU_STRIP_W - CAL_ET_W;
+      wire [TAU_STRIP_W-1:0] north_prev = {{PAD{1'b0}},
+          rows_i[ABOVE2*ROW_CAL_W+PREV*CTW_W+CTW_ET_LSB+:CAL_ET_W]};
+      wire [TAU_STRIP_W-1:0] north_here = {{PAD{1'b0}},
+          rows_i[ABOVE2*ROW_CAL_W+phi*CTW_W+CTW_ET_LSB+:CAL_ET_W]};
+      wire [TAU_STRIP_W-1:0] north_next = {{PAD{1'b0}},
+          rows_i[ABOVE2*ROW_CAL_W+NEXT*CTW_W+CTW_ET_LSB+:CAL_ET_W]};
+      wire [TAU_STRIP_W-1:0] south_prev = {{PAD{1'b0}},
+          rows_i[BELOW2*ROW_CAL_W+PREV*CTW_W+CTW_ET_LSB+:CAL_ET_W]};
+      wire [TAU_STRIP_W-1:0] south_here = {{PAD{1'b0}},
+          rows_i[BELOW2*ROW_CAL_W+phi*CTW_W+CTW_ET_LSB+:CAL_ET_W]};
+      wire [TAU_STRIP_W-1:0] south_next = {{PAD{1'b0}},
+          rows_i[BELOW2*ROW_CAL_W+NEXT*CTW_W+CTW_ET_LSB+:CAL_ET_W]};
+
+      always @(posedge clk_i) begin
+        north1_q[phi*TAU_STRIP_W+:TAU_STRIP_W] <= north_prev + north_here + north_next;
+        south1_q[phi*TAU_STRIP_W+:TAU_STRIP_W] <= south_prev + south_here + south_next;
+      end
+    end
+  endgenerate
+
+  always @(posedge clk_i) begin
+    column3_2q <= column3_q;
+    north2_q   <= north1_q;
+    south2_q   <= south1_q;
+    column3_o  <= column3_2q;
+    north_o    <= north2_q;
+    south_o    <= south2_q;
   end
 
 endmodule
