@@ -1,4 +1,4 @@
-// Assertions on the rows, seeds, candidates, bank clear and bus port of amu_eg
+// Assertions on the rows, seeds, candidates, tau slots, bank clear and bus port of amu_eg
 
 module amu_eg_chk (
     clk_i,
@@ -26,7 +26,14 @@ module amu_eg_chk (
     eg_row_last_o,
     eg_row_eta_o,
     eg_row_cand_o,
+    tau_valid_o,
+    tau_first_o,
+    tau_last_o,
+    tau_eta_o,
+    tau_bank_o,
+    tau_slot_o,
     seed,
+    tau_max,
     table_read,
     table_read_bank,
     table_read_bin,
@@ -70,8 +77,15 @@ module amu_eg_chk (
   input logic eg_row_last_o;
   input logic [ETA_W-1:0] eg_row_eta_o;
   input logic [EG_SLOTS*CAND_W-1:0] eg_row_cand_o;
+  input logic tau_valid_o;
+  input logic tau_first_o;
+  input logic tau_last_o;
+  input logic [ETA_W-1:0] tau_eta_o;
+  input logic tau_bank_o;
+  input logic [TAU_SLOTS*TAU_SLOT_W-1:0] tau_slot_o;
   // internal
   input logic [NUM_PHI-1:0] seed;
+  input logic [NUM_PHI-1:0] tau_max;  // tau local maxima, one cycle before the slots
   input logic table_read;
   input logic table_read_bank;
   input logic [BIN_ADDR_W-1:0] table_read_bin;
@@ -205,6 +219,88 @@ module amu_eg_chk (
   a_cand_needs_seed :
   assert property (@(posedge clk_i) disable iff (in_reset) eg_row_valid_o |-> no_seed == '0)
   else $error("amu_eg: candidate without a seed at its phi (slots %b)", no_seed);
+
+  // TAU SLOTS
+  localparam int TAU_SIDE_W = SIDE_W + 1;  // and bank
+
+  logic [TAU_SIDE_W-1:0] tau_side_hist_q[TAU_PORT_DLY];
+  logic [NUM_PHI-1:0] tau_max_q;
+  logic [NUM_PHI-1:0] tau_max_next;  // at phi+1
+  logic [NUM_PHI-1:0] tau_max_next2;  // at phi+2
+  logic tau_max_row;
+
+  always_ff @(posedge clk_i) begin
+    tau_side_hist_q[0] <= {side_in, win_bank_i};
+    for (int stage = 1; stage < TAU_PORT_DLY; stage++) begin
+      tau_side_hist_q[stage] <= tau_side_hist_q[stage-1];
+    end
+    tau_max_q <= tau_max;
+  end
+
+  assign tau_max_row = tau_side_hist_q[TAU_PORT_DLY-2][TAU_SIDE_W-1];
+  assign tau_max_next = {tau_max[0], tau_max[NUM_PHI-1:1]};
+  assign tau_max_next2 = {tau_max[1:0], tau_max[NUM_PHI-1:2]};
+
+  logic [TAU_SLOTS-1:0] tau_bad_slot;  // zero padding, column or its local maximum wrong
+  logic [TAU_SLOTS-1:0] tau_lost_max;  // a local maximum of the triple without a slot
+
+  always_comb begin
+    for (int slot = 0; slot < TAU_SLOTS; slot++) begin
+      logic [TAU_SLOT_W-1:0] word;
+      int column;
+      logic triple_max;
+      word = tau_slot_o[slot*TAU_SLOT_W+:TAU_SLOT_W];
+      column = int'(word[TAU_SLOT_COL_LSB+:TAU_SLOT_COL_W]);
+      triple_max = 1'b0;
+      for (int offset = 0; offset < 3; offset++) begin
+        if (3 * slot + offset < NUM_PHI) triple_max |= tau_max_q[3*slot+offset];
+      end
+      if (!word[TAU_SLOT_VALID_BIT]) begin
+        tau_bad_slot[slot] = word != '0;
+      end else begin
+        tau_bad_slot[slot] = column > 2 || 3 * slot + column >= NUM_PHI
+            || !tau_max_q[(3*slot+column)%NUM_PHI];
+      end
+      tau_lost_max[slot] = triple_max && !word[TAU_SLOT_VALID_BIT];
+    end
+  end
+
+  a_tau_max_apart :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      tau_max_row |-> (tau_max & (tau_max_next | tau_max_next2)) == '0)
+  else $error("amu_eg: tau local maxima less than three columns apart");
+
+  a_tau_row_out :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      win_valid_i |-> ##TAU_PORT_DLY tau_valid_o)
+  else $error("amu_eg: no tau row %0d cycles after the window", TAU_PORT_DLY);
+
+  a_tau_sideband :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      tau_valid_o |-> {tau_valid_o, tau_first_o, tau_last_o, tau_eta_o, tau_bank_o}
+          == tau_side_hist_q[TAU_PORT_DLY-1])
+  else $error("amu_eg: tau row out without the window's sideband %0d cycles before",
+              TAU_PORT_DLY);
+
+  logic tau_slot_known;
+  assign tau_slot_known = !$isunknown(tau_slot_o);
+
+  a_tau_slot_known :
+  assert property (@(posedge clk_i) disable iff (in_reset) tau_valid_o |-> tau_slot_known)
+  else $error("amu_eg: unknown tau slot in a row");
+
+  a_tau_idle_zero :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      !tau_valid_o && tau_slot_known |-> tau_slot_o == '0)
+  else $error("amu_eg: tau slot outside a row");
+
+  a_tau_slot_shape :
+  assert property (@(posedge clk_i) disable iff (in_reset) tau_valid_o |-> tau_bad_slot == '0)
+  else $error("amu_eg: tau slot malformed (slots %b)", tau_bad_slot);
+
+  a_tau_slot_complete :
+  assert property (@(posedge clk_i) disable iff (in_reset) tau_valid_o |-> tau_lost_max == '0)
+  else $error("amu_eg: tau local maximum without its slot (slots %b)", tau_lost_max);
 
   // BANK CLEAR
   a_clear_known :

@@ -1,0 +1,33 @@
+// Binds the amu_tau checker to every instance
+
+bind amu_tau amu_tau_chk u_amu_tau_chk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .tau_valid_i       (tau_valid_i),
+    .tau_first_i       (tau_first_i),
+    .tau_last_i        (tau_last_i),
+    .tau_eta_i         (tau_eta_i),
+    .tau_bank_i        (tau_bank_i),
+    .tau_slot_i        (tau_slot_i),
+    .cfg_tau_seed_thr_i(cfg_tau_seed_thr_i),
+    .cfg_tau_thr_i     (cfg_tau_thr_i),
+    .cfg_tau_had_min_i (cfg_tau_had_min_i),
+    .cfgbus_valid_i    (cfgbus_valid_i),
+    .cfgbus_ready_o    (cfgbus_ready_o),
+    .cfgbus_write_i    (cfgbus_write_i),
+    .cfgbus_bank_i     (cfgbus_bank_i),
+    .cfgbus_addr_i     (cfgbus_addr_i),
+    .cfgbus_wdata_i    (cfgbus_wdata_i),
+    .cfgbus_rvalid_o   (cfgbus_rvalid_o),
+    .cfgbus_rdata_o    (cfgbus_rdata_o),
+    .clear_done_o      (clear_done_o),
+    .tau_row_valid_o   (tau_row_valid_o),
+    .tau_row_first_o   (tau_row_first_o),
+    .tau_row_last_o    (tau_row_last_o),
+    .tau_row_eta_o     (tau_row_eta_o),
+    .tau_row_cand_o    (tau_row_cand_o),
+    .table_read        (u_table.read_i),
+    .table_read_bank   (u_table.read_bank_i),
+    .table_read_bin    (u_table.read_bin_i),
+    .limits            (limits)
+);
