@@ -69,9 +69,14 @@ module amu_cfg (
     dbg_cfgbus_ready_i,
     dbg_cfgbus_rvalid_i,
     dbg_cfgbus_rdata_i,
+    tau_cfgbus_valid_o,
+    tau_cfgbus_ready_i,
+    tau_cfgbus_rvalid_i,
+    tau_cfgbus_rdata_i,
     cal_clear_done_i,
     pus_clear_done_i,
     eg_clear_done_i,
+    tau_clear_done_i,
     cfg_jet_seed_thr_o,
     cfg_pus_mode_o,
     cfg_eg_seed_thr_o,
@@ -80,6 +85,9 @@ module amu_cfg (
     cfg_sum_eta_o,
     cfg_ht_eta_o,
     cfg_ht_thr_o,
+    cfg_tau_seed_thr_o,
+    cfg_tau_thr_o,
+    cfg_tau_had_min_o,
     ofm_retire_valid_i,
     ofm_retire_bank_i,
     ofm_retire_sent_i,
@@ -190,9 +198,14 @@ module amu_cfg (
   input wire dbg_cfgbus_ready_i;
   input wire dbg_cfgbus_rvalid_i;
   input wire [CFGBUS_DATA_W-1:0] dbg_cfgbus_rdata_i;
+  output wire tau_cfgbus_valid_o;
+  input wire tau_cfgbus_ready_i;
+  input wire tau_cfgbus_rvalid_i;
+  input wire [CFGBUS_DATA_W-1:0] tau_cfgbus_rdata_i;
   input wire cal_clear_done_i;
   input wire pus_clear_done_i;
   input wire eg_clear_done_i;
+  input wire tau_clear_done_i;
   output wire [2*JET_SEED_THR_W-1:0] cfg_jet_seed_thr_o;
   output wire [1:0] cfg_pus_mode_o;
   output wire [2*EG_SEED_THR_W-1:0] cfg_eg_seed_thr_o;
@@ -201,6 +214,9 @@ module amu_cfg (
   output wire [2*ETA_RANGE_W-1:0] cfg_sum_eta_o;
   output wire [2*ETA_RANGE_W-1:0] cfg_ht_eta_o;
   output wire [2*HT_THR_W-1:0] cfg_ht_thr_o;
+  output wire [2*TAU_SEED_THR_W-1:0] cfg_tau_seed_thr_o;
+  output wire [2*TAU_THR_W-1:0] cfg_tau_thr_o;
+  output wire [2*TAU_HAD_MIN_W-1:0] cfg_tau_had_min_o;
   input wire ofm_retire_valid_i;
   input wire ofm_retire_bank_i;
   input wire ofm_retire_sent_i;
@@ -386,7 +402,11 @@ module amu_cfg (
       .dbg_cfgbus_valid_o (dbg_cfgbus_valid_o),
       .dbg_cfgbus_ready_i (dbg_cfgbus_ready_i),
       .dbg_cfgbus_rvalid_i(dbg_cfgbus_rvalid_i),
-      .dbg_cfgbus_rdata_i (dbg_cfgbus_rdata_i)
+      .dbg_cfgbus_rdata_i (dbg_cfgbus_rdata_i),
+      .tau_cfgbus_valid_o (tau_cfgbus_valid_o),
+      .tau_cfgbus_ready_i (tau_cfgbus_ready_i),
+      .tau_cfgbus_rvalid_i(tau_cfgbus_rvalid_i),
+      .tau_cfgbus_rdata_i (tau_cfgbus_rdata_i)
   );
 
   // COMMIT AND TAG POINT
@@ -455,6 +475,7 @@ module amu_cfg (
       .cal_clear_done_i  (cal_clear_done_i),
       .pus_clear_done_i  (pus_clear_done_i),
       .eg_clear_done_i   (eg_clear_done_i),
+      .tau_clear_done_i  (tau_clear_done_i),
       .tmg_phase_o       (tmg_phase_o),
       .tmg_bcid_o        (tmg_bcid_o),
       .tmg_run_o         (tmg_run_o),
@@ -520,7 +541,10 @@ module amu_cfg (
       .cfg_eg_had_max_o    (cfg_eg_had_max_o),
       .cfg_sum_eta_o       (cfg_sum_eta_o),
       .cfg_ht_eta_o        (cfg_ht_eta_o),
-      .cfg_ht_thr_o        (cfg_ht_thr_o)
+      .cfg_ht_thr_o        (cfg_ht_thr_o),
+      .cfg_tau_seed_thr_o  (cfg_tau_seed_thr_o),
+      .cfg_tau_thr_o       (cfg_tau_thr_o),
+      .cfg_tau_had_min_o   (cfg_tau_had_min_o)
   );
 
 endmodule

@@ -51,7 +51,11 @@ module amu_cfg_bus (
     dbg_cfgbus_valid_o,
     dbg_cfgbus_ready_i,
     dbg_cfgbus_rvalid_i,
-    dbg_cfgbus_rdata_i
+    dbg_cfgbus_rdata_i,
+    tau_cfgbus_valid_o,
+    tau_cfgbus_ready_i,
+    tau_cfgbus_rvalid_i,
+    tau_cfgbus_rdata_i
 );
 
   `include "amu_defs.vh"
@@ -59,7 +63,7 @@ module amu_cfg_bus (
   parameter integer STEAL_MAX = 2;  // host requests that may delay one check
 
   localparam integer UNIT_W = CFGBUS_UNIT_W;
-  localparam integer UNITS = 5;  // unit code is the index
+  localparam integer UNITS = 6;  // unit code is the index
   localparam integer QUEUE_DEPTH = 4;
   localparam integer QUEUE_PTR_W = 2;
   localparam integer QUEUE_CNT_W = 3;
@@ -125,9 +129,14 @@ module amu_cfg_bus (
   input wire dbg_cfgbus_ready_i;
   input wire dbg_cfgbus_rvalid_i;
   input wire [CFGBUS_DATA_W-1:0] dbg_cfgbus_rdata_i;
+  output wire tau_cfgbus_valid_o;
+  input wire tau_cfgbus_ready_i;
+  input wire tau_cfgbus_rvalid_i;
+  input wire [CFGBUS_DATA_W-1:0] tau_cfgbus_rdata_i;
 
   // UNIT PORTS BY CODE
   wire [UNITS-1:0] unit_ready = {
+    tau_cfgbus_ready_i,
     dbg_cfgbus_ready_i,
     eg_cfgbus_ready_i,
     pus_cfgbus_ready_i,
@@ -135,6 +144,7 @@ module amu_cfg_bus (
     lnk_cfgbus_ready_i
   };
   wire [UNITS-1:0] unit_rvalid = {
+    tau_cfgbus_rvalid_i,
     dbg_cfgbus_rvalid_i,
     eg_cfgbus_rvalid_i,
     pus_cfgbus_rvalid_i,
@@ -142,6 +152,7 @@ module amu_cfg_bus (
     lnk_cfgbus_rvalid_i
   };
   wire [UNITS*CFGBUS_DATA_W-1:0] unit_rdata = {
+    tau_cfgbus_rdata_i,
     dbg_cfgbus_rdata_i,
     eg_cfgbus_rdata_i,
     pus_cfgbus_rdata_i,
@@ -313,6 +324,7 @@ module amu_cfg_bus (
   assign pus_cfgbus_valid_o = req_sel_q[2];
   assign eg_cfgbus_valid_o = req_sel_q[3];
   assign dbg_cfgbus_valid_o = req_sel_q[4];
+  assign tau_cfgbus_valid_o = req_sel_q[5];
   assign req_check_o = req_valid & (req_src_q == SRC_CHECK);
 
   assign write_idle_o = queue_empty & ~(req_valid & req_write_q);

@@ -69,6 +69,7 @@ module amu_cfg_commit (
   localparam [UNIT_W-1:0] UNIT_CAL = 3'd1;
   localparam [UNIT_W-1:0] UNIT_PUS = 3'd2;
   localparam [UNIT_W-1:0] UNIT_EG = 3'd3;
+  localparam [UNIT_W-1:0] UNIT_TAU = 3'd5;
 
   localparam [STATE_W-1:0] ST_IDLE = 2'd0;
   localparam [STATE_W-1:0] ST_CHECKING = 2'd1;
@@ -89,6 +90,7 @@ module amu_cfg_commit (
   localparam [PHASE_SEL_W-1:0] PH_MASK = 3'd3;
   localparam [PHASE_SEL_W-1:0] PH_JCAL = 3'd4;
   localparam [PHASE_SEL_W-1:0] PH_EG_ISO = 3'd5;
+  localparam [PHASE_SEL_W-1:0] PH_TAU_ISO = 3'd6;
 
   // Last local word address of each part of the check, in CRC order
   localparam integer MASK_BASE = 'h200;
@@ -98,6 +100,7 @@ module amu_cfg_commit (
   localparam integer MASK_WORD_END = CAL_MASK_WORDS - 1;
   localparam integer JCAL_END = NUM_ROWS * 2 * JCAL_SEGMENTS - 1;
   localparam integer EG_ISO_END = EG_ISO_WORDS - 1;
+  localparam integer TAU_ISO_END = TAU_ISO_WORDS - 1;
   localparam integer LEFT_LOAD = CFG_CHECK_CYCLES - ACT_LAG - 1;
   localparam [CFGBUS_ADDR_W-1:0] SCALAR_LAST = SCALAR_END[CFGBUS_ADDR_W-1:0];
   localparam [CFGBUS_ADDR_W-1:0] CALSEG_LAST = CALSEG_END[CFGBUS_ADDR_W-1:0];
@@ -106,6 +109,7 @@ module amu_cfg_commit (
   localparam [1:0] MASK_WORD_LAST = MASK_WORD_END[1:0];
   localparam [CFGBUS_ADDR_W-1:0] JCAL_LAST = JCAL_END[CFGBUS_ADDR_W-1:0];
   localparam [CFGBUS_ADDR_W-1:0] EG_ISO_LAST = EG_ISO_END[CFGBUS_ADDR_W-1:0];
+  localparam [CFGBUS_ADDR_W-1:0] TAU_ISO_LAST = TAU_ISO_END[CFGBUS_ADDR_W-1:0];
 
   localparam [LEFT_W-1:0] LEFT_START = LEFT_LOAD[LEFT_W-1:0];
   localparam [FOLD_W-1:0] FOLD_ALL = CFG_CRC_WORDS[FOLD_W-1:0];
@@ -248,14 +252,15 @@ module amu_cfg_commit (
 
   wire decide = checking & (check_left_q == {LEFT_W{1'b0}});
   wire bus_phase = (phase_q == PH_CALSEG) | (phase_q == PH_MASK) | (phase_q == PH_JCAL)
-      | (phase_q == PH_EG_ISO);
+      | (phase_q == PH_EG_ISO) | (phase_q == PH_TAU_ISO);
   reg [UNIT_W-1:0] phase_unit;
 
   always @(*) begin
     case (phase_q)
-      PH_JCAL:   phase_unit = UNIT_PUS;
-      PH_EG_ISO: phase_unit = UNIT_EG;
-      default:   phase_unit = UNIT_CAL;
+      PH_JCAL:    phase_unit = UNIT_PUS;
+      PH_EG_ISO:  phase_unit = UNIT_EG;
+      PH_TAU_ISO: phase_unit = UNIT_TAU;
+      default:    phase_unit = UNIT_CAL;
     endcase
   end
   wire advance = (phase_q == PH_SCALAR) | (bus_phase & chk_load_i);
@@ -316,8 +321,16 @@ module amu_cfg_commit (
             word_addr_q <= word_addr_q + 1'b1;
           end
         end
-        default: begin
+        PH_EG_ISO: begin
           if (word_addr_q == EG_ISO_LAST) begin
+            phase_q     <= PH_TAU_ISO;
+            word_addr_q <= {CFGBUS_ADDR_W{1'b0}};
+          end else begin
+            word_addr_q <= word_addr_q + 1'b1;
+          end
+        end
+        default: begin
+          if (word_addr_q == TAU_ISO_LAST) begin
             phase_q <= PH_IDLE;
           end else begin
             word_addr_q <= word_addr_q + 1'b1;

@@ -30,6 +30,7 @@ module amu_cfg_decode (
   localparam [UNIT_W-1:0] UNIT_PUS = 3'd2;
   localparam [UNIT_W-1:0] UNIT_EG = 3'd3;
   localparam [UNIT_W-1:0] UNIT_DBG = 3'd4;
+  localparam [UNIT_W-1:0] UNIT_TAU = 3'd5;
 
   // CSR word indices inside the configuration block
   localparam [7:0] CSR_LAST_PLAIN = 8'h08;
@@ -52,6 +53,7 @@ module amu_cfg_decode (
   localparam [7:0] LNK_PLAIN_LAST = 8'h06;
   localparam [CFGBUS_ADDR_W-1:0] CAL_MASK_BASE = 12'h200;
   localparam [8:0] EG_ISO_END = EG_ISO_WORDS[8:0];
+  localparam [8:0] TAU_ISO_END = TAU_ISO_WORDS[8:0];
   localparam [9:0] DBG_WORD_LAST = DBG_LAST[9:0];
   localparam [9:0] DBG_WRITE_LAST = DBG_WRITABLE_LAST[9:0];
 
@@ -129,8 +131,11 @@ module amu_cfg_decode (
           unit_addr_o = {3'd0, addr_i[10:2]};
           mapped_o    = addr_i[10:2] < EG_ISO_END;
         end
-        default: begin
-          mapped_o = 1'b0;
+        default: begin  // 3'b111
+          kind_o      = KIND_UNIT;
+          unit_o      = UNIT_TAU;
+          unit_addr_o = {3'd0, addr_i[10:2]};
+          mapped_o    = addr_i[10:2] < TAU_ISO_END;
         end
       endcase
       waitable_o = active_view_o && (kind_o == KIND_UNIT);

@@ -35,7 +35,10 @@ module amu_cfg_regs (
     cfg_eg_had_max_o,
     cfg_sum_eta_o,
     cfg_ht_eta_o,
-    cfg_ht_thr_o
+    cfg_ht_thr_o,
+    cfg_tau_seed_thr_o,
+    cfg_tau_thr_o,
+    cfg_tau_had_min_o
 );
 
   `include "amu_defs.vh"
@@ -80,6 +83,9 @@ module amu_cfg_regs (
   localparam [SCALAR_INDEX_W-1:0] SC_SUM_ETA = 4'd6;
   localparam [SCALAR_INDEX_W-1:0] SC_HT_ETA = 4'd7;
   localparam [SCALAR_INDEX_W-1:0] SC_HT_THR = 4'd8;
+  localparam [SCALAR_INDEX_W-1:0] SC_TAU_SEED_THR = 4'd9;
+  localparam [SCALAR_INDEX_W-1:0] SC_TAU_THR = 4'd10;
+  localparam [SCALAR_INDEX_W-1:0] SC_TAU_HAD_MIN = 4'd11;
   localparam integer ETA_RANGE_W = 2 * ETA_W;  // last ring, first ring
   localparam integer HT_THR_W = 16;
   localparam integer ETA_LAST_LSB = 8;
@@ -120,6 +126,9 @@ module amu_cfg_regs (
   output wire [2*ETA_RANGE_W-1:0] cfg_sum_eta_o;
   output wire [2*ETA_RANGE_W-1:0] cfg_ht_eta_o;
   output wire [2*HT_THR_W-1:0] cfg_ht_thr_o;
+  output wire [2*TAU_SEED_THR_W-1:0] cfg_tau_seed_thr_o;
+  output wire [2*TAU_THR_W-1:0] cfg_tau_thr_o;
+  output wire [2*TAU_HAD_MIN_W-1:0] cfg_tau_had_min_o;
 
   // BANKED SCALARS
   reg [CFG_ID_W-1:0] config_id_q[0:1];
@@ -131,6 +140,9 @@ module amu_cfg_regs (
   reg [ETA_RANGE_W-1:0] sum_eta_q[0:1];
   reg [ETA_RANGE_W-1:0] ht_eta_q[0:1];
   reg [HT_THR_W-1:0] ht_thr_q[0:1];
+  reg [TAU_SEED_THR_W-1:0] tau_seed_thr_q[0:1];
+  reg [TAU_THR_W-1:0] tau_thr_q[0:1];
+  reg [TAU_HAD_MIN_W-1:0] tau_had_min_q[0:1];
 
   wire [ETA_RANGE_W-1:0] wr_eta_range = {wr_data_i[ETA_LAST_LSB+:ETA_W], wr_data_i[ETA_W-1:0]};
   wire [SCALAR_INDEX_W-1:0] wr_scalar = wr_index_i[SCALAR_INDEX_W-1:0];
@@ -148,6 +160,9 @@ module amu_cfg_regs (
         sum_eta_q[bank]        <= {ETA_RANGE_W{1'b0}};
         ht_eta_q[bank]         <= {ETA_RANGE_W{1'b0}};
         ht_thr_q[bank]         <= {HT_THR_W{1'b0}};
+        tau_seed_thr_q[bank]   <= {TAU_SEED_THR_W{1'b0}};
+        tau_thr_q[bank]        <= {TAU_THR_W{1'b0}};
+        tau_had_min_q[bank]    <= {TAU_HAD_MIN_W{1'b0}};
       end
     end else if (scalar_we_i) begin
       case (wr_scalar)
@@ -160,6 +175,9 @@ module amu_cfg_regs (
         SC_SUM_ETA: sum_eta_q[wr_bank_i] <= wr_eta_range;
         SC_HT_ETA: ht_eta_q[wr_bank_i] <= wr_eta_range;
         SC_HT_THR: ht_thr_q[wr_bank_i] <= wr_data_i[HT_THR_W-1:0];
+        SC_TAU_SEED_THR: tau_seed_thr_q[wr_bank_i] <= wr_data_i[TAU_SEED_THR_W-1:0];
+        SC_TAU_THR: tau_thr_q[wr_bank_i] <= wr_data_i[TAU_THR_W-1:0];
+        SC_TAU_HAD_MIN: tau_had_min_q[wr_bank_i] <= wr_data_i[TAU_HAD_MIN_W-1:0];
         default: ;
       endcase
     end
@@ -194,6 +212,11 @@ module amu_cfg_regs (
         ht_eta_q[bank][ETA_W-1:0]
       };
       scalar_word[bank][SC_HT_THR] = {{(DATA_W - HT_THR_W) {1'b0}}, ht_thr_q[bank]};
+      scalar_word[bank][SC_TAU_SEED_THR] = {
+        {(DATA_W - TAU_SEED_THR_W) {1'b0}}, tau_seed_thr_q[bank]
+      };
+      scalar_word[bank][SC_TAU_THR] = {{(DATA_W - TAU_THR_W) {1'b0}}, tau_thr_q[bank]};
+      scalar_word[bank][SC_TAU_HAD_MIN] = {{(DATA_W - TAU_HAD_MIN_W) {1'b0}}, tau_had_min_q[bank]};
     end
   end
 
@@ -234,6 +257,9 @@ module amu_cfg_regs (
   assign cfg_sum_eta_o = {sum_eta_q[1], sum_eta_q[0]};
   assign cfg_ht_eta_o = {ht_eta_q[1], ht_eta_q[0]};
   assign cfg_ht_thr_o = {ht_thr_q[1], ht_thr_q[0]};
+  assign cfg_tau_seed_thr_o = {tau_seed_thr_q[1], tau_seed_thr_q[0]};
+  assign cfg_tau_thr_o = {tau_thr_q[1], tau_thr_q[0]};
+  assign cfg_tau_had_min_o = {tau_had_min_q[1], tau_had_min_q[0]};
 
   // BANK CRC AND SNAPSHOT REQUEST
   reg  [DATA_W-1:0] bank_crc_q;

@@ -9,6 +9,7 @@ module amu_cfg_timing (
     cal_clear_done_i,
     pus_clear_done_i,
     eg_clear_done_i,
+    tau_clear_done_i,
     tmg_phase_o,
     tmg_bcid_o,
     tmg_run_o,
@@ -41,6 +42,7 @@ module amu_cfg_timing (
   input wire cal_clear_done_i;
   input wire pus_clear_done_i;
   input wire eg_clear_done_i;
+  input wire tau_clear_done_i;
   output wire [PHASE_W-1:0] tmg_phase_o;
   output wire [BCID_W-1:0] tmg_bcid_o;
   output wire tmg_run_o;
@@ -56,7 +58,8 @@ module amu_cfg_timing (
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sweep_done_q <= 1'b0;
-    end else if (cal_clear_done_i && pus_clear_done_i && eg_clear_done_i) begin
+    end else if (cal_clear_done_i && pus_clear_done_i && eg_clear_done_i
+        && tau_clear_done_i) begin
       sweep_done_q <= 1'b1;
     end
   end
