@@ -19,6 +19,8 @@ module amu_ofm (
     jet_list_i,
     eg_list_valid_i,
     eg_list_i,
+    tau_list_valid_i,
+    tau_list_i,
     sum_valid_i,
     sum_words_i,
     tmg_resync_i,
@@ -40,6 +42,11 @@ module amu_ofm (
   localparam integer LIST_W = TOP_N * CAND_W;
   localparam integer SUMS_W = OFM_SUM_SLOTS * CAND_W;
   localparam integer PAYLOAD_W = OFM_SLOTS * CAND_W;
+  localparam integer JET_LSB = OFM_JET_SLOT0 * CAND_W;
+  localparam integer EG_LSB = OFM_EG_SLOT0 * CAND_W;
+  localparam integer TAU_LSB = OFM_TAU_SLOT0 * CAND_W;
+  localparam integer SUM_LSB = OFM_SUM_SLOT0 * CAND_W;
+  localparam integer SPARE_LSB = SUM_LSB + SUMS_W;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
   input wire clk_i;
@@ -64,6 +71,8 @@ module amu_ofm (
   input wire [LIST_W-1:0] jet_list_i;
   input wire eg_list_valid_i;
   input wire [LIST_W-1:0] eg_list_i;
+  input wire tau_list_valid_i;
+  input wire [LIST_W-1:0] tau_list_i;
   input wire sum_valid_i;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [SUMS_W-1:0] sum_words_i;
@@ -220,13 +229,14 @@ module amu_ofm (
     queue_num_q[queue_head_q]
   };
 
-  assign payload_slots[LIST_W-1:0] = jet_list_i;
-  assign payload_slots[2*LIST_W-1:LIST_W] = eg_list_i;
-  assign payload_slots[2*LIST_W+SUMS_W-1:2*LIST_W] = sum_words_i;
+  assign payload_slots[JET_LSB+:LIST_W] = jet_list_i;
+  assign payload_slots[EG_LSB+:LIST_W] = eg_list_i;
+  assign payload_slots[TAU_LSB+:LIST_W] = tau_list_i;
+  assign payload_slots[SUM_LSB+:SUMS_W] = sum_words_i;
 
   generate
-    if (PAYLOAD_W > 2 * LIST_W + SUMS_W) begin : g_spare_slots
-      assign payload_slots[PAYLOAD_W-1:2*LIST_W+SUMS_W] = {(PAYLOAD_W - 2 * LIST_W - SUMS_W) {1'b0}};
+    if (PAYLOAD_W > SPARE_LSB) begin : g_spare_slots
+      assign payload_slots[PAYLOAD_W-1:SPARE_LSB] = {(PAYLOAD_W - SPARE_LSB) {1'b0}};
     end
   endgenerate
 
