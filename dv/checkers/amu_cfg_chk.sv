@@ -41,6 +41,9 @@ module amu_cfg_chk (
     input logic        dbg_cfgbus_valid_o,
     input logic        dbg_cfgbus_ready_i,
     input logic        dbg_cfgbus_rvalid_i,
+    input logic        tau_cfgbus_valid_o,
+    input logic        tau_cfgbus_ready_i,
+    input logic        tau_cfgbus_rvalid_i,
     // events
     input logic        lnk_evt_valid_i,
     input logic [31:0] lnk_evt_num_i,
@@ -75,8 +78,8 @@ module amu_cfg_chk (
   `include "amu_defs.vh"
 
   localparam int QUEUE_DEPTH = 4;
-  localparam int UNITS = 5;
-  localparam int BANKED_LAST = 3;  // units 1 to 3 hold banked tables
+  localparam int UNITS = 6;
+  localparam logic [7:0] BANKED_UNITS = 8'b0010_1110;  // by unit code: amu_cal, amu_pus, amu_eg, amu_tau
   localparam int ENTRY_W = CFGBUS_UNIT_W + 1 + CFGBUS_ADDR_W + CFGBUS_DATA_W;  // unit, bank, address, data
   localparam int EVT_FIFO_DEPTH = 16;
   localparam logic [1:0] ST_IDLE = 2'd0;
@@ -238,6 +241,7 @@ module amu_cfg_chk (
   // CONFIGURATION BUS
   logic [UNITS-1:0] bus_valid, bus_ready, bus_rvalid, bus_taken;
   assign bus_valid = {
+    tau_cfgbus_valid_o,
     dbg_cfgbus_valid_o,
     eg_cfgbus_valid_o,
     pus_cfgbus_valid_o,
@@ -245,6 +249,7 @@ module amu_cfg_chk (
     lnk_cfgbus_valid_o
   };
   assign bus_ready = {
+    tau_cfgbus_ready_i,
     dbg_cfgbus_ready_i,
     eg_cfgbus_ready_i,
     pus_cfgbus_ready_i,
@@ -252,6 +257,7 @@ module amu_cfg_chk (
     lnk_cfgbus_ready_i
   };
   assign bus_rvalid = {
+    tau_cfgbus_rvalid_i,
     dbg_cfgbus_rvalid_i,
     eg_cfgbus_rvalid_i,
     pus_cfgbus_rvalid_i,
@@ -298,7 +304,7 @@ module amu_cfg_chk (
 
   a_write_shadow_only :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      |bus_taken[BANKED_LAST:1] && cfgbus_write_o |-> cfgbus_bank_o != active_bank
+      |(bus_taken & BANKED_UNITS[UNITS-1:0]) && cfgbus_write_o |-> cfgbus_bank_o != active_bank
       && inflight_bank[cfgbus_bank_o] == '0)
   else $error("amu_cfg: table write to the active bank or to a bank still in flight");
 
@@ -449,7 +455,6 @@ module amu_cfg_chk (
   localparam int ACCEPT_LAG = 2;  // acceptance to the commit taking effect
   localparam int COUNT_W = 8;
   localparam logic [15:0] ADDR_COMMIT = 16'h0010;
-  localparam logic [CFGBUS_UNIT_W-1:0] UNIT_LNK = '0;
   localparam logic [1:0] CODE_START = 2'd0;
   localparam logic [1:0] CODE_PENDING = 2'd1;
   localparam logic [1:0] CODE_BUSY = 2'd2;
@@ -483,8 +488,7 @@ module amu_cfg_chk (
     banked_queued = 1'b0;
     for (int entry = 0; entry <= QUEUE_DEPTH; entry++) begin
       if (entry < int'(queue_count_q)
-          && queue_model_q[entry][ENTRY_W-1-:CFGBUS_UNIT_W] != UNIT_LNK
-          && int'(queue_model_q[entry][ENTRY_W-1-:CFGBUS_UNIT_W]) <= BANKED_LAST) begin
+          && BANKED_UNITS[queue_model_q[entry][ENTRY_W-1-:CFGBUS_UNIT_W]]) begin
         banked_queued = 1'b1;
       end
     end

@@ -84,6 +84,7 @@ module amu_cover_cfg (
     if (offset >= 'h1000 && offset < 'h1000 + 16 * NUM_ROWS) return ((offset >> 2) % 4) < 3;
     if (offset >= 'h2000 && offset < 'h2000 + 8 * JCAL_SEGMENTS * NUM_ROWS) return 1'b1;
     if (offset >= 'h3000 && offset < 'h3000 + 4 * EG_ET_BINS * EG_ETA_BINS) return 1'b1;
+    if (offset >= 'h3800 && offset < 'h3800 + 4 * TAU_ISO_WORDS) return 1'b1;
     return 1'b0;
   endfunction
 

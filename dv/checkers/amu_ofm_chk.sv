@@ -1,25 +1,55 @@
 // Assertions on the output framer's frame shape, timing and record queue.
 module amu_ofm_chk (
-    input logic clk_i,
-    input logic rst_ni,
-    input logic evt_valid_i,
-    input logic jet_list_valid_i,
-    input logic sum_valid_i,
-    input logic tmg_resync_i,
-    input logic evt_bank_i,
-    input logic [31:0] evt_num_i,
-    input logic [255:0] ofm_data_o,
-    input logic [3:0] ofm_valid_o,
-    input logic [3:0] ofm_sof_o,
-    input logic ofm_retire_valid_o,
-    input logic ofm_retire_bank_o,
-    input logic ofm_retire_sent_o,
-    input logic [2:0] queue_count_q
+    clk_i,
+    rst_ni,
+    evt_valid_i,
+    jet_list_valid_i,
+    jet_list_i,
+    eg_list_valid_i,
+    eg_list_i,
+    tau_list_valid_i,
+    tau_list_i,
+    sum_valid_i,
+    sum_words_i,
+    tmg_resync_i,
+    evt_bank_i,
+    evt_num_i,
+    ofm_data_o,
+    ofm_valid_o,
+    ofm_sof_o,
+    ofm_retire_valid_o,
+    ofm_retire_bank_o,
+    ofm_retire_sent_o,
+    queue_count_q
 );
 
   `include "amu_defs.vh"
 
+  input logic clk_i;
+  input logic rst_ni;
+  input logic evt_valid_i;
+  input logic jet_list_valid_i;
+  input logic [TOP_N*CAND_W-1:0] jet_list_i;
+  input logic eg_list_valid_i;
+  input logic [TOP_N*CAND_W-1:0] eg_list_i;
+  input logic tau_list_valid_i;
+  input logic [TOP_N*CAND_W-1:0] tau_list_i;
+  input logic sum_valid_i;
+  input logic [OFM_SUM_SLOTS*CAND_W-1:0] sum_words_i;
+  input logic tmg_resync_i;
+  input logic evt_bank_i;
+  input logic [EVT_NUM_W-1:0] evt_num_i;
+  input logic [OFM_LINKS*OFM_W-1:0] ofm_data_o;
+  input logic [OFM_LINKS-1:0] ofm_valid_o;
+  input logic [OFM_LINKS-1:0] ofm_sof_o;
+  input logic ofm_retire_valid_o;
+  input logic ofm_retire_bank_o;
+  input logic ofm_retire_sent_o;
+  input logic [2:0] queue_count_q;
+
   localparam int QUEUE_DEPTH = 4;
+  localparam int EG_LEAD = JET_DLY + PUS_DLY - EG_DLY;  // e/γ list ahead of the jet list
+  localparam int TAU_LEAD = JET_DLY + PUS_DLY - TAU_PORT_DLY - TAU_DLY;
 
   logic in_reset;
   assign in_reset = !rst_ni;
@@ -57,6 +87,16 @@ module amu_ofm_chk (
   assert property (@(posedge clk_i) disable iff (in_reset)
       ofm_sof_o[0] |=> $past(jet_list_valid_i, OFM_SUM_WAIT))
   else $error("amu_ofm: jet list not %0d cycles before payload word 0", OFM_SUM_WAIT);
+
+  a_eg_list_in_time :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      ofm_sof_o[0] |=> $past(eg_list_valid_i, OFM_SUM_WAIT + EG_LEAD))
+  else $error("amu_ofm: e/γ list not %0d cycles before the jet list", EG_LEAD);
+
+  a_tau_list_in_time :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      ofm_sof_o[0] |=> $past(tau_list_valid_i, OFM_SUM_WAIT + TAU_LEAD))
+  else $error("amu_ofm: τ list not %0d cycles before the jet list", TAU_LEAD);
 
   // The sums are loaded in the cycle the last payload word is formed
   a_sums_in_time :
@@ -200,6 +240,53 @@ module amu_ofm_chk (
   assert property (@(posedge clk_i) disable iff (in_reset)
       ofm_retire_valid_o |-> ofm_retire_bank_o == retire_bank_line_q[FRAME_WORDS-2])
   else $error("amu_ofm: retire bank differs from its record");
+
+  // PAYLOAD SLOTS
+  // Each list and the sums as last given to the framer, in the slot order of
+  // the frame: jets, e/γ, τ, the four sums, then zero. Payload word p of
+  // link k holds slots 8p + 2k and 8p + 2k + 1.
+  logic [CAND_W-1:0] jet_seen_q[TOP_N];
+  logic [CAND_W-1:0] eg_seen_q[TOP_N];
+  logic [CAND_W-1:0] tau_seen_q[TOP_N];
+  logic [CAND_W-1:0] sum_seen_q[OFM_SUM_SLOTS];
+  logic [CAND_W-1:0] slot_expect[OFM_SLOTS];
+  logic [OFM_LINKS*OFM_W-1:0] payload_expect[OFM_PAYLOAD_WORDS];
+
+  always_ff @(posedge clk_i) begin
+    for (int entry = 0; entry < TOP_N; entry++) begin
+      if (jet_list_valid_i) jet_seen_q[entry] <= jet_list_i[entry*CAND_W+:CAND_W];
+      if (eg_list_valid_i) eg_seen_q[entry] <= eg_list_i[entry*CAND_W+:CAND_W];
+      if (tau_list_valid_i) tau_seen_q[entry] <= tau_list_i[entry*CAND_W+:CAND_W];
+    end
+    for (int entry = 0; entry < OFM_SUM_SLOTS; entry++) begin
+      if (sum_valid_i) sum_seen_q[entry] <= sum_words_i[entry*CAND_W+:CAND_W];
+    end
+  end
+
+  always_comb begin
+    for (int slot = 0; slot < OFM_SLOTS; slot++) begin
+      if (slot < TOP_N) slot_expect[slot] = jet_seen_q[slot];
+      else if (slot < 2 * TOP_N) slot_expect[slot] = eg_seen_q[slot-TOP_N];
+      else if (slot < 3 * TOP_N) slot_expect[slot] = tau_seen_q[slot-2*TOP_N];
+      else if (slot < 3 * TOP_N + OFM_SUM_SLOTS) slot_expect[slot] = sum_seen_q[slot-3*TOP_N];
+      else slot_expect[slot] = '0;
+    end
+    for (int word = 0; word < OFM_PAYLOAD_WORDS; word++) begin
+      for (int link = 0; link < OFM_LINKS; link++) begin
+        payload_expect[word][link*OFM_W+:OFM_W] = {
+          slot_expect[8*word+2*link+1], slot_expect[8*word+2*link]
+        };
+      end
+    end
+  end
+
+  for (genvar word = 0; word < OFM_PAYLOAD_WORDS; word++) begin : g_payload
+    a_payload_word :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        $past(ofm_sof_o[0], OFM_HDR_WORDS + word) && ofm_valid_o[0]
+        |-> ofm_data_o == payload_expect[word])
+    else $error("amu_ofm: payload word %0d differs from the lists and sums given", word);
+  end
 
   c_resync_in_frame :
   cover property (@(posedge clk_i) disable iff (in_reset) tmg_resync_i && ofm_valid_o[0]);

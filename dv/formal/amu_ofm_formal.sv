@@ -21,6 +21,8 @@ module amu_ofm_formal (
     input wire [767:0] jet_list,
     input wire         eg_list_valid,
     input wire [767:0] eg_list,
+    input wire         tau_list_valid,
+    input wire [767:0] tau_list,
     input wire         sum_valid,
     input wire [127:0] sum_words,
     input wire         resync
@@ -70,6 +72,8 @@ module amu_ofm_formal (
       .jet_list_i        (jet_list[TOP_N*CAND_W-1:0]),
       .eg_list_valid_i   (eg_list_valid),
       .eg_list_i         (eg_list[TOP_N*CAND_W-1:0]),
+      .tau_list_valid_i  (tau_list_valid),
+      .tau_list_i        (tau_list[TOP_N*CAND_W-1:0]),
       .sum_valid_i       (sum_valid),
       .sum_words_i       (sum_words),
       .tmg_resync_i      (resync),
