@@ -35,6 +35,7 @@ package amu_model_pkg;
   localparam integer OUTCOME_CRC_MISMATCH = 7;
 
   localparam integer EG_ISO_BASE = 'h3000;
+  localparam integer TAU_ISO_BASE = 'h3800;
   localparam integer EG_CLUSTER_HALF = 1;
   localparam integer EG_ISO_HALF = 3;
 
@@ -42,7 +43,7 @@ package amu_model_pkg;
   localparam [1:0] RESP_SLVERR = 2'b10;
 
   localparam integer SCALAR_WORD_MASK[CFG_SCALAR_WORDS] = '{
-      'h7FFF, 'h1, 'h3FF, 'h3FF, 'h3FFF, 'h7, 'h3F3F, 'h3F3F, 'hFFFF
+      'h7FFF, 'h1, 'h3FF, 'h3FF, 'h3FFF, 'h7, 'h3F3F, 'h3F3F, 'hFFFF, 'h3FF, 'h3FFF, 'h7
   };
 
   typedef struct {
@@ -69,7 +70,7 @@ package amu_model_pkg;
     implemented = '0;
     if (offset[1:0] != 2'b00) return 1'b0;
     index = offset >> 2;
-    if (offset <= 'h20) begin
+    if (index < CFG_SCALAR_WORDS) begin
       implemented = SCALAR_WORD_MASK[index];
       return 1'b1;
     end
@@ -93,6 +94,10 @@ package amu_model_pkg;
       implemented = 32'h0000_FFFF;
       return 1'b1;
     end
+    if (offset >= TAU_ISO_BASE && offset < TAU_ISO_BASE + 4 * EG_ETA_BINS * EG_ET_BINS) begin
+      implemented = 32'h0000_FFFF;
+      return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -105,6 +110,7 @@ package amu_model_pkg;
       for (int w = 0; w < CAL_MASK_WORDS; w++) order.push_back('h1000 + 4 * (4 * r + w));
     for (int i = 0; i < NUM_ROWS * 2 * JCAL_SEGMENTS; i++) order.push_back('h2000 + 4 * i);
     for (int i = 0; i < EG_ETA_BINS * EG_ET_BINS; i++) order.push_back(EG_ISO_BASE + 4 * i);
+    for (int i = 0; i < EG_ETA_BINS * EG_ET_BINS; i++) order.push_back(TAU_ISO_BASE + 4 * i);
   endfunction
 
   // BANK CONTENT
@@ -162,6 +168,10 @@ package amu_model_pkg;
     bit [5:0] ht_first;
     bit [5:0] ht_last;
     bit [15:0] ht_thr;
+    bit [9:0] tau_seed_thr;
+    bit [13:0] tau_thr;
+    bit [2:0] tau_had_min;
+    bit [15:0] tau_iso[EG_ETA_BINS][EG_ET_BINS];
 
     function new(amu_bank bank = null);
       bit [31:0] value;
@@ -179,9 +189,14 @@ package amu_model_pkg;
       ht_first = value[5:0];
       ht_last = value[13:8];
       ht_thr = bank.get('h20) & 'hFFFF;
+      tau_seed_thr = bank.get('h24) & 'h3FF;
+      tau_thr = bank.get('h28) & 'h3FFF;
+      tau_had_min = bank.get('h2C) & 'h7;
       for (int b = 0; b < EG_ETA_BINS; b++)
-        for (int k = 0; k < EG_ET_BINS; k++)
+        for (int k = 0; k < EG_ET_BINS; k++) begin
           eg_iso[b][k] = bank.get(EG_ISO_BASE + 4 * (16 * b + k));
+          tau_iso[b][k] = bank.get(TAU_ISO_BASE + 4 * (16 * b + k));
+        end
       for (int r = 0; r < NUM_ROWS; r++) begin
         for (int s = 0; s < CAL_SEGMENTS; s++) begin
           value = bank.get('h800 + 4 * (8 * r + s));
@@ -370,6 +385,44 @@ package amu_model_pkg;
         end
       end
     endfunction
+
+    // τ candidates of the event in raster order, ET 0 included
+    function void find_tau(amu_bank_cfg cfg, ref jet_t taus[$]);
+      bit centre[NUM_PHI];
+      longint core;
+      longint strip[TAU_STRIPS];
+      longint energy;
+      longint isolation;
+      int et_bin;
+      jet_t item;
+      taus.delete();
+      for (int eta = 0; eta < NUM_ROWS; eta++) begin
+        row_condition(eta, TAU_REACH, centre);
+        for (int phi = 0; phi < NUM_PHI; phi++) begin
+          if (!is_seed(eta, phi, centre[phi], cfg.tau_seed_thr, TAU_REACH)) continue;
+          if (had[eta][phi] < cfg.tau_had_min) continue;
+          core = box(eta - 1, eta + 1, phi - 1, phi + 1);
+          strip[0] = box(eta + 2, eta + 2, phi - 1, phi + 1);
+          strip[1] = box(eta - 2, eta - 2, phi - 1, phi + 1);
+          strip[2] = box(eta - 1, eta + 1, phi + 2, phi + 2);
+          strip[3] = box(eta - 1, eta + 1, phi - 2, phi - 2);
+          energy = strip[0];
+          for (int i = 1; i < TAU_STRIPS; i++) if (strip[i] > energy) energy = strip[i];
+          energy += core;
+          item.sat = sat[eta][phi];
+          if (energy < longint'(cfg.tau_thr) * 256 && !item.sat) continue;
+          isolation = box(eta - EG_ISO_HALF, eta + EG_ISO_HALF, phi - EG_ISO_HALF,
+                          phi + EG_ISO_HALF) - energy;
+          et_bin = int'(energy >> 12);
+          if (et_bin > EG_ET_BINS - 1) et_bin = EG_ET_BINS - 1;
+          item.eta = eta;
+          item.phi = phi;
+          item.et = item.sat ? 'hFFFF : int'((energy + 128) >> 8);
+          item.iso = isolation <= longint'(cfg.tau_iso[eta/EG_RINGS_PER_BIN][et_bin]) * 256;
+          taus.push_back(item);
+        end
+      end
+    endfunction
   endclass
 
   function automatic bit jet_before(jet_t a, jet_t b);
@@ -436,6 +489,7 @@ package amu_model_pkg;
     bit [63:0] frame[OFM_LINKS][OFM_FRAME_WORDS];
     bit [31:0] jet_words[TOP_N];
     bit [31:0] eg_words[TOP_N];
+    bit [31:0] tau_words[TOP_N];
     bit [31:0] sum_words[OFM_SUM_SLOTS];
     bit sum_overflow;
     jet_t jets[$];                 // every jet found, for the sums and the accuracy dump
@@ -449,6 +503,7 @@ package amu_model_pkg;
     foreach (slot[i]) slot[i] = 32'h0;
     for (int i = 0; i < TOP_N; i++) slot[OFM_JET_SLOT0+i] = ev.jet_words[i];
     for (int i = 0; i < TOP_N; i++) slot[OFM_EG_SLOT0+i] = ev.eg_words[i];
+    for (int i = 0; i < TOP_N; i++) slot[OFM_TAU_SLOT0+i] = ev.tau_words[i];
     for (int i = 0; i < OFM_SUM_SLOTS; i++) slot[OFM_SUM_SLOT0+i] = ev.sum_words[i];
 
     header0 = '0;
@@ -610,10 +665,11 @@ package amu_model_pkg;
     ev.sum_overflow = overflow[0] || overflow[1] || overflow[2] || overflow[3];
   endfunction
 
-  // Towers, jets, clusters, sums and frame of an event whose rows are in place
+  // Towers, jets, clusters, τs, sums and frame of an event whose rows are in place
   function automatic void process_event(amu_event ev);
     amu_jet_finder finder = new();
     jet_t clusters[$];
+    jet_t taus[$];
     bit [15:0] tower;
     int phi;
     bit [17:0] et;
@@ -635,6 +691,8 @@ package amu_model_pkg;
     jet_list(ev.jets, ev.jet_words);
     finder.find_eg(ev.cfg, clusters);
     jet_list(clusters, ev.eg_words);
+    finder.find_tau(ev.cfg, taus);
+    jet_list(taus, ev.tau_words);
     energy_sums(ev);
     ev.saturated = ev.tower_saturated || ev.sum_overflow;
     build_frame(ev);
