@@ -651,6 +651,198 @@ module tb_model;
     expect_equal("saturated cluster under the cluster threshold", ev.eg_words[0][15:0], 16'hFFFF);
   endtask
 
+  // TAU CANDIDATES
+  function automatic bit [31:0] candidate(bit iso, bit sat, int phi, int eta, int et);
+    return {1'b0, iso, sat, 7'(phi), 6'(eta), 16'(et)};
+  endfunction
+
+  task automatic test_tau();
+    amu_bank bank = base_bank();
+    amu_bank_cfg cfg;
+    amu_event ev;
+    int top = NUM_ROWS - 1;
+    for (int r = 0; r < NUM_ROWS; r++) begin
+      bank.set('h800 + 4 * (8 * r), 256 << 9);
+      bank.set('h2000 + 4 * (16 * r), 1024 << 17);
+    end
+    bank.set('h24, 1);
+    bank.set('h3800 + 4 * (16 * 3 + 15), 3);
+    cfg = new(bank);
+    expect_equal("TAU_SEED_THR decoded", cfg.tau_seed_thr, 1);
+    expect_equal("TAU_ISO decoded", cfg.tau_iso[3][15], 3);
+
+    // two equal towers two columns apart across the wrap give one seed, at phi 1
+    ev = blank_event(cfg);
+    put(ev, 10, 71, 7);
+    put(ev, 10, 1, 7);
+    process_event(ev);
+    expect_equal("τ wrap pair word", ev.tau_words[0], candidate(1, 0, 1, 10, 14));
+    expect_equal("τ wrap pair count", ev.tau_words[1], 0);
+    expect_equal("e/γ sees two seeds there", ev.eg_words[1][15:0], 7);
+
+    // a ring of equal towers gives its seed at phi 71
+    ev = blank_event(cfg);
+    for (int p = 0; p < NUM_PHI; p++) put(ev, 5, p, 2);
+    process_event(ev);
+    expect_equal("τ ring word", ev.tau_words[0], candidate(0, 0, 71, 5, 8));
+    expect_equal("τ ring count", ev.tau_words[1], 0);
+
+    // strict against rows above, non-strict against rows below
+    ev = blank_event(cfg);
+    put(ev, 8, 30, 9);
+    put(ev, 10, 31, 9);
+    process_event(ev);
+    expect_equal("τ equal tower two rows up", ev.tau_words[0], candidate(1, 0, 31, 10, 18));
+    expect_equal("τ equal tower two rows up, count", ev.tau_words[1], 0);
+
+    // T takes the largest strip, the rest is isolation
+    ev = blank_event(cfg);
+    put(ev, 6, 30, 20 | (2 << 9));
+    put(ev, 6, 31, 5);
+    put(ev, 8, 30, 6);
+    put(ev, 4, 29, 4);
+    put(ev, 9, 33, 2);
+    process_event(ev);
+    expect_equal("τ core and strip", ev.tau_words[0], candidate(0, 0, 30, 6, 31));
+    cfg.tau_iso[1][1] = 6;
+    process_event(ev);
+    expect_equal("τ isolation at the limit", ev.tau_words[0], candidate(1, 0, 30, 6, 31));
+    cfg.tau_iso[1][1] = 5;
+    cfg.tau_thr = 31;
+    process_event(ev);
+    expect_equal("τ at the threshold", ev.tau_words[0], candidate(0, 0, 30, 6, 31));
+    cfg.tau_thr = 32;
+    process_event(ev);
+    expect_equal("τ under the threshold", ev.tau_words[0], 0);
+    cfg.tau_thr = 0;
+    cfg.tau_had_min = 2;
+    process_event(ev);
+    expect_equal("hadronic code at the minimum", ev.tau_words[0][15:0], 31);
+    cfg.tau_had_min = 3;
+    process_event(ev);
+    expect_equal("hadronic code under the minimum", ev.tau_words[0], 0);
+    cfg.tau_had_min = 0;
+    cfg.tower_mask[6][30] = 1;
+    process_event(ev);
+    expect_equal("masked seed tower, next seed", ev.tau_words[0], candidate(0, 0, 30, 8, 11));
+    cfg.tower_mask[6][30] = 0;
+
+    // a saturated seed is 0xFFFF in ET bin 15, above any threshold
+    ev = blank_event(cfg);
+    put(ev, 15, 40, 511);
+    put(ev, 18, 43, 3);
+    cfg.tau_thr = 'h3FFF;
+    process_event(ev);
+    expect_equal("saturated τ", ev.tau_words[0], candidate(1, 1, 40, 15, 'hFFFF));
+    cfg.tau_iso[3][15] = 2;
+    process_event(ev);
+    expect_equal("saturated τ not isolated", ev.tau_words[0], candidate(0, 1, 40, 15, 'hFFFF));
+    cfg.tau_thr = 0;
+
+    // rows outside the grid read as zero
+    ev = blank_event(cfg);
+    put(ev, top, 5, 10);
+    put(ev, top - 2, 5, 4);
+    put(ev, 0, 60, 8);
+    put(ev, 1, 59, 3);
+    process_event(ev);
+    expect_equal("τ in the top row", ev.tau_words[0], candidate(1, 0, 5, top, 14));
+    expect_equal("τ in row 0", ev.tau_words[1], candidate(1, 0, 60, 0, 11));
+
+    // rounding halves up, and a rounded ET of 0 stays out of the list
+    ev = blank_event(cfg);
+    cfg.cal_slope[2][0] = 384;
+    put(ev, 2, 50, 3);
+    cfg.cal_slope[12][0] = 16;
+    cfg.tau_seed_thr = 0;
+    put(ev, 12, 20, 1);
+    process_event(ev);
+    expect_equal("τ ET rounded half up", ev.tau_words[0], candidate(1, 0, 50, 2, 5));
+    expect_equal("τ of rounded ET 0", ev.tau_words[1], 0);
+    cfg.cal_slope[2][0] = 256;
+    cfg.cal_slope[12][0] = 256;
+    cfg.tau_seed_thr = 1;
+
+    // list order: ET, then lower eta, then lower phi, best TOP_N only
+    ev = blank_event(cfg);
+    for (int i = 0; i < TOP_N + 2; i++) put(ev, 2 + 4 * (i % 5), 5 * i, 20 + i);
+    put(ev, 20, 0, 9);
+    put(ev, 4, 40, 9);
+    process_event(ev);
+    for (int i = 0; i < TOP_N; i++)
+      expect_equal($sformatf("τ list entry %0d", i), ev.tau_words[i][15:0], 20 + TOP_N + 1 - i);
+    cfg.tau_seed_thr = 10;
+    put(ev, 2, 35, 0);
+    for (int i = 0; i < TOP_N + 2; i++) put(ev, 2 + 4 * (i % 5), 5 * i, 0);
+    put(ev, 8, 10, 9);
+    cfg.tau_seed_thr = 9;
+    process_event(ev);
+    expect_equal("equal ET, lower eta first", ev.tau_words[0], candidate(1, 0, 40, 4, 9));
+    expect_equal("equal ET, then lower phi", ev.tau_words[1], candidate(1, 0, 10, 8, 9));
+    expect_equal("equal ET, last", ev.tau_words[2], candidate(1, 0, 0, 20, 9));
+  endtask
+
+  // SLOT LAYOUT AND BANK SPACE
+  function automatic bit [31:0] frame_slot(amu_event ev, int i);
+    return ev.frame[(i%8)/2][2+i/8] >> (32 * (i % 2));
+  endfunction
+
+  task automatic test_slots();
+    amu_bank_cfg cfg = flat_cfg(256, 1024);
+    amu_event ev = blank_event(cfg);
+    int slots = 8 * OFM_PAYLOAD_WORDS;
+    expect_equal("payload words", OFM_PAYLOAD_WORDS, (NUM_ROWS == 56) ? 5 : 3);
+    expect_equal("frame words", OFM_FRAME_WORDS, (NUM_ROWS == 56) ? 8 : 6);
+    cfg.sum_last = 63;
+    cfg.ht_last = 63;
+    for (int i = 0; i < TOP_N + 2; i++) put(ev, 3 + 7 * (i % 3), 5 * i, 30 + i);
+    process_event(ev);
+    expect_equal("full τ list", ev.tau_words[TOP_N-1] != 0, 1);
+    for (int i = 0; i < TOP_N; i++) begin
+      expect_equal($sformatf("jet slot %0d", i), frame_slot(ev, i), ev.jet_words[i]);
+      expect_equal($sformatf("e/γ slot %0d", i), frame_slot(ev, TOP_N + i), ev.eg_words[i]);
+      expect_equal($sformatf("τ slot %0d", i), frame_slot(ev, 2 * TOP_N + i), ev.tau_words[i]);
+    end
+    for (int i = 0; i < 4; i++)
+      expect_equal($sformatf("sum slot %0d", i), frame_slot(ev, 3 * TOP_N + i), ev.sum_words[i]);
+    for (int i = 3 * TOP_N + 4; i < slots; i++)
+      expect_equal($sformatf("spare slot %0d", i), frame_slot(ev, i), 0);
+    expect_equal("spare slots", slots - 3 * TOP_N - 4, (NUM_ROWS == 56) ? 0 : 2);
+  endtask
+
+  task automatic test_bank_space();
+    int unsigned order[$];
+    bit [31:0] implemented;
+    amu_bank bank = new();
+    bank_crc_order(order);
+    expect_equal("CRC words", order.size(), CFG_CRC_WORDS);
+    expect_equal("CRC words, figure", CFG_CRC_WORDS, (NUM_ROWS == 56) ? 1972 : 852);
+    expect_equal("check cycles, figure", CFG_CHECK_CYCLES, (NUM_ROWS == 56) ? 1980 : 860);
+    for (int i = 1; i < order.size(); i++)
+      if (order[i] <= order[i-1]) begin
+        $error("CRC order not ascending at %0d: 0x%04h after 0x%04h", i, order[i], order[i-1]);
+        errors++;
+      end
+    expect_equal("last CRC word", order[order.size()-1], 'h3800 + 4 * (16 * EG_ETA_BINS - 1));
+    expect_equal("TAU_SEED_THR bits", bank_word_info('h24, implemented), 1);
+    expect_equal("TAU_SEED_THR mask", implemented, 'h3FF);
+    expect_equal("TAU_THR bits", bank_word_info('h28, implemented), 1);
+    expect_equal("TAU_THR mask", implemented, 'h3FFF);
+    expect_equal("TAU_HAD_MIN bits", bank_word_info('h2C, implemented), 1);
+    expect_equal("TAU_HAD_MIN mask", implemented, 'h7);
+    expect_equal("after the scalars", bank_word_info('h30, implemented), 0);
+    expect_equal("first TAU_ISO", bank_word_info('h3800, implemented), 1);
+    expect_equal("TAU_ISO mask", implemented, 'hFFFF);
+    expect_equal("last TAU_ISO", bank_word_info('h3800 + 4 * (16 * EG_ETA_BINS - 1), implemented), 1);
+    expect_equal("after TAU_ISO", bank_word_info('h3800 + 4 * 16 * EG_ETA_BINS, implemented), 0);
+    expect_equal("after EG_ISO", bank_word_info('h3000 + 4 * 16 * EG_ETA_BINS, implemented), 0);
+    foreach (order[i]) bank.set(order[i], 32'hFFFF_FFFF);
+    expect_equal("TAU_ISO written", bank.get('h3804), 'hFFFF);
+    expect_equal("TAU_THR written", bank.get('h28), 'h3FFF);
+    bank.clear();
+    expect_equal("cleared bank TAU_ISO", bank.get('h3804), 0);
+  endtask
+
   // ENERGY SUMS
   function automatic int bin_distance(int a, int b);
     int d = (a > b) ? a - b : b - a;
@@ -729,6 +921,9 @@ module tb_model;
     test_cut_edges();
     test_marker_exemption();
     test_eg();
+    test_tau();
+    test_slots();
+    test_bank_space();
     test_sums();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
