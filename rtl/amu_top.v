@@ -207,9 +207,14 @@ module amu_top (
   wire eg_cfgbus_ready;
   wire eg_cfgbus_rvalid;
   wire [CFGBUS_DATA_W-1:0] eg_cfgbus_rdata;
+  wire tau_cfgbus_valid;
+  wire tau_cfgbus_ready;
+  wire tau_cfgbus_rvalid;
+  wire [CFGBUS_DATA_W-1:0] tau_cfgbus_rdata;
   wire cal_clear_done;
   wire pus_clear_done;
   wire eg_clear_done;
+  wire tau_clear_done;
   wire [2*JET_SEED_THR_W-1:0] cfg_jet_seed_thr;
   wire [1:0] cfg_pus_mode;
   wire [2*EG_SEED_THR_W-1:0] cfg_eg_seed_thr;
@@ -218,6 +223,9 @@ module amu_top (
   wire [2*SUM_RANGE_W-1:0] cfg_sum_eta;
   wire [2*SUM_RANGE_W-1:0] cfg_ht_eta;
   wire [2*SUM_THR_W-1:0] cfg_ht_thr;
+  wire [2*TAU_SEED_THR_W-1:0] cfg_tau_seed_thr;
+  wire [2*TAU_THR_W-1:0] cfg_tau_thr;
+  wire [2*TAU_HAD_MIN_W-1:0] cfg_tau_had_min;
 
   wire cfg_commit_pulse;
   wire dbg_cfgbus_valid;
@@ -302,6 +310,24 @@ module amu_top (
   wire [EG_SLOTS*CAND_W-1:0] eg_row_cand;
   wire eg_list_valid;
   wire [LIST_W-1:0] eg_list;
+
+  // TAU
+  wire tau_valid;
+  wire tau_first;
+  wire tau_last;
+  wire [ETA_W-1:0] tau_eta;
+  wire tau_bank;
+  wire [TAU_SLOTS*TAU_SLOT_W-1:0] tau_slot;
+  wire tau_row_valid;
+  wire tau_row_first;
+  wire tau_row_last;
+  // The candidate words carry their own η, as for e/gamma.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ETA_W-1:0] tau_row_eta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [TAU_SLOTS*CAND_W-1:0] tau_row_cand;
+  wire tau_list_valid;
+  wire [LIST_W-1:0] tau_list;
 
   // SUMS
   wire sum_valid;
@@ -442,9 +468,14 @@ module amu_top (
       .dbg_cfgbus_ready_i  (dbg_cfgbus_ready),
       .dbg_cfgbus_rvalid_i (dbg_cfgbus_rvalid),
       .dbg_cfgbus_rdata_i  (dbg_cfgbus_rdata),
+      .tau_cfgbus_valid_o  (tau_cfgbus_valid),
+      .tau_cfgbus_ready_i  (tau_cfgbus_ready),
+      .tau_cfgbus_rvalid_i (tau_cfgbus_rvalid),
+      .tau_cfgbus_rdata_i  (tau_cfgbus_rdata),
       .cal_clear_done_i    (cal_clear_done),
       .pus_clear_done_i    (pus_clear_done),
       .eg_clear_done_i     (eg_clear_done),
+      .tau_clear_done_i    (tau_clear_done),
       .cfg_jet_seed_thr_o  (cfg_jet_seed_thr),
       .cfg_pus_mode_o      (cfg_pus_mode),
       .cfg_eg_seed_thr_o   (cfg_eg_seed_thr),
@@ -453,6 +484,9 @@ module amu_top (
       .cfg_sum_eta_o       (cfg_sum_eta),
       .cfg_ht_eta_o        (cfg_ht_eta),
       .cfg_ht_thr_o        (cfg_ht_thr),
+      .cfg_tau_seed_thr_o  (cfg_tau_seed_thr),
+      .cfg_tau_thr_o       (cfg_tau_thr),
+      .cfg_tau_had_min_o   (cfg_tau_had_min),
       .ofm_retire_valid_i  (ofm_retire_valid),
       .ofm_retire_bank_i   (ofm_retire_bank),
       .ofm_retire_sent_i   (ofm_retire_sent),
@@ -626,7 +660,13 @@ module amu_top (
       .eg_row_first_o      (eg_row_first),
       .eg_row_last_o       (eg_row_last),
       .eg_row_eta_o        (eg_row_eta),
-      .eg_row_cand_o       (eg_row_cand)
+      .eg_row_cand_o       (eg_row_cand),
+      .tau_valid_o         (tau_valid),
+      .tau_first_o         (tau_first),
+      .tau_last_o          (tau_last),
+      .tau_eta_o           (tau_eta),
+      .tau_bank_o          (tau_bank),
+      .tau_slot_o          (tau_slot)
   );
 
   // E/GAMMA SORTER
@@ -642,6 +682,50 @@ module amu_top (
       .row_cand_i  (eg_row_cand),
       .list_valid_o(eg_list_valid),
       .list_o      (eg_list)
+  );
+
+  // TAU FINDER
+  amu_tau u_tau (
+      .clk_i             (clk_i),
+      .rst_ni            (core_rst_n),
+      .tau_valid_i       (tau_valid),
+      .tau_first_i       (tau_first),
+      .tau_last_i        (tau_last),
+      .tau_eta_i         (tau_eta),
+      .tau_bank_i        (tau_bank),
+      .tau_slot_i        (tau_slot),
+      .cfg_tau_seed_thr_i(cfg_tau_seed_thr),
+      .cfg_tau_thr_i     (cfg_tau_thr),
+      .cfg_tau_had_min_i (cfg_tau_had_min),
+      .cfgbus_valid_i    (tau_cfgbus_valid),
+      .cfgbus_ready_o    (tau_cfgbus_ready),
+      .cfgbus_write_i    (cfgbus_write),
+      .cfgbus_bank_i     (cfgbus_bank),
+      .cfgbus_addr_i     (cfgbus_addr),
+      .cfgbus_wdata_i    (cfgbus_wdata),
+      .cfgbus_rvalid_o   (tau_cfgbus_rvalid),
+      .cfgbus_rdata_o    (tau_cfgbus_rdata),
+      .clear_done_o      (tau_clear_done),
+      .tau_row_valid_o   (tau_row_valid),
+      .tau_row_first_o   (tau_row_first),
+      .tau_row_last_o    (tau_row_last),
+      .tau_row_eta_o     (tau_row_eta),
+      .tau_row_cand_o    (tau_row_cand)
+  );
+
+  // TAU SORTER
+  amu_srt #(
+      .SLOTS (TAU_SLOTS),
+      .LIST_N(TOP_N)
+  ) u_tau_srt (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .row_valid_i (tau_row_valid),
+      .row_first_i (tau_row_first),
+      .row_last_i  (tau_row_last),
+      .row_cand_i  (tau_row_cand),
+      .list_valid_o(tau_list_valid),
+      .list_o      (tau_list)
   );
 
   // JET SORTER
@@ -702,6 +786,8 @@ module amu_top (
       .jet_list_i        (jet_list),
       .eg_list_valid_i   (eg_list_valid),
       .eg_list_i         (eg_list),
+      .tau_list_valid_i  (tau_list_valid),
+      .tau_list_i        (tau_list),
       .sum_valid_i       (sum_valid),
       .sum_words_i       (sum_words),
       .tmg_resync_i      (tmg_resync),
