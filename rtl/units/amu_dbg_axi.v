@@ -247,8 +247,19 @@ module amu_dbg_axi (
   wire row_in_map = (input_row <= ROW_LAST[5:0]) & (input_word <= ROW_WORD_LAST[4:0]);
   wire record_in_map = (input_row == RECORD_ROW[5:0]) & (input_word <= REC_WORD_LAST[4:0]);
   wire input_ok = (row_in_map | record_in_map) & input_readable_i & input_valid_i[input_entry];
-  wire frame_ok = (beat_q[15:10] == 6'd0) & (frame_word <= FRAME_WORD_LAST[2:0]) & frame_readable_i
+  wire frame_word_in_map;
+  wire frame_ok = (beat_q[15:10] == 6'd0) & frame_word_in_map & frame_readable_i
       & frame_valid_i[frame_entry];
+
+  // A frame as long as the entry stride has no word outside the map, and the
+  // compare is left out because it would be constant.
+  generate
+    if (OFM_FRAME_WORDS < SPY_FRAME_STRIDE) begin : g_frame_gap
+      assign frame_word_in_map = frame_word <= FRAME_WORD_LAST[2:0];
+    end else begin : g_frame_full
+      assign frame_word_in_map = 1'b1;
+    end
+  endgenerate
   wire [ROW_ADDR_W-1:0] entry_base = {{(ROW_ADDR_W - SPY_ENTRY_W) {1'b0}}, input_entry}
       * NUM_ROWS[ROW_ADDR_W-1:0];
   wire [ROW_ADDR_W-1:0] row_addr = entry_base + {{(ROW_ADDR_W - 6) {1'b0}}, input_row};
