@@ -39,6 +39,9 @@ unsigned amu_regs_offset(const char *name, int index, int sub)
         {"B_SUM_ETA", AMU_B_SUM_ETA},
         {"B_HT_ETA", AMU_B_HT_ETA},
         {"B_HT_THR", AMU_B_HT_THR},
+        {"B_TAU_SEED_THR", AMU_B_TAU_SEED_THR},
+        {"B_TAU_THR", AMU_B_TAU_THR},
+        {"B_TAU_HAD_MIN", AMU_B_TAU_HAD_MIN},
     };
     static const struct {
         const char *name;
@@ -93,6 +96,8 @@ unsigned amu_regs_offset(const char *name, int index, int sub)
         return AMU_B_JCAL_SEG1(index, sub);
     if (strcmp(name, "B_EG_ISO") == 0)
         return AMU_B_EG_ISO(index, sub);
+    if (strcmp(name, "B_TAU_ISO") == 0)
+        return AMU_B_TAU_ISO(index, sub);
     return 0xFFFFFFFFu;
 }
 

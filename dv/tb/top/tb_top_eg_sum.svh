@@ -14,6 +14,43 @@
     bank.set(reg_address("B_SUM_ETA"), random_range_word());
     bank.set(reg_address("B_HT_ETA"), random_range_word());
     bank.set(reg_address("B_HT_THR"), ($urandom_range(7) == 0) ? $urandom : $urandom_range(0, 200));
+    random_tau(bank);
+  endfunction
+
+  // Half the banks let nearly every seed through, the rest cut harder
+  function automatic void random_tau(amu_bank bank);
+    case ($urandom_range(7))
+      0, 1, 2, 3: begin
+        bank.set(reg_address("B_TAU_SEED_THR"), $urandom_range(0, 4));
+        bank.set(reg_address("B_TAU_THR"), $urandom_range(0, 20));
+        bank.set(reg_address("B_TAU_HAD_MIN"), 0);
+      end
+      4, 5, 6: begin
+        bank.set(reg_address("B_TAU_SEED_THR"), $urandom_range(2, 40));
+        bank.set(reg_address("B_TAU_THR"), $urandom_range(10, 150));
+        bank.set(reg_address("B_TAU_HAD_MIN"), $urandom_range(0, 4));
+      end
+      default: begin
+        bank.set(reg_address("B_TAU_SEED_THR"), $urandom);
+        bank.set(reg_address("B_TAU_THR"), $urandom);
+        bank.set(reg_address("B_TAU_HAD_MIN"), $urandom);
+      end
+    endcase
+    // A fresh image gets the whole table and a later one mostly a few
+    // entries, which keeps the host writes of a commit short.
+    if (!bank.word.exists(reg_address("B_TAU_ISO")) || $urandom_range(3) == 0) begin
+      for (int b = 0; b < EG_ETA_BINS; b++)
+        for (int k = 0; k < EG_ET_BINS; k++) bank.set(reg_address("B_TAU_ISO", b, k), random_tau_iso(k));
+    end else begin
+      repeat (4) begin
+        int k = $urandom_range(EG_ET_BINS - 1);
+        bank.set(reg_address("B_TAU_ISO", $urandom_range(EG_ETA_BINS - 1), k), random_tau_iso(k));
+      end
+    end
+  endfunction
+
+  function automatic bit [31:0] random_tau_iso(int k);
+    return ($urandom_range(9) == 0) ? $urandom : $urandom_range(0, 6 + 6 * k);
   endfunction
 
   // First and last ring, mostly in order and inside the grid
