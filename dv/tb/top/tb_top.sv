@@ -429,6 +429,7 @@ module tb_top;
   longint frame_start;
   bit [63:0] frame_words[OFM_LINKS][OFM_FRAME_WORDS];
   int frames_checked = 0;
+  int taus_checked = 0;         // non-zero τ list words compared
   int shifted_frames = 0;
   int latency_fixed = -1;
   int latency_actual = -1;
@@ -507,6 +508,7 @@ module tb_top;
     frame_of[expected.number] = frame_words;
     if (first_header0.size() < 8) first_header0.push_back(frame_words[0][0]);
     frames_checked++;
+    foreach (expected.tau_words[i]) if (expected.tau_words[i] != 0) taus_checked++;
   endfunction
 
   function automatic void sink(longint c);
@@ -950,7 +952,7 @@ module tb_top;
       fail($sformatf("%0d frames checked, at least %0d expected", frames_checked, min_frames));
     // Some simulators run on past $finish to the end of the time step.
     if (errors == 0) begin
-      $display("frames checked %0d", frames_checked);
+      $display("frames checked %0d, τs listed %0d", frames_checked, taus_checked);
       $display("TEST PASSED");
       $finish;
     end else begin

@@ -155,6 +155,7 @@
     int commits = 3;
     int outcome;
     int ahead;
+    int switched = 0;
     longint accepted;
     amu_bank image;
     void'($value$plusargs("commits=%d", commits));
@@ -181,9 +182,12 @@
       end
       wait_commit_done(outcome);
       $display("commit %0d outcome %0d", i, outcome);
+      if (outcome == OUTCOME_SWITCHED) switched++;
     end
     wait_slots(4);
     read_registers();
+    $display("FIGURE reconfig commits=%0d switched=%0d frames=%0d taus=%0d", commits, switched,
+             frames_checked, taus_checked);
     finish_test(20);
   endtask
 
