@@ -29,6 +29,7 @@ unsigned cfg_tb_offset(const char *name)
         {"BANK_ACTIVE", AMU_BANK_ACTIVE},
         {"B_CONFIG_ID", AMU_B_CONFIG_ID},
         {"B_HT_THR", AMU_B_HT_THR},
+        {"B_TAU_HAD_MIN", AMU_B_TAU_HAD_MIN},
         {"COMMIT_NONE", AMU_COMMIT_NONE},
         {"COMMIT_CHECKING", AMU_COMMIT_CHECKING},
         {"COMMIT_ARMED", AMU_COMMIT_ARMED},
@@ -73,5 +74,6 @@ unsigned cfg_tb_tower_mask(int ring, int word) { return AMU_B_TOWER_MASK((unsign
 unsigned cfg_tb_jcal_seg0(int ring, int segment) { return AMU_B_JCAL_SEG0((unsigned)ring, (unsigned)segment); }
 unsigned cfg_tb_jcal_seg1(int ring, int segment) { return AMU_B_JCAL_SEG1((unsigned)ring, (unsigned)segment); }
 unsigned cfg_tb_eg_iso(int bin, int k) { return AMU_B_EG_ISO((unsigned)bin, (unsigned)k); }
+unsigned cfg_tb_tau_iso(int bin, int k) { return AMU_B_TAU_ISO((unsigned)bin, (unsigned)k); }
 unsigned cfg_tb_link_live(int link) { return AMU_LNK_LIVE((unsigned)link); }
 unsigned cfg_tb_link_snap(int link) { return AMU_LNK_SNAP((unsigned)link); }

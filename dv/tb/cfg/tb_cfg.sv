@@ -13,6 +13,7 @@ module tb_cfg;
   import "DPI-C" function int unsigned cfg_tb_jcal_seg0(input int ring, input int segment);
   import "DPI-C" function int unsigned cfg_tb_jcal_seg1(input int ring, input int segment);
   import "DPI-C" function int unsigned cfg_tb_eg_iso(input int bin, input int k);
+  import "DPI-C" function int unsigned cfg_tb_tau_iso(input int bin, input int k);
   import "DPI-C" function int unsigned cfg_tb_link_live(input int link);
   import "DPI-C" function int unsigned cfg_tb_link_snap(input int link);
 
@@ -57,7 +58,8 @@ module tb_cfg;
   localparam int U_CAL = 1;
   localparam int U_PUS = 2;
   localparam int U_EG = 3;
-  localparam int UNITS = 4;
+  localparam int U_TAU = 4;
+  localparam int UNITS = 5;
   localparam int UNIT_WORDS = 1024;
   localparam int MAX_ERRORS = 25;
 
@@ -156,6 +158,7 @@ module tb_cfg;
   logic cal_clear_done = 0;
   logic pus_clear_done = 0;
   logic eg_clear_done = 0;
+  logic tau_clear_done = 0;
 
   // The debug block is not modelled here. It takes every request and reads
   // as zero, and the bench touches its range only in the SLVERR test.
@@ -175,6 +178,9 @@ module tb_cfg;
   wire [4*ETA_W-1:0] sum_eta;
   wire [4*ETA_W-1:0] ht_eta;
   wire [31:0] ht_thr;
+  wire [2*TAU_SEED_THR_W-1:0] tau_seed_thr;
+  wire [2*TAU_THR_W-1:0] tau_thr;
+  wire [2*TAU_HAD_MIN_W-1:0] tau_had_min;
 
   logic retire_valid = 0;
   logic retire_bank = 0;
@@ -249,6 +255,10 @@ module tb_cfg;
       .eg_cfgbus_ready_i  (unit_ready[U_EG]),
       .eg_cfgbus_rvalid_i (unit_rvalid[U_EG]),
       .eg_cfgbus_rdata_i  (unit_rdata[U_EG]),
+      .tau_cfgbus_valid_o (unit_valid[U_TAU]),
+      .tau_cfgbus_ready_i (unit_ready[U_TAU]),
+      .tau_cfgbus_rvalid_i(unit_rvalid[U_TAU]),
+      .tau_cfgbus_rdata_i (unit_rdata[U_TAU]),
       .dbg_cfgbus_valid_o (dbg_valid),
       .dbg_cfgbus_ready_i (1'b1),
       .dbg_cfgbus_rvalid_i(dbg_read_pipe[CFGBUS_RD_LAT-1]),
@@ -256,6 +266,7 @@ module tb_cfg;
       .cal_clear_done_i   (cal_clear_done),
       .pus_clear_done_i   (pus_clear_done),
       .eg_clear_done_i    (eg_clear_done),
+      .tau_clear_done_i   (tau_clear_done),
       .cfg_jet_seed_thr_o (jet_seed_thr),
       .cfg_pus_mode_o     (pus_mode),
       .cfg_eg_seed_thr_o  (eg_seed_thr),
@@ -264,6 +275,9 @@ module tb_cfg;
       .cfg_sum_eta_o      (sum_eta),
       .cfg_ht_eta_o       (ht_eta),
       .cfg_ht_thr_o       (ht_thr),
+      .cfg_tau_seed_thr_o (tau_seed_thr),
+      .cfg_tau_thr_o      (tau_thr),
+      .cfg_tau_had_min_o  (tau_had_min),
       .ofm_retire_valid_i (retire_valid),
       .ofm_retire_bank_i  (retire_bank),
       .ofm_retire_sent_i  (retire_sent),
@@ -395,7 +409,10 @@ module tb_cfg;
       4: return 32'h3FFF;
       5: return 32'h7;
       6, 7: return 32'h3F3F;
-      default: return 32'hFFFF;
+      8: return 32'hFFFF;
+      9: return 32'h3FF;
+      10: return 32'h3FFF;
+      default: return 32'h7;
     endcase
   endfunction
 
@@ -436,7 +453,7 @@ module tb_cfg;
     d.active_view = address >= cfg_tb_offset("BANK_ACTIVE");
     d.read_only = d.active_view;
     offset = address & 'h3FFF;
-    if (offset <= cfg_tb_offset("B_HT_THR")) begin
+    if (offset <= cfg_tb_offset("B_TAU_HAD_MIN")) begin
       d.kind = K_SCALAR;
       d.index = offset >> 2;
       d.implemented = scalar_implemented(d.index);
@@ -461,6 +478,11 @@ module tb_cfg;
       d.unit = U_EG;
       d.unit_address = (offset - cfg_tb_eg_iso(0, 0)) >> 2;
       d.implemented = 32'hFFFF;
+    end else if (offset >= cfg_tb_tau_iso(0, 0) && offset < cfg_tb_tau_iso(EG_ETA_BINS, 0)) begin
+      d.kind = K_TABLE;
+      d.unit = U_TAU;
+      d.unit_address = (offset - cfg_tb_tau_iso(0, 0)) >> 2;
+      d.implemented = 32'hFFFF;
     end
     return d;
   endfunction
@@ -480,6 +502,8 @@ module tb_cfg;
       end
     for (int bin = 0; bin < EG_ETA_BINS; bin++)
       for (int k = 0; k < EG_ET_BINS; k++) order.push_back(cfg_tb_eg_iso(bin, k));
+    for (int bin = 0; bin < EG_ETA_BINS; bin++)
+      for (int k = 0; k < EG_ET_BINS; k++) order.push_back(cfg_tb_tau_iso(bin, k));
   endfunction
 
   function automatic bit [31:0] bank_word(bit bank, int unsigned offset);
@@ -703,6 +727,7 @@ module tb_cfg;
       cal_clear_done <= 1'b0;
       pus_clear_done <= 1'b0;
       eg_clear_done <= 1'b0;
+      tau_clear_done <= 1'b0;
       foreach (unit_mem[unit, bank, address]) begin
         unit_mem[unit][bank][address] = unit == U_LNK && bank == 0 ? lnk_init[address] : 0;
       end
@@ -710,7 +735,7 @@ module tb_cfg;
     end else begin
       automatic longint now = cycle;
       automatic longint next = now + 1;
-      automatic bit clear_done = cal_clear_done && pus_clear_done;
+      automatic bit clear_done = cal_clear_done && pus_clear_done && tau_clear_done;
 
       locked_at_start = shadow_locked();
 
@@ -749,7 +774,10 @@ module tb_cfg;
             || eg_seed_thr[bank*10+:10] !== scalar[bank][3][9:0]
             || eg_cluster_thr[bank*14+:14] !== scalar[bank][4][13:0]
             || eg_had_max[bank*3+:3] !== scalar[bank][5][2:0]
-            || ht_thr[bank*16+:16] !== scalar[bank][8][15:0]) begin
+            || ht_thr[bank*16+:16] !== scalar[bank][8][15:0]
+            || tau_seed_thr[bank*TAU_SEED_THR_W+:TAU_SEED_THR_W] !== scalar[bank][9][9:0]
+            || tau_thr[bank*TAU_THR_W+:TAU_THR_W] !== scalar[bank][10][13:0]
+            || tau_had_min[bank*TAU_HAD_MIN_W+:TAU_HAD_MIN_W] !== scalar[bank][11][2:0]) begin
           fail($sformatf("bank %0d parameter outputs differ from the registers", bank));
         end
         if (sum_eta[bank*2*ETA_W+:2*ETA_W] !== {scalar[bank][6][13:8], scalar[bank][6][5:0]}
@@ -782,7 +810,7 @@ module tb_cfg;
             automatic bit [31:0] mask = '1;
             if (unit == U_CAL) mask = bus_addr >= 'h200 ? (bus_addr[1:0] == 2 ? 32'hFF : '1) : 32'h7FFF_FFFF;
             if (unit == U_PUS) mask = bus_addr[0] ? 32'hFFFF : 32'h1FFF_FFFF;
-            if (unit == U_EG) mask = 32'hFFFF;
+            if (unit == U_EG || unit == U_TAU) mask = 32'hFFFF;
             unit_mem[unit][unit == U_LNK ? 0 : bus_bank][bus_addr] = bus_wdata & mask;
             unit_write_taken[unit] = now;
             if (unit != U_LNK) pending_banked--;
@@ -962,6 +990,7 @@ module tb_cfg;
       if (next - reset_cycle == clear_delay) cal_clear_done <= 1'b1;
       if (next - reset_cycle == clear_delay + 7) pus_clear_done <= 1'b1;
       if (next - reset_cycle == clear_delay + 3) eg_clear_done <= 1'b1;
+      if (next - reset_cycle == clear_delay + 9) tau_clear_done <= 1'b1;
       if (next > watchdog) begin
         $error("cycle watchdog expired at %0d", next);
         $display("TEST FAILED");
@@ -1166,7 +1195,7 @@ module tb_cfg;
     reset_cycle = cycle;
     // Orbit marker in the sweep is ignored
     orbit_at[cycle+10] = 1'b1;
-    while (!(cal_clear_done && pus_clear_done)) begin
+    while (!(cal_clear_done && pus_clear_done && tau_clear_done)) begin
       @(negedge clk);
       if (aw_count + w_count + ar_count != 0) fail("host handshake before clear_done");
     end
@@ -1211,7 +1240,18 @@ module tb_cfg;
             write_ok(cfg_tb_offset("BANK_SHADOW") + cfg_tb_eg_iso(bin, k), $urandom());
             read_check(cfg_tb_offset("BANK_SHADOW") + cfg_tb_eg_iso(bin, k));
             read_check(cfg_tb_offset("BANK_ACTIVE") + cfg_tb_eg_iso(bin, k));
+            write_ok(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tau_iso(bin, k), $urandom());
+            read_check(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tau_iso(bin, k));
+            read_check(cfg_tb_offset("BANK_ACTIVE") + cfg_tb_tau_iso(bin, k));
           end
+        write_ok(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tau_iso(EG_ETA_BINS - 1, EG_ET_BINS - 1),
+                 $urandom());
+        read_check(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tau_iso(EG_ETA_BINS - 1, EG_ET_BINS - 1));
+        checks++;
+        if (CFG_CRC_WORDS != ((NUM_ROWS == 56) ? 1972 : 852)
+            || CFG_CHECK_CYCLES != ((NUM_ROWS == 56) ? 1980 : 860))
+          fail($sformatf("CRC words %0d and check cycles %0d differ from the interface figures",
+                         CFG_CRC_WORDS, CFG_CHECK_CYCLES));
         write_ok(cfg_tb_offset("LNK_WINDOW"), 32'd40);
         read_check(cfg_tb_offset("LNK_WINDOW"));
         write_ok(cfg_tb_offset("BANK_CRC"), 32'hCAFE_F00D);
@@ -1226,8 +1266,8 @@ module tb_cfg;
       "slverr": begin
         automatic int unsigned bad[$] = '{
             'h024, 'h03C, 'h074, 'h0BC, 'h0F4, 'h3FC, 'h41C, 'h7FC, 'h80C + 16 * NUM_LINKS,
-            'hC0C, 'hC00 + 16 * NUM_LINKS, 'hFFC, 'h1058, 'h1FFC, 'h2000, 'h7FFC, 'h8024, 'h87FC,
-            'hB800, 'hBFFC, 'hF800, 'hFFFC
+            'hC0C, 'hC00 + 16 * NUM_LINKS, 'hFFC, 'h1058, 'h1FFC, 'h2000, 'h7FFC, 'h8030, 'h87FC,
+            'hBFFC, 'hC030, 'hFFFC
         };
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_cal_seg(NUM_ROWS, 0));
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tower_mask(0, 3));
@@ -1235,6 +1275,10 @@ module tb_cfg;
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_eg_iso(EG_ETA_BINS, 0));
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_eg_iso(0, 0) - 4);
         bad.push_back(cfg_tb_offset("BANK_ACTIVE") + cfg_tb_eg_iso(2, 5));
+        bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tau_iso(EG_ETA_BINS, 0));
+        bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tau_iso(0, 0) - 4);
+        bad.push_back(cfg_tb_offset("BANK_ACTIVE") + cfg_tb_tau_iso(1, 7));
+        bad.push_back(cfg_tb_offset("BANK_ACTIVE") + cfg_tb_offset("B_TAU_HAD_MIN"));
         foreach (bad[index]) begin
           host_write(bad[index], 32'hFFFF_FFFF, resp);
           read_check(bad[index]);
@@ -1264,10 +1308,13 @@ module tb_cfg;
         commit(32'd1000, accepted);
         host_write(cfg_tb_offset("BANK_SHADOW") + 4, '1, resp);
         host_write(cfg_tb_offset("BANK_SHADOW") + cfg_tb_cal_seg(0, 0), '1, resp);
+        host_write(cfg_tb_offset("BANK_SHADOW") + cfg_tb_offset("B_TAU_HAD_MIN"), '1, resp);
+        host_write(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tau_iso(1, 3), '1, resp);
         host_write(cfg_tb_offset("BANK_CRC"), '1, resp);
         read_check(cfg_tb_offset("STATUS"));
         wait_until(accepted + CFG_CHECK_CYCLES + 5);
         host_write(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tower_mask(0, 0), '1, resp);  // armed
+        host_write(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tau_iso(0, 0), '1, resp);
         host_write(cfg_tb_offset("BANK_CRC"), '1, resp);
         check_plain_registers();
         compare_units();
