@@ -973,6 +973,7 @@ module tb_top;
 `include "tb_top_plan_tests.svh"
 `include "tb_top_cover.svh"
 `include "tb_top_dbg_wait_tests.svh"
+`include "tb_top_tau_tests.svh"
 
   initial begin
     int seed;
@@ -998,6 +999,7 @@ module tb_top;
     else if (frame_test(test_name)) run_frame_test(test_name);
     else if (plan_test(test_name)) run_plan_test(test_name);
     else if (dbg_wait_test(test_name)) run_dbg_wait_test(test_name);
+    else if (tau_test(test_name)) run_tau_test(test_name);
     else run_test(test_name);
   end
 
