@@ -582,6 +582,16 @@ in the layout build, whose last triple has two columns). The e/γ path is
 not changed by this. A τ slot word holds the fields below, named in
 ``amu_defs.vh``. A slot without a local maximum is zero.
 
+The local maxima take three stages in ``amu_eg_tau``, as the e/γ seeds do.
+The first forms the maximum of rows η + 1 and η + 2 and that of rows η − 1
+and η − 2 in every column, with the centre-row compares. The second forms
+three-column maxima of those and the centre-row condition, and the third
+compares the centre with the three-column maxima of φ − 1 and φ + 1, which
+together cover φ − 2 to φ + 2. The slots are merged in the fourth stage.
+The strips come from ``amu_eg_sums`` with C and S7 − C. N and S are
+three-tower sums of rows η + 2 and η − 2, and E and W are the three-row
+column sums of φ + 2 and φ − 2 that C is built from.
+
 .. list-table:: τ slot word
    :header-rows: 1
 
