@@ -215,7 +215,7 @@ module amu_eg_tau (
 
   always @(posedge clk_i) begin
     local_max3_q <= local_max;
-    sat3_q      <= sat2_q;
+    sat3_q       <= sat2_q;
   end
 
   // STAGE 4: COMPACTION
@@ -235,7 +235,7 @@ module amu_eg_tau (
         south_i[phi*TAU_STRIP_W+:TAU_STRIP_W],
         north_i[phi*TAU_STRIP_W+:TAU_STRIP_W]
       };
-      wire [TAU_SLOT_W-1:0] word = {
+      wire [TAU_SLOT_W-1:0] word = {  // TAU_SLOT_* fields, top first
         strips,
         iso_i[phi*EG_ISO_SUM_W+:EG_ISO_SUM_W],
         cluster_i[phi*EG_CLUSTER_W+:EG_CLUSTER_W],
