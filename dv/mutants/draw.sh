@@ -37,16 +37,18 @@ else
   cp "$work/all" "$work/free"
 fi
 
-control='(valid|state|count|ptr|lock|mask|armed|pending|run|resync|first|last|ready|done|busy|commit|bank|phase|seq|good|loaded|drop|active|pop|push|start|sel)'
+control='(valid|state|count|ptr|lock|mask|armed|pending|run|resync|first|last|ready|done|busy|commit|bank|phase|seq|good|loaded|drop|active|pop|push|start|sel|keep|_ok)'
 grep -E -i "^[^	]*	[0-9]+	.*$control" "$work/free" > "$work/control" || true
 grep -v -E -i "^[^	]*	[0-9]+	.*$control" "$work/free" > "$work/data" || true
 
 # A keyed stream makes the draw repeatable for a given seed.
 random_source() { openssl enc -aes-256-ctr -pass "pass:$seed" -nosalt -pbkdf2 </dev/zero 2>/dev/null; }
+# Each class is shuffled whole, and its lines are taken in that order until
+# its share is filled, so a line that no operator fits gives way to the next.
 half=$((count / 2))
 {
-  shuf -n "$half" --random-source=<(random_source) "$work/control" | sed 's/^/control\t/'
-  shuf -n "$((count - half))" --random-source=<(random_source) "$work/data" | sed 's/^/data\t/'
+  shuf --random-source=<(random_source) "$work/control" | sed 's/^/control\t/'
+  shuf --random-source=<(random_source) "$work/data" | sed 's/^/data\t/'
 } > "$work/drawn"
 
 # OPERATORS
@@ -54,7 +56,14 @@ half=$((count / 2))
 # its first match.
 # Ids continue from the highest one, since rows may have left the table.
 next_id=$(($(tail -n +2 "$table" | cut -f1 | tr -d m | sed 's/^0*//' | sort -n | tail -n 1) + 1))
+taken_control=0
+taken_data=0
 while IFS=$'\t' read -r class file line text; do
+  if [ "$class" = control ]; then
+    [ "$taken_control" -lt "$half" ] || continue
+  else
+    [ "$taken_data" -lt "$((count - half))" ] || continue
+  fi
   new=$(python3 - "$text" <<'PY'
 import re, sys
 text = sys.argv[1]
@@ -81,5 +90,10 @@ PY
   printf 'm%02d\t%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$unit" "$file" "$line" "$class" \
     "$operator" "$text" "$mutated" "$test" >> "$table"
   next_id=$((next_id + 1))
+  if [ "$class" = control ]; then
+    taken_control=$((taken_control + 1))
+  else
+    taken_data=$((taken_data + 1))
+  fi
 done < "$work/drawn"
 echo "draw: $(($(tail -n +2 "$table" | wc -l))) rows in $table"
