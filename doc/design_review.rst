@@ -1,7 +1,7 @@
 Design review
 =============
 
-:Release: 1.0
+:Release: 1.1
 
 The architecture was reviewed before and during the RTL work, and the frame
 and orbit change again before its RTL. Each fault below was shown on a
@@ -162,3 +162,34 @@ change alone.
      - minor
      - A window of the old phase starts no event only when its tag cycle would come after the marker. A marker in the tag cycle tags the event and cuts rows 4 onwards.
      - top/marker_in_tag_cycle
+
+Review of the τ finder
+----------------------
+
+The τ finder was reviewed from its plan before any RTL, across the design in
+ordinary operation, at limits and mode changes, and against the budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - Seeds on the e/γ 3 × 3 rule let one deposit give several τs. Towers of 5,120 at (10, 20) and (10, 22) were both seeds, each took the other through a strip, and one two-prong τ was listed twice. A hard tower with six small local maxima two towers away gave seven τs at its ET.
+     - serious
+     - A τ seed dominates its 5 × 5 neighbourhood under the jet tie rule with a reach of two, so it dominates its core and strips. Seeds of a row are three apart, and a row compacts to 24 slots.
+     - top/tau_tie_wrap (equal towers two apart, a hard tower with small maxima two away, both across φ 71/0), top/tau_iso_bins (saturated seed)
+   * - The largest of four 20-bit strips and the add to the 22-bit core in one stage took 2.1 to 3.0 ns, past the 2.3 ns usable at 400 MHz.
+     - serious
+     - The strip compares are one stage and the pick and add the next, so amu_tau takes four cycles, and the τ list is still valid three cycles before the jet list.
+     - ``make synth`` (both builds) and ``make synth-unit UNIT=amu_tau``
+   * - The plan said that the cleared bank gives an empty τ list, but the cleared bank maps raw ET 511 to saturation with every τ threshold 0, so a saturated tower gives a τ before the first commit.
+     - minor
+     - The cleared bank gives a τ only for a saturated tower, as for jets.
+     - top/tau_cleared_bank
+   * - Passing the sums of every position from amu_eg to amu_tau took about 10,800 signals, and the τ rules at every position about 65,000 cells.
+     - minor
+     - amu_eg compacts the τ local maxima into 24 slots of 143 bits before the port.
+     - ``make synth-unit UNIT=amu_tau`` and the area of amu_eg and amu_tau in the README, ``make pnr RUN=tau``
