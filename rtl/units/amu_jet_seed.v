@@ -28,6 +28,33 @@ module amu_jet_seed (
     end
   endfunction
 
+  // The four compares of a column run side by side and a one-hot select
+  // follows, because two compare-select levels in a row miss the clock.
+  function [CAL_ET_W-1:0] et_max4;
+    input [CAL_ET_W-1:0] a;
+    input [CAL_ET_W-1:0] b;
+    input [CAL_ET_W-1:0] c;
+    input [CAL_ET_W-1:0] d;
+    reg a_ge_b;
+    reg a_ge_c;
+    reg a_ge_d;
+    reg b_ge_c;
+    reg b_ge_d;
+    reg c_ge_d;
+    begin
+      a_ge_b = a >= b;
+      a_ge_c = a >= c;
+      a_ge_d = a >= d;
+      b_ge_c = b >= c;
+      b_ge_d = b >= d;
+      c_ge_d = c >= d;
+      et_max4 = (a & {CAL_ET_W{a_ge_b & a_ge_c & a_ge_d}})
+          | (b & {CAL_ET_W{~a_ge_b & b_ge_c & b_ge_d}})
+          | (c & {CAL_ET_W{~a_ge_c & ~b_ge_c & c_ge_d}})
+          | (d & {CAL_ET_W{~a_ge_d & ~b_ge_d & ~c_ge_d}});
+    end
+  endfunction
+
   function [CAL_ET_W-1:0] tower;
     input [WIN_FULL_ROWS*ROW_ET_W-1:0] rows;
     input integer row;
@@ -90,12 +117,8 @@ module amu_jet_seed (
       wire [CAL_ET_W-1:0] below2 = tower(full_et_i, CENTRE_ROW - 2, phi);
       wire [CAL_ET_W-1:0] below3 = tower(full_et_i, CENTRE_ROW - 3, phi);
       wire [CAL_ET_W-1:0] below4 = tower(full_et_i, CENTRE_ROW - 4, phi);
-      assign upper_max[phi*CAL_ET_W+:CAL_ET_W] = et_max(
-          et_max(above1, above2), et_max(above3, above4)
-      );
-      assign lower_max[phi*CAL_ET_W+:CAL_ET_W] = et_max(
-          et_max(below1, below2), et_max(below3, below4)
-      );
+      assign upper_max[phi*CAL_ET_W+:CAL_ET_W] = et_max4(above1, above2, above3, above4);
+      assign lower_max[phi*CAL_ET_W+:CAL_ET_W] = et_max4(below1, below2, below3, below4);
     end
   endgenerate
 
