@@ -60,21 +60,6 @@ bind amu_eg amu_cfg_port_chk #(
     .clear_done_o   (clear_done_o)
 );
 
-bind amu_tau amu_cfg_port_chk #(
-    .UNIT("amu_tau")
-) u_amu_cfg_port_chk (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .cfgbus_valid_i (cfgbus_valid_i),
-    .cfgbus_ready_o (cfgbus_ready_o),
-    .cfgbus_write_i (cfgbus_write_i),
-    .cfgbus_bank_i  (cfgbus_bank_i),
-    .cfgbus_addr_i  (cfgbus_addr_i),
-    .cfgbus_rvalid_o(cfgbus_rvalid_o),
-    .cfgbus_rdata_o (cfgbus_rdata_o),
-    .clear_done_o   (clear_done_o)
-);
-
 bind amu_dbg amu_cfg_port_chk #(
     .UNIT("amu_dbg")
 ) u_amu_cfg_port_chk (
