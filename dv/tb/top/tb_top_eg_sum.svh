@@ -49,8 +49,14 @@
     end
   endfunction
 
+  // A limit of 0 is drawn often, because a lone τ has I = 0 and sits right
+  // on it.
   function automatic bit [31:0] random_tau_iso(int k);
-    return ($urandom_range(9) == 0) ? $urandom : $urandom_range(0, 6 + 6 * k);
+    case ($urandom_range(9))
+      0: return $urandom;
+      1, 2: return 0;
+      default: return $urandom_range(0, 6 + 6 * k);
+    endcase
   endfunction
 
   // First and last ring, mostly in order and inside the grid
