@@ -696,6 +696,8 @@ package amu_model_pkg;
     bit locked_at_start;           // lock and BUSY of a write accepted in this cycle
     int refusal_due[longint];      // commit refusals by the cycle they are entered
     int last_refusal;              // refusal of the latest COMMIT write, or OUTCOME_NONE
+    int table_writes_pending;      // banked table writes accepted and not yet taken by a unit
+    bit table_writes_tracked = 1;  // the bench reports every take of a table write
     bit [31:0] counter[NUM_COUNTERS];
 
     // Events between slot start and last frame word
@@ -751,6 +753,7 @@ package amu_model_pkg;
       locked_at_start = 0;
       refusal_due.delete();
       last_refusal = OUTCOME_NONE;
+      table_writes_pending = 0;
       foreach (counter[i]) counter[i] = 0;
       dbg.reset();
       pending.delete();
@@ -1178,6 +1181,8 @@ package amu_model_pkg;
         if (!bank_word_info(address - 'h8000, implemented)) return RESP_SLVERR;
         if (locked_at_start) return RESP_SLVERR;
         bank[!active].set(address - 'h8000, data);
+        // the tables are held in the units and go through the write queue
+        if (table_writes_tracked && address - 'h8000 >= 'h800) table_writes_pending++;
         return RESP_OKAY;
       end
       if (address >= 'hC000) return RESP_SLVERR;
@@ -1202,10 +1207,20 @@ package amu_model_pkg;
       endcase
     endfunction
 
+    // A unit took a banked table write from the bus. The bench reports the
+    // take of cycle t before the host writes of cycle t + 1, so that a COMMIT
+    // finds the queue as it stood at the start of its cycle. A bridge write
+    // reaches the model at an estimated cycle, possibly after its take, so
+    // the count can dip below zero until then.
+    function void table_write_taken();
+      table_writes_pending--;
+    endfunction
+
     // A refusal shows from cycle + 3, as any write to amu_cfg
     function void commit(longint cycle, bit [31:0] number);
       last_refusal = OUTCOME_NONE;
-      if (locked_at_start) last_refusal = OUTCOME_BUSY;
+      if (table_writes_pending > 0) last_refusal = OUTCOME_WRITE_PENDING;
+      else if (locked_at_start) last_refusal = OUTCOME_BUSY;
       else if (entered_valid && serial_ge(last_entered, number)) last_refusal = OUTCOME_TOO_LATE;
       if (last_refusal != OUTCOME_NONE) begin
         refusal_due[cycle+2] = last_refusal;

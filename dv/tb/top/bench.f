@@ -35,5 +35,7 @@ dv/model/amu_model_pkg.sv
 dv/tb/top/amu_regs_dpi.c
 dv/tb/top/amu_dbg_if.sv
 dv/tb/top/amu_dbg_tb_pkg.sv
+dv/checkers/amu_table_mon.sv
+dv/checkers/amu_table_mon_bind.sv
 dv/tb/top/tb_dbg_models.sv
 dv/tb/top/tb_top.sv

@@ -971,6 +971,7 @@ module tb_top;
 `include "tb_top_plan_tests.svh"
 `include "tb_top_cover.svh"
 `include "tb_top_dbg_wait_tests.svh"
+`include "tb_top_hole_tests.svh"
 
   initial begin
     int seed;
@@ -996,6 +997,7 @@ module tb_top;
     else if (frame_test(test_name)) run_frame_test(test_name);
     else if (plan_test(test_name)) run_plan_test(test_name);
     else if (dbg_wait_test(test_name)) run_dbg_wait_test(test_name);
+    else if (hole_test(test_name)) run_hole_test(test_name);
     else run_test(test_name);
   end
 
