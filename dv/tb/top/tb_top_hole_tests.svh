@@ -18,9 +18,165 @@
     end
   end
 
+  // HELPERS
+
+  function automatic bit [15:0] active_word(bit [15:0] shadow_address);
+    return shadow_address + (reg_address("BANK_ACTIVE") - reg_address("BANK_SHADOW"));
+  endfunction
+
+  // A host read of address that waits on a unit, started in cycle at, and a
+  // shadow write posted two cycles later, behind it on the bus
+  task automatic read_with_write_behind(bit [15:0] read_address, bit [15:0] write_address,
+                                        bit [31:0] value, longint at);
+    bit [31:0] data;
+    bit [1:0] resp;
+    while (cycle < at - 1) @(posedge clk);
+    fork
+      axil_read(read_address, data, resp);
+      begin
+        repeat (2) @(posedge clk);
+        axil_write(write_address, value, resp, 4'hF, 0, 0);
+        if (resp != RESP_OKAY) fail($sformatf("shadow write 0x%04h refused", write_address));
+        write_reg("COMMIT", tx_base + 32'(tx_slot) + 200);
+      end
+    join
+  endtask
+
+  // TESTS
+
+  // A COMMIT written while a shadow table write waits in the queue. The
+  // write sits behind a read of the active view, which waits in amu_cal or
+  // amu_pus while an event's rows read that bank. The refusal leaves the
+  // image alone, and a commit after a read barrier switches to it.
+  task automatic test_commit_write_pending();
+    amu_bank image;
+    longint start;
+    bit [31:0] data;
+    bit [31:0] refused;
+    bit [31:0] number;
+    bit [15:0] read_address;
+    bit [15:0] write_address;
+    int outcome;
+    bring_up(random_bank());
+    wait_slots(6);
+    for (int round = 0; round < 3; round++) begin
+      int ring = NUM_ROWS / 2 + round;
+      image = next_image(1);
+      fill_shadow(image, 0);
+      read_counter("REFUSED_WRITE_PENDING", refused);
+      case (round)
+        0: begin
+          read_address = active_word(reg_address("BANK_SHADOW") + reg_address("B_CAL_SEG", ring, 2));
+          write_address = reg_address("BANK_SHADOW") + reg_address("B_CAL_SEG", ring, 5);
+        end
+        1: begin
+          read_address = active_word(reg_address("BANK_SHADOW") + reg_address("B_TOWER_MASK", ring, 1));
+          write_address = reg_address("BANK_SHADOW") + reg_address("B_JCAL_SEG1", ring, 3);
+        end
+        default: begin
+          read_address = active_word(reg_address("BANK_SHADOW") + reg_address("B_CAL_SEG", ring, 0));
+          write_address = reg_address("BANK_SHADOW") + reg_address("B_EG_ISO", 0, round);
+        end
+      endcase
+      // the read reaches amu_cal as the first rows of the event do
+      start = slot_start_ahead(2);
+      read_with_write_behind(read_address, write_address, image.get(write_address - 16'h8000),
+                             start + tx_window + 2);
+      repeat (4) @(posedge clk);
+      read_reg("COMMIT_STATUS", data);
+      expect_value($sformatf("round %0d: outcome of the commit behind the queued write", round),
+                   data[2:0], OUTCOME_WRITE_PENDING);
+      read_counter("REFUSED_WRITE_PENDING", data);
+      expect_value("REFUSED_WRITE_PENDING", data, refused + 1);
+      read_reg("STATUS", data);
+      expect_value("commit state after the refusal", data[5:4], COMMIT_IDLE);
+
+      // the barrier read, then a commit that switches to the image
+      read_reg("ID", data);
+      number = number_at(slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 4));
+      commit(number);
+      wait_commit_done(outcome);
+      expect_value("outcome of the commit after the barrier", outcome, OUTCOME_SWITCHED);
+      wait_slots(3);
+      expect_value("configuration ID of the switching event", header0_for(number)[58:44],
+                   image.get(reg_address("B_CONFIG_ID")));
+    end
+    read_registers();
+    $display("cycles simulated %0d", cycle);
+    finish_test(20);
+  endtask
+
+  // Host reads of the calibration and jet calibration words timed into the
+  // cycles in which an event's rows read the same ring word of the same
+  // bank. The active view is read at six phases of the slot for each table,
+  // the shadow view from the tag of a switching event on, while the old
+  // bank still has events in flight. Every read is checked against the
+  // model, and some active-view read must wait at its ring in each unit.
+  task automatic test_bank_read_meet();
+    longint start;
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit [31:0] number;
+    int unsigned meets_before[2];
+    int unsigned active_meets[2];
+    int unsigned shadow_meets[2];
+    int outcome;
+    string words[4] = '{"B_CAL_SEG", "B_TOWER_MASK", "B_JCAL_SEG0", "B_JCAL_SEG1"};
+    bring_up(random_bank());
+    wait_slots(6);
+    if (!table_mon_bound) fail("table bus monitor not bound");
+    meets_before = table_read_meets;
+    foreach (words[w])
+      for (int offset = 0; offset < SLOT_CYCLES; offset += SLOT_CYCLES / 6) begin
+        int ring = (offset * NUM_ROWS / SLOT_CYCLES + NUM_ROWS / 3) % NUM_ROWS;
+        bit [15:0] address = active_word(reg_address("BANK_SHADOW") +
+                                         reg_address(words[w], ring, (w == 1) ? 0 : offset % 8));
+        start = slot_start_ahead(2);
+        while (cycle < start + tx_window + offset - 1) @(posedge clk);
+        axil_read(address, data, resp);
+      end
+    foreach (active_meets[u]) active_meets[u] = table_read_meets[u] - meets_before[u];
+
+    // shadow view reads from the tag of the switching event on
+    meets_before = table_read_meets;
+    for (int round = 0; round < 2; round++) begin
+      fill_shadow(next_image(2), 0);
+      number = number_at(slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 4));
+      commit(number);
+      wait_armed();
+      while (number_at(slot_start_ahead(0)) != number) @(posedge clk);
+      start = slot_start_ahead(0);
+      while (cycle < tag_of(start)) @(posedge clk);
+      for (int i = 0; i < 10; i++) begin
+        int ring = (NUM_ROWS - 1 - 2 * i + NUM_ROWS) % NUM_ROWS;
+        axil_read(reg_address("BANK_SHADOW") + reg_address(words[2 + i % 2], ring, i % 8), data,
+                  resp);
+        axil_read(reg_address("BANK_SHADOW") + reg_address("B_CAL_SEG", ring, i % 8), data, resp);
+      end
+      wait_commit_done(outcome);
+      expect_value("commit outcome", outcome, OUTCOME_SWITCHED);
+    end
+    foreach (shadow_meets[u]) shadow_meets[u] = table_read_meets[u] - meets_before[u];
+    $display("reads waiting at their ring: active view amu_cal %0d, amu_pus %0d; shadow view amu_cal %0d, amu_pus %0d",
+             active_meets[0], active_meets[1], shadow_meets[0], shadow_meets[1]);
+    if (active_meets[0] == 0) fail("no active-view read met the rows in amu_cal");
+    if (active_meets[1] == 0) fail("no active-view read met the rows in amu_pus");
+    read_registers();
+    $display("cycles simulated %0d", cycle);
+    finish_test(20);
+  endtask
+
   function automatic bit hole_test(string name);
-    return 0;
+    case (name)
+      "commit_write_pending", "bank_read_meet": return 1;
+      default: return 0;
+    endcase
   endfunction
 
   task automatic run_hole_test(string name);
+    case (name)
+      "commit_write_pending": test_commit_write_pending();
+      "bank_read_meet": test_bank_read_meet();
+      default: ;
+    endcase
   endtask
