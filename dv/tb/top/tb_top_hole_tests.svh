@@ -166,9 +166,151 @@
     finish_test(20);
   endtask
 
+  // Two markers that move the phase, +gap=G cycles apart, the first at tag +
+  // 5 of event n. The second comes long before the tag of the first one's
+  // slot 0, which starts nothing and uses up no number, and leaves the cut of
+  // n as the first marker made it.
+  task automatic test_orbit_close_markers();
+    int gap = 1;
+    longint start;
+    longint first;
+    bit [31:0] number;
+    bit [31:0] next;
+    bit [31:0] rows_cut_before;
+    bit [31:0] rows_cut;
+    bit [63:0] header;
+    int losses[NUM_LINKS];
+    int crc_errors[NUM_LINKS];
+    void'($value$plusargs("gap=%d", gap));
+    striped_grid();
+    bring_up(random_bank());
+    tx_finish_frames = 1;
+    wait_slots(20);
+    read_link_counters(losses, crc_errors);
+    read_rows_cut(rows_cut_before);
+    start  = slot_start_ahead(3);
+    number = number_at(start);
+    first  = tag_of(start) + 5;
+    $display("event 0x%08h, markers at slot phase %0d and %0d", number, first - start,
+             first + gap - start);
+
+    // The cycle loop moves next_orbit on as it raises the first marker, so
+    // the second is set in the first marker's own cycle.
+    next_orbit = first;
+    do @(negedge clk); while (cycle != first);
+    next_orbit = first + gap;
+    while (cycle <= first + gap) @(posedge clk);
+
+    next = number_at(first + gap + 1 + SLOT_CYCLES);
+    wait_slots(6);
+    expect_cut(number - 1, 0);
+    expect_cut(number, 1);
+    for (bit [31:0] skipped = number + 1; skipped != next; skipped++)
+      expect_no_frame(skipped, "slot 0 of either marker");
+    header = header0_for(next);
+    expect_value("crossing ID after the second marker", header[43:32], SLOT_CROSSINGS);
+    expect_cut(next, 0);
+    expect_clean(number);
+    for (int i = 0; i < 3; i++) expect_clean(next + i);
+    read_rows_cut(rows_cut);
+    expect_value("ROWS_CUT after two markers", rows_cut, rows_cut_before + 1);
+    expect_link_counters(losses, crc_errors);
+    expect_unmasked();
+    fixed_grid = 0;
+    read_registers();
+    $display("cycles simulated %0d", cycle);
+    finish_test(20);
+  endtask
+
+  // WINDOW 12 with links 0 to 8 leading by 16 and links 9 to 17 by 14, so
+  // that their start-of-frame words of the first slot come before the
+  // marker. Links 18 to 35 send nothing in that slot. Two first markers
+  // after the sweep, at random phases of the slot counter. With
+  // +restart=in_phase or +restart=moving, one first marker with every link
+  // silent, then a resync and a restart marker on the slot boundary of the
+  // old phase or moving the phase. Links 0 to 17 are silent from the resync
+  // to the marker, and links 18 to 35 in the marker's slot. The model
+  // decides which links are seen in the first slot, and the frames show it
+  // in the count, the predicted flag and the masks 16 frames later.
+  task automatic test_first_marker_lead();
+    int window = 12;
+    string restart = "";
+    bit after_resync;
+    longint marker;
+    bit [31:0] data;
+    bit [63:0] header;
+    watchdog_cycles = 1500000;
+    all_links(1);
+    foreach (link_skew[l]) begin
+      if (l < 9) link_skew[l] = LNK_SKEW_MAX;
+      else if (l < 18) link_skew[l] = window + 2;
+      else link_skew[l] = $urandom_range(window + 1);
+    end
+    void'($value$plusargs("restart=%s", restart));
+    after_resync = (restart != "");
+    tx_ahead = LNK_SKEW_MAX - window;
+    for (int round = 0; round < (after_resync ? 1 : 2); round++) begin
+      traffic_enable = 0;
+      tx_anchored = 0;
+      next_orbit = -1;
+      clear_schedule_after(cycle);
+      faults.delete();
+      reset_dut();
+      wait_sweep();
+      write_reg("LNK_WINDOW", window);
+      tx_window = window;
+      fill_shadow(identity_bank(15'h0B00 + 15'(round), 1, 0), 0);
+      for (int l = after_resync ? 0 : 18; l < NUM_LINKS; l++) begin
+        fault_t fault;
+        fault.slot = tx_slot;
+        fault.link = l;
+        fault.kind = F_OFF;
+        faults.push_back(fault);
+      end
+      marker = cycle + 30 + $urandom_range(SLOT_CYCLES - 1);
+      bc_phase = int'(marker % CYCLES_PER_CROSSING);
+      traffic_enable = 1;
+      $display("round %0d: first marker %0d cycles after the reset release", round,
+               marker - reset_release);
+      marker_at(marker);
+      wait_slots(20);
+      if (first_header0.size() == 0) fail("no frame after the first marker");
+      else $display("round %0d: first event 0x%08h, predicted %0d", round, first_header0[0][31:0],
+                    first_header0[0][HDR0_PREDICTED_BIT]);
+    end
+
+    if (after_resync) begin
+      bit move = (restart == "moving");
+      resync_at = cycle + 5;
+      for (int l = 0; l < 18; l++) link_on[l] = 0;
+      wait_slots(3);
+      marker = slot_start_ahead(2) - 1 + (move ? SLOT_CYCLES / 2 + 1 : 0);
+      $display("restart marker in cycle %0d, %s", marker, move ? "moving the phase" : "in phase");
+      next_orbit = marker;
+      // links 0 to 17 come back with the first slot of the marker, which
+      // links 18 to 35 leave out
+      do @(negedge clk); while (cycle != marker - 1 - tx_ahead);
+      for (int l = 0; l < 18; l++) link_on[l] = 1;
+      for (int l = 18; l < NUM_LINKS; l++) begin
+        fault_t fault;
+        fault.slot = tx_slot;
+        fault.link = l;
+        fault.kind = F_OFF;
+        faults.push_back(fault);
+      end
+      while (cycle <= marker) @(posedge clk);
+      wait_slots(20);
+      header = header0_for(number_at(marker + 1 + (move ? SLOT_CYCLES : 0)));
+      expect_value("restart flag of the restart event", header[HDR0_RESTART_BIT], 1);
+    end
+    read_registers();
+    $display("cycles simulated %0d", cycle);
+    finish_test(40);
+  endtask
+
   function automatic bit hole_test(string name);
     case (name)
-      "commit_write_pending", "bank_read_meet": return 1;
+      "commit_write_pending", "bank_read_meet", "orbit_close_markers", "first_marker_lead": return 1;
       default: return 0;
     endcase
   endfunction
@@ -177,6 +319,8 @@
     case (name)
       "commit_write_pending": test_commit_write_pending();
       "bank_read_meet": test_bank_read_meet();
+      "orbit_close_markers": test_orbit_close_markers();
+      "first_marker_lead": test_first_marker_lead();
       default: ;
     endcase
   endtask
