@@ -308,9 +308,117 @@
     finish_test(40);
   endtask
 
+  // A bridge write to BANK_CRC, with debug disable (+meet=disable) or a core
+  // reset (+meet=reset) rising from one TCK period before its Update-DR
+  // edge to 17.5 ns after it, in steps of 2.5 ns, so that it meets the
+  // request on its way into the core or the answer on its way back. TCK
+  // stops after the Update-DR edge until the outcome is polled. In four
+  // more disable rounds the access waits behind a host write whose AW is
+  // held back, and the disable comes 20 to 23 core cycles after the
+  // controller enters Update-DR. A disabled access ends DISABLED with
+  // nothing performed or with its own outcome. An access cut by the reset
+  // ends FAILED or with its own outcome, and is never performed after it.
+  // After half of the resets the next write is raised at once, while the
+  // core side may still wait for the TCK domain.
+  task automatic test_jtag_wait_meet();
+    string meet = "disable";
+    bit [31:0] data;
+    bit [1:0] resp;
+    bit [DBG_STATUS_W-1:0] status;
+    int own = 0;
+    int refused = 0;
+    bit host_done;
+    watchdog_cycles = 1000000;
+    void'($value$plusargs("meet=%s", meet));
+    reset_dut();
+    wait_sweep();
+    jtag_after_reset();
+    for (int round = 0; round < ((meet == "disable") ? 20 : 16); round++) begin
+      bit [31:0] value = {16'hE700, 16'(round)};
+      bit [31:0] old_value = model.bank_crc;
+      bit held = (round >= 16);
+      int delay = round % 16;
+      host_done = 1;
+      if (held) begin
+        host_done = 0;
+        host_aw_hold = 1;
+        fork
+          begin
+            axil_write(shadow_word($urandom_range(NUM_ROWS - 1), 6), $urandom, resp, 4'hF, 0, 0);
+            host_done = 1;
+          end
+        join_none
+        wait_host_w_taken();
+      end
+      fork
+        jtag_issue(1, reg_address("BANK_CRC"), value);
+        begin
+          // the Update-DR edge comes one TCK period after the controller enters Update-DR
+          while (debugger.state != TAP_UPDATE_DR) #0.5;
+          if (held) repeat (20 + delay) @(posedge clk);
+          else repeat (delay) #2.5;
+          if (meet == "disable") begin
+            dbg_disable <= 1;
+          end else begin
+            accept_per_mille = 0;
+            rst_n <= 0;
+            repeat (2) @(posedge clk);
+            rst_n <= 1;
+            reset_release = cycle + 1;
+          end
+        end
+      join
+      repeat (30) @(posedge clk);
+      host_aw_hold = 0;
+      while (!host_done) @(posedge clk);
+
+      if (meet == "disable") begin
+        jtag_wait(reg_address("BANK_CRC"), status, data);
+        if (status == DBG_ST_DONE) begin
+          own++;
+          void'(model.host_write(cycle, reg_address("BANK_CRC"), value, 4'hF));
+        end else if (status == DBG_ST_DISABLED) begin
+          refused++;
+        end else begin
+          fail($sformatf("round %0d: write met by debug disable ended %0d", round, status));
+        end
+        read_reg("BANK_CRC", data);
+        dbg_disable <= 0;
+        repeat (8) @(posedge clk);
+      end else begin
+        wait_sweep();
+        if (round % 2 == 0) begin
+          jtag_wait(reg_address("BANK_CRC"), status, data);
+          if (status == DBG_ST_DONE) own++;
+          else if (status == DBG_ST_FAILED) refused++;
+          else fail($sformatf("round %0d: write met by a core reset ended %0d", round, status));
+        end else begin
+          value = ~value;
+          jtag_write(reg_address("BANK_CRC"), value, status, 0);
+          if (status == DBG_ST_DONE)
+            void'(model.host_write(cycle, reg_address("BANK_CRC"), value, 4'hF));
+          else if (status != DBG_ST_FAILED)
+            fail($sformatf("round %0d: write raised after a core reset ended %0d", round, status));
+        end
+        read_reg("BANK_CRC", data);
+      end
+      jtag_read_reg("BANK_CRC", data);
+      if (meet != "disable" && round % 2 == 0)
+        expect_value("BANK_CRC after the reset", data, 0);
+      else if (meet == "disable" && data != old_value && data != value)
+        fail($sformatf("BANK_CRC 0x%08h, expected 0x%08h or 0x%08h", data, old_value, value));
+    end
+    $display("accesses met by %s: %0d own outcomes, %0d refused", meet, own, refused);
+    read_registers();
+    $display("cycles simulated %0d", cycle);
+    dbg_finish(0);
+  endtask
+
   function automatic bit hole_test(string name);
     case (name)
-      "commit_write_pending", "bank_read_meet", "orbit_close_markers", "first_marker_lead": return 1;
+      "commit_write_pending", "bank_read_meet", "orbit_close_markers", "first_marker_lead",
+          "jtag_wait_meet":
+      return 1;
       default: return 0;
     endcase
   endfunction
@@ -321,6 +429,7 @@
       "bank_read_meet": test_bank_read_meet();
       "orbit_close_markers": test_orbit_close_markers();
       "first_marker_lead": test_first_marker_lead();
+      "jtag_wait_meet": test_jtag_wait_meet();
       default: ;
     endcase
   endtask
