@@ -471,6 +471,15 @@ with the reference model bit for bit, and every host or bridge read with the
 model, and checks a minimum count of frames at its end. The rows name only
 what a test adds to that.
 
+A COMMIT is refused WRITE_PENDING while a banked table write is in the
+queue or not yet taken by its unit, and the cycle of that take is not seen
+at the pins. The bench therefore watches the bus ports of amu_cal, amu_pus
+and amu_eg (``dv/checkers/amu_table_mon.sv``) and tells the model of every
+write a unit takes, from the cycle after the take. The same monitor counts
+the reads that wait at a unit while the rows read the same ring word, within
+one row, for top/bank_read_meet. It is not bound to the netlist, where the
+model does not predict WRITE_PENDING.
+
 Data path and acceptance
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -582,6 +591,14 @@ Commits and banks
      - both
      -
      - BANK_CRC and COMMIT written in the cycle of the old bank's last CRC word.
+   * - commit_write_pending
+     - both
+     -
+     - COMMIT while a shadow table write waits behind a read of the active view held by the rows, refused WRITE_PENDING, then a commit after a barrier read.
+   * - bank_read_meet
+     - both
+     -
+     - Reads of the calibration and jet calibration words while the rows read that ring word, active view and just after a switch.
 
 Links and orbit
 ^^^^^^^^^^^^^^^
@@ -670,6 +687,30 @@ Links and orbit
      - both
      -
      - A marker in the tag cycle of an armed commit's event, rows 4 onwards cut.
+   * - orbit_close_markers_gap1
+     - both
+     -
+     - Two markers that move the phase one cycle apart, the first at tag + 5, its cut standing.
+   * - orbit_close_markers_gap2
+     - both
+     -
+     - The same two cycles apart.
+   * - orbit_close_markers_gap3
+     - both
+     -
+     - The same three cycles apart.
+   * - first_marker_lead
+     - both
+     - Both builds: start-of-frame words before the first marker after the sweep are not seen
+     - WINDOW 12, links leading by 14 and 16 alone in the slot of the first marker after the sweep.
+   * - first_marker_lead_in_phase
+     - both
+     - Both builds: start-of-frame words before a restart marker in phase are not seen
+     - The same links back with a restart marker on the slot boundary after a resync.
+   * - first_marker_lead_moving
+     - both
+     -
+     - The same with a restart marker that moves the phase, the links locking in the slot after it.
 
 Resets
 ^^^^^^
@@ -714,6 +755,10 @@ Resets
      - both
      -
      - A short core reset seen late by TCK, and a second write raised meanwhile.
+   * - jtag_wait_meet_reset
+     - both
+     -
+     - Core reset from one TCK period before a bridge write's Update-DR to 17.5 ns after, TCK stopped.
    * - spy_reset
      - both
      -
@@ -766,6 +811,10 @@ JTAG, spies and cross-triggers
      - both
      -
      - Debug disable before an access and rising during one, ending DISABLED.
+   * - jtag_wait_meet_disable
+     - both
+     -
+     - Debug disable from one TCK period before a bridge write's Update-DR to 17.5 ns after, and behind a held host write.
    * - spy_link_error
      - both
      -
@@ -946,7 +995,7 @@ and ``make test-random`` runs every random-start line.
      - 6 (12 runs)
      - sum_overflow, sum_banks_gap14
    * - top
-     - 78 (156 runs)
+     - 88 (176 runs)
      - smoke, reset_noclk, jtag_tck_reset, spy_reset
 
 Every reset pin (``rst_ni``, ``jtag_trst_ni`` and the reset of each unit
@@ -1311,8 +1360,9 @@ their frames carry no jets, clusters or sums.
 
 Some points are narrower than their names suggest.
 
-* WRITE_PENDING is reached only in the configuration bench, because the
-  reference model of the top-level bench does not predict that refusal.
+* WRITE_PENDING is reached in the configuration bench and in
+  top/commit_write_pending, which is not in ``dv/coverage/runs``, so only the
+  configuration bench counts it.
 * ``cg_xtrig_route`` is sampled only by top/xtrig_lanes, and
   ``cg_xtrig_port`` only by the cross-trigger tests, where the bench checks
   each target. A route used in another test is not counted.

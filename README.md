@@ -254,18 +254,33 @@ doc/microarchitecture.rst ("Layout runs").
   window can give two seeds, and the specification says so.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
-- The reference model has no WRITE_PENDING refusal, so that outcome is
-  predicted and covered only in the configuration-unit bench. The
-  precedence of BUSY over WRITE_PENDING is covered only by the formal proof,
-  because the two conditions cannot hold together from the host port. The
-  cycle in which the refusal counters move is consistent with the tests but
-  not checked to the cycle.
-- Two markers that move the phase fewer than four cycles apart are not
-  exercised. The link unit keeps an earlier cut by the rule that a frame cut
-  while an earlier event's cut tail is running holds no event. That rule
-  follows from the slot timing but is not asserted. The first marker after
-  the sweep or after a resync, under a WINDOW below 16 with links leading by
-  more than WINDOW + 1, is not exercised either.
+- The reference model predicts WRITE_PENDING from the cycle after a unit
+  takes each banked table write, which the top-level bench reads at the
+  bus ports of amu_cal, amu_pus and amu_eg, so the netlist run does not
+  predict it. top/commit_write_pending reaches it with a shadow write held
+  in the queue behind a read of the active view that waits for an event's
+  rows. The outcome is counted as a cover point only in the
+  configuration-unit bench, because that test is not in the coverage list.
+  The precedence of BUSY over WRITE_PENDING is covered only by the formal
+  proof, because the two conditions cannot hold together from the host
+  port. The cycle in which the refusal counters move is consistent with the
+  tests but not checked to the cycle.
+- The link unit keeps an earlier cut by the rule that a frame cut while an
+  earlier event's cut tail is running holds no event. That rule follows from
+  the slot timing but is not asserted. Two markers one, two and three cycles
+  apart are exercised (top/orbit_close_markers_gap1 to gap3) and pass.
+- top/first_marker_lead and top/first_marker_lead_in_phase (expected to
+  fail, both builds): under WINDOW 12, a start-of-frame word that arrives
+  before the first marker after the sweep, or before a restart marker after
+  a resync that does not move the phase, is not seen in the slot that
+  begins at the marker. The links lock one slot later than the model
+  predicts, so the first event is predicted instead of taking their vote,
+  and they are unmasked one event late. The specification exempts the first
+  marker after the sweep from the rules of a marker that moves the phase,
+  and the window of a slot may begin in the previous slot except after a
+  marker that moves the phase, so the model sees these words. A restart
+  marker that moves the phase (top/first_marker_lead_moving) agrees with
+  the model.
 - From a random start, a reset synchronizer output drawn at its asserted
   value gives the simulator no edge, so the flops behind it take their reset
   value only at the first clock edge. The random-start lines therefore check
@@ -303,4 +318,15 @@ doc/microarchitecture.rst ("Layout runs").
   that meet debug disable or a core reset while waiting on the other
   domain, a few arms of the link unit's marker handling (a window that opens
   late in the slot of a marker, a tail row meeting a second cut), default
-  arms and a few single branches. None is excluded.
+  arms and a few single branches. None is excluded. The bank re-read cannot
+  be reached from the ports: a shadow write is accepted only while no
+  commit checks or is armed and no event in flight names the shadow bank,
+  a commit is refused while the write waits for its unit, and a check takes
+  CFG_CHECK_CYCLES, so no event can start reading the written bank before
+  the write has completed. top/bank_read_meet covers what can meet, host
+  reads of the active view that wait in amu_cal and amu_pus while the rows
+  read the same ring word. Shadow-view reads just after a switch met no
+  pipeline read of the old bank in either unit in our runs. The bridge
+  requests are driven by top/jtag_wait_meet_disable and
+  top/jtag_wait_meet_reset. These new tests are not in the coverage list,
+  so the coverage figures above do not count them.
