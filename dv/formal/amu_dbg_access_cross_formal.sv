@@ -10,7 +10,8 @@ module amu_dbg_access_cross_formal #(
     parameter integer ANSWER_EDGES = 8,  // TCK edges an access may stay busy
     parameter integer SETTLE_EDGES = 10,  // TCK edges after a take or a reset until both agree
     parameter integer AGREE_EDGES = 7,  // TCK edges after a reset, no take since, until both agree
-    parameter integer DATA_FREE = 2  // low address and data bits left free, the others zero
+    parameter integer DATA_FREE = 2,  // low address and data bits left free, the others zero
+    parameter integer TWIN = 0  // a second core side, amu_dbg_bridge_core_twin, in lockstep
 ) (
     input wire        clk_i,
     input wire        tck_i,
@@ -233,6 +234,75 @@ module amu_dbg_access_cross_formal #(
   wire [1:0] core_state = u_bridge_core.state_q;
   wire       core_write = u_bridge_core.write_q;
 
+  // SECOND CORE SIDE
+  // A changed copy of the core side runs on the same inputs as the design's
+  // own, and its outputs must never differ, so the change cannot be seen
+  // anywhere in the crossing. Registers without a reset start equal.
+  generate
+    if (TWIN != 0) begin : g_twin
+      wire                    copy_ack;
+      wire                    copy_up;
+      wire [DBG_STATUS_W-1:0] copy_resp_code;
+      wire [  DBG_DATA_W-1:0] copy_resp_data;
+      wire                    copy_awvalid;
+      wire [  DBG_ADDR_W-1:0] copy_awaddr;
+      wire                    copy_wvalid;
+      wire [  DBG_DATA_W-1:0] copy_wdata;
+      wire [      STRB_W-1:0] copy_wstrb;
+      wire                    copy_bready;
+      wire                    copy_arvalid;
+      wire [  DBG_ADDR_W-1:0] copy_araddr;
+      wire                    copy_rready;
+
+      amu_dbg_bridge_core_twin u_core (
+          .clk_i           (clk_i),
+          .rst_ni          (rst_ni),
+          .req_i           (core_req),
+          .tck_up_i        (core_tck_up),
+          .up_seen_i       (core_up_seen),
+          .disable_i       (core_disable),
+          .req_write_i     (req_write),
+          .req_addr_i      (req_addr),
+          .req_wdata_i     (req_wdata),
+          .ack_o           (copy_ack),
+          .up_o            (copy_up),
+          .resp_code_o     (copy_resp_code),
+          .resp_data_o     (copy_resp_data),
+          .m_axil_awvalid_o(copy_awvalid),
+          .m_axil_awready_i(awready),
+          .m_axil_awaddr_o (copy_awaddr),
+          .m_axil_wvalid_o (copy_wvalid),
+          .m_axil_wready_i (wready),
+          .m_axil_wdata_o  (copy_wdata),
+          .m_axil_wstrb_o  (copy_wstrb),
+          .m_axil_bvalid_i (bvalid),
+          .m_axil_bready_o (copy_bready),
+          .m_axil_bresp_i  (bresp_q),
+          .m_axil_arvalid_o(copy_arvalid),
+          .m_axil_arready_i(arready),
+          .m_axil_araddr_o (copy_araddr),
+          .m_axil_rvalid_i (rvalid),
+          .m_axil_rready_o (copy_rready),
+          .m_axil_rdata_i  (rdata_q),
+          .m_axil_rresp_i  (rresp_q)
+      );
+
+      always @* begin
+        if (!started_q) begin
+          assume (u_core.write_q == u_bridge_core.write_q && u_core.addr_q == u_bridge_core.addr_q);
+          assume (u_core.wdata_q == u_bridge_core.wdata_q);
+          assume (u_core.resp_code_q == u_bridge_core.resp_code_q);
+          assume (u_core.resp_data_q == u_bridge_core.resp_data_q);
+        end else begin
+          p_twin_same : assert ({copy_ack, copy_up, copy_resp_code, copy_resp_data, copy_awvalid,
+              copy_awaddr, copy_wvalid, copy_wdata, copy_wstrb, copy_bready, copy_arvalid,
+              copy_araddr, copy_rready} == {core_ack, core_up, resp_code, resp_data, awvalid,
+              awaddr, wvalid, wdata, wstrb, bready, arvalid, araddr, rready});
+        end
+      end
+    end
+  endgenerate
+
   // SLAVE
   // One access per channel at a time, response after the address (and data)
   // handshakes, valid and response held until taken. The slave is reset
@@ -389,6 +459,80 @@ module amu_dbg_access_cross_formal #(
   wire fail_end = tck_rise & tck_rst_n & tck_state_prev == TCK_REQUEST & ~ack_prev
       & tck_state == TCK_IDLE;
 
+  // TCK SYNCHRONIZER INPUTS
+  // A change with two core rising edges between it and a TCK edge is at
+  // least one core period old at that edge, far outside a flop's sampling
+  // window, so the first stage of a TCK synchronizer takes it as it is. The
+  // synchronizer model alone would let a level that fell just after one TCK
+  // edge be sampled high at the next.
+  localparam integer AGE_N = 4;  // TCK reset, answer, core up, disable
+  localparam integer AGE_W = 2;
+
+  wire [      AGE_N-1:0] age_input = {
+    trst_ni, u_cdc.u_tck_ack_sync.d_i, u_cdc.u_tck_core_up_sync.d_i, u_cdc.u_tck_disable_sync.d_i
+  };
+  wire [      AGE_N-1:0] age_resolved = {
+    u_tck_reset.resolved,
+    u_cdc.u_tck_ack_sync.resolved,
+    u_cdc.u_tck_core_up_sync.resolved,
+    u_cdc.u_tck_disable_sync.resolved
+  };
+  wire [      AGE_N-1:0] age_input_last;
+  wire [AGE_N*AGE_W-1:0] age_q;
+  reg  [AGE_N*AGE_W-1:0] age_d;
+
+  amu_dbg_access_step u_age_input[AGE_N-1:0] (
+      .d_i(age_input),
+      .q_o(age_input_last)
+  );
+
+  amu_dbg_access_step u_age[AGE_N*AGE_W-1:0] (
+      .d_i(age_d),
+      .q_o(age_q)
+  );
+
+  integer age_index;
+
+  always @* begin
+    for (age_index = 0; age_index < AGE_N; age_index = age_index + 1) begin
+      if (!started_q || age_input[age_index] != age_input_last[age_index]) begin
+        age_d[age_index*AGE_W+:AGE_W] = {AGE_W{1'b0}};
+      end else if (clk_rise && age_q[age_index*AGE_W+:AGE_W] < 2) begin
+        age_d[age_index*AGE_W+:AGE_W] = age_q[age_index*AGE_W+:AGE_W] + 1'b1;
+      end else begin
+        age_d[age_index*AGE_W+:AGE_W] = age_q[age_index*AGE_W+:AGE_W];
+      end
+    end
+  end
+
+  always @* begin
+    for (age_index = 0; age_index < AGE_N; age_index = age_index + 1) begin
+      if (age_d[age_index*AGE_W+:AGE_W] >= 2) begin
+        assume (age_resolved[age_index] == age_input[age_index]);
+      end
+    end
+  end
+
+  // RECENT DISABLE
+  // The core side's view of the disable pin may show a level from the step
+  // before the last core edge ahead of a raise, because its synchronizer
+  // can take three edges. A raise therefore counts the pin, or a core reset,
+  // as met from that step on.
+  wire disable_level = dbg_disable_i | ~rst_ni;
+  wire disable_level_last;
+  wire disable_recent_q;
+  wire disable_recent_d = (clk_rise ? disable_level_last : disable_recent_q) | disable_level;
+
+  amu_dbg_access_step u_disable_level (
+      .d_i(disable_level),
+      .q_o(disable_level_last)
+  );
+
+  amu_dbg_access_step u_disable_recent (
+      .d_i(disable_recent_d),
+      .q_o(disable_recent_q)
+  );
+
   // MODEL
   // The epoch of a request runs from its raise to the next raise. Its
   // access is the one the core issues after the raise, and its answer
@@ -487,7 +631,7 @@ module amu_dbg_access_cross_formal #(
       ep_issued_d  = 1'b0;
       ep_done_d    = 1'b0;
       ep_reset_d   = ~rst_ni;
-      ep_disable_d = dbg_disable_i | ~rst_ni;
+      ep_disable_d = disable_recent_d;
       ep_failed_d  = 1'b0;
       ep_live_d    = 1'b0;
       acc_mine_d   = 1'b0;
@@ -559,6 +703,17 @@ module amu_dbg_access_cross_formal #(
   end
 
   // ENVIRONMENT
+  // The core reset comes from a two-stage reset synchronizer on clk_i, so it
+  // stays low over at least one core rising edge before the edge that
+  // releases it.
+  wire reset_edge_q;
+  wire reset_edge_d = !rst_ni && (reset_edge_q || (clk_rise && !rst_prev));
+
+  amu_dbg_access_step u_reset_edge (
+      .d_i(reset_edge_d),
+      .q_o(reset_edge_q)
+  );
+
   always @* begin
     if (!started_q) begin
       assume (!clk_i && !tck_i && !rst_ni && !trst_ni);
@@ -566,8 +721,7 @@ module amu_dbg_access_cross_formal #(
     // Coincident edges are covered by the two orders of distinct steps.
     assume (!(clk_rise && tck_rise));
     if (tck_rise) assume (core_since_q >= RATIO);
-    // The core reset comes from a reset synchronizer on clk_i.
-    if (started_q && rst_ni && !rst_prev) assume (clk_rise);
+    if (started_q && rst_ni && !rst_prev) assume (clk_rise && reset_edge_q);
   end
 
   // PROPERTIES
