@@ -867,6 +867,12 @@ the core side can take it. The TCK side's view of ``up`` is the synchronizer
 output ANDed with one more TCK flop, because a reset that meets the rising
 level on its way can leave one TCK period of a stale high.
 
+Every synchronizer of amu_dbg_cdc, and the TCK reset synchronizer, can take
+two or three edges of its own clock to pass a change, because its first
+flop may settle either way. The handshake does not rely on two of them
+passing changes in the same cycle. The crossing proof lets each one choose
+per change (``dv/formal/README.rst``).
+
 amu_dbg_tap (TCK domain, ``tck_i``, ``trst_ni``):
 
 .. list-table::

@@ -1125,7 +1125,10 @@ Planted faults
 Thirty one-line faults were drawn across the units by
 ``dv/mutants/draw.sh``. Each is run against its unit's bench (the top bench
 for units without one), and a survivor needs a new test or a proof of
-equivalence (``dv/mutants/prove.sh``).
+equivalence (``dv/mutants/prove.sh``). A fault of the bridge's core side
+can also be proved equivalent inside the crossing proof, where the copy
+runs in lockstep with the design and every synchronizer may take two or
+three edges per change (method ``crossing``).
 
 Debug plane
 -----------

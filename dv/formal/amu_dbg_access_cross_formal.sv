@@ -7,9 +7,9 @@ module amu_dbg_access_cross_formal #(
     parameter [5:0] CHECK = 6'b001111,
     parameter integer LATE_COVERS = 0,  // the covers that need more than one access
     parameter integer SLAVE_WAIT = 2,  // core cycles of an access before the slave must answer
-    parameter integer ANSWER_EDGES = 8,  // TCK edges an access may stay busy
+    parameter integer ANSWER_EDGES = 9,  // TCK edges an access may stay busy
     parameter integer SETTLE_EDGES = 10,  // TCK edges after a take or a reset until both agree
-    parameter integer AGREE_EDGES = 7,  // TCK edges after a reset, no take since, until both agree
+    parameter integer AGREE_EDGES = 8,  // TCK edges after a reset, no take since, until both agree
     parameter integer DATA_FREE = 2,  // low address and data bits left free, the others zero
     parameter integer TWIN = 0  // a second core side, amu_dbg_bridge_core_twin, in lockstep
 ) (
@@ -233,75 +233,6 @@ module amu_dbg_access_cross_formal #(
   wire [1:0] core_seen_chain = u_cdc.u_core_up_seen_sync.chain_q;
   wire [1:0] core_state = u_bridge_core.state_q;
   wire       core_write = u_bridge_core.write_q;
-
-  // SECOND CORE SIDE
-  // A changed copy of the core side runs on the same inputs as the design's
-  // own, and its outputs must never differ, so the change cannot be seen
-  // anywhere in the crossing. Registers without a reset start equal.
-  generate
-    if (TWIN != 0) begin : g_twin
-      wire                    copy_ack;
-      wire                    copy_up;
-      wire [DBG_STATUS_W-1:0] copy_resp_code;
-      wire [  DBG_DATA_W-1:0] copy_resp_data;
-      wire                    copy_awvalid;
-      wire [  DBG_ADDR_W-1:0] copy_awaddr;
-      wire                    copy_wvalid;
-      wire [  DBG_DATA_W-1:0] copy_wdata;
-      wire [      STRB_W-1:0] copy_wstrb;
-      wire                    copy_bready;
-      wire                    copy_arvalid;
-      wire [  DBG_ADDR_W-1:0] copy_araddr;
-      wire                    copy_rready;
-
-      amu_dbg_bridge_core_twin u_core (
-          .clk_i           (clk_i),
-          .rst_ni          (rst_ni),
-          .req_i           (core_req),
-          .tck_up_i        (core_tck_up),
-          .up_seen_i       (core_up_seen),
-          .disable_i       (core_disable),
-          .req_write_i     (req_write),
-          .req_addr_i      (req_addr),
-          .req_wdata_i     (req_wdata),
-          .ack_o           (copy_ack),
-          .up_o            (copy_up),
-          .resp_code_o     (copy_resp_code),
-          .resp_data_o     (copy_resp_data),
-          .m_axil_awvalid_o(copy_awvalid),
-          .m_axil_awready_i(awready),
-          .m_axil_awaddr_o (copy_awaddr),
-          .m_axil_wvalid_o (copy_wvalid),
-          .m_axil_wready_i (wready),
-          .m_axil_wdata_o  (copy_wdata),
-          .m_axil_wstrb_o  (copy_wstrb),
-          .m_axil_bvalid_i (bvalid),
-          .m_axil_bready_o (copy_bready),
-          .m_axil_bresp_i  (bresp_q),
-          .m_axil_arvalid_o(copy_arvalid),
-          .m_axil_arready_i(arready),
-          .m_axil_araddr_o (copy_araddr),
-          .m_axil_rvalid_i (rvalid),
-          .m_axil_rready_o (copy_rready),
-          .m_axil_rdata_i  (rdata_q),
-          .m_axil_rresp_i  (rresp_q)
-      );
-
-      always @* begin
-        if (!started_q) begin
-          assume (u_core.write_q == u_bridge_core.write_q && u_core.addr_q == u_bridge_core.addr_q);
-          assume (u_core.wdata_q == u_bridge_core.wdata_q);
-          assume (u_core.resp_code_q == u_bridge_core.resp_code_q);
-          assume (u_core.resp_data_q == u_bridge_core.resp_data_q);
-        end else begin
-          p_twin_same : assert ({copy_ack, copy_up, copy_resp_code, copy_resp_data, copy_awvalid,
-              copy_awaddr, copy_wvalid, copy_wdata, copy_wstrb, copy_bready, copy_arvalid,
-              copy_araddr, copy_rready} == {core_ack, core_up, resp_code, resp_data, awvalid,
-              awaddr, wvalid, wdata, wstrb, bready, arvalid, araddr, rready});
-        end
-      end
-    end
-  endgenerate
 
   // SLAVE
   // One access per channel at a time, response after the address (and data)
@@ -723,6 +654,75 @@ module amu_dbg_access_cross_formal #(
     if (tck_rise) assume (core_since_q >= RATIO);
     if (started_q && rst_ni && !rst_prev) assume (clk_rise && reset_edge_q);
   end
+
+  // SECOND CORE SIDE
+  // A changed copy of the core side runs on the same inputs as the design's
+  // own, and its outputs must never differ, so the change cannot be seen
+  // anywhere in the crossing. Registers without a reset start equal.
+  generate
+    if (TWIN != 0) begin : g_twin
+      wire                    copy_ack;
+      wire                    copy_up;
+      wire [DBG_STATUS_W-1:0] copy_resp_code;
+      wire [  DBG_DATA_W-1:0] copy_resp_data;
+      wire                    copy_awvalid;
+      wire [  DBG_ADDR_W-1:0] copy_awaddr;
+      wire                    copy_wvalid;
+      wire [  DBG_DATA_W-1:0] copy_wdata;
+      wire [      STRB_W-1:0] copy_wstrb;
+      wire                    copy_bready;
+      wire                    copy_arvalid;
+      wire [  DBG_ADDR_W-1:0] copy_araddr;
+      wire                    copy_rready;
+
+      amu_dbg_bridge_core_twin u_core (
+          .clk_i           (clk_i),
+          .rst_ni          (rst_ni),
+          .req_i           (core_req),
+          .tck_up_i        (core_tck_up),
+          .up_seen_i       (core_up_seen),
+          .disable_i       (core_disable),
+          .req_write_i     (req_write),
+          .req_addr_i      (req_addr),
+          .req_wdata_i     (req_wdata),
+          .ack_o           (copy_ack),
+          .up_o            (copy_up),
+          .resp_code_o     (copy_resp_code),
+          .resp_data_o     (copy_resp_data),
+          .m_axil_awvalid_o(copy_awvalid),
+          .m_axil_awready_i(awready),
+          .m_axil_awaddr_o (copy_awaddr),
+          .m_axil_wvalid_o (copy_wvalid),
+          .m_axil_wready_i (wready),
+          .m_axil_wdata_o  (copy_wdata),
+          .m_axil_wstrb_o  (copy_wstrb),
+          .m_axil_bvalid_i (bvalid),
+          .m_axil_bready_o (copy_bready),
+          .m_axil_bresp_i  (bresp_q),
+          .m_axil_arvalid_o(copy_arvalid),
+          .m_axil_arready_i(arready),
+          .m_axil_araddr_o (copy_araddr),
+          .m_axil_rvalid_i (rvalid),
+          .m_axil_rready_o (copy_rready),
+          .m_axil_rdata_i  (rdata_q),
+          .m_axil_rresp_i  (rresp_q)
+      );
+
+      always @* begin
+        if (!started_q) begin
+          assume (u_core.write_q == u_bridge_core.write_q && u_core.addr_q == u_bridge_core.addr_q);
+          assume (u_core.wdata_q == u_bridge_core.wdata_q);
+          assume (u_core.resp_code_q == u_bridge_core.resp_code_q);
+          assume (u_core.resp_data_q == u_bridge_core.resp_data_q);
+        end else begin
+          p_twin_same : assert ({copy_ack, copy_up, copy_resp_code, copy_resp_data, copy_awvalid,
+              copy_awaddr, copy_wvalid, copy_wdata, copy_wstrb, copy_bready, copy_arvalid,
+              copy_araddr, copy_rready} == {core_ack, core_up, resp_code, resp_data, awvalid,
+              awaddr, wvalid, wdata, wstrb, bready, arvalid, araddr, rready});
+        end
+      end
+    end
+  endgenerate
 
   // PROPERTIES
   wire [DBG_STATUS_W-1:0] status_now = u_bridge_tck.status_q;

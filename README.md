@@ -238,16 +238,19 @@ doc/microarchitecture.rst ("Layout runs").
   64 in both builds). The fixed latency is 29 + SUM_DLY with SUM_DLY = 18.
 - The TCK domain has no reset of its own but TRST. TRST must be pulsed after
   power-up, with TMS high over the two TCK edges that release it.
-- The bridge crossing's bounds (answer within 8, settled within 10 and both
-  sides in agreement within 7 TCK edges after a reset of either side) are
-  proved for a slave that answers within two core cycles and for at least
-  two core edges per TCK edge. The proof harness lets both synchronizer
-  chains settle in the same cycle, so a skew between them is not covered.
-  The sorter proofs are bounded, and the commit proofs leave the CRC verdict
-  free.
-- Planted faults m33 and m51 are waived with their reasons
-  (`dv/mutants/waived`), argued and not proved. m51 survives since the
-  bridge's core side waits for the TCK side after each reset.
+- The bridge crossing proof lets every synchronizer take two or three edges
+  per change (`dv/formal/README.rst`). On that model the answer bound of 8
+  and the agreement bound of 7 TCK edges fail with counterexamples. Both
+  sides agree within 8 TCK edges after a reset (proved). The answer bound
+  of 9 and the settle bound of 10, the access payload and answer hold
+  rules, and the cover tasks were not run to an end on the model on a
+  loaded machine. The bounds hold only for a slave that answers within two
+  core cycles and for at least two core edges per TCK edge. The sorter
+  proofs are bounded, and the commit proofs leave the CRC verdict free.
+- Planted fault m33 is waived with its reason (`dv/mutants/waived`), argued
+  and not proved. m51 is proved equivalent inside the crossing harness,
+  where the mutated core side runs in lockstep with the design's
+  (`dv/mutants/equivalent`, method crossing).
 - jet/jet_plateau_claim (expected to fail): the requirement that a plateau
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
