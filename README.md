@@ -241,10 +241,10 @@ doc/microarchitecture.rst ("Layout runs").
 - The bridge crossing proof lets every synchronizer take two or three edges
   per change (`dv/formal/README.rst`). On that model the answer bound of 8
   and the agreement bound of 7 TCK edges fail with counterexamples. Both
-  sides agree within 8 TCK edges after a reset (proved). The answer bound
-  of 9 and the settle bound of 10, the access payload and answer hold
-  rules, and the late cover task were not run to an end on the model on a
-  loaded machine. The bounds hold only for a slave that answers within two
+  sides agree within 8 TCK edges after a reset (proved), and the access,
+  payload, outcome and answer hold rules are proved. The answer bound of 9
+  and the settle bound of 10 and the late cover task were not run to an
+  end on the model on a loaded machine. The bounds hold only for a slave that answers within two
   core cycles and for at least two core edges per TCK edge. The sorter
   proofs are bounded, and the commit proofs leave the CRC verdict free.
 - Planted fault m33 is waived with its reason (`dv/mutants/waived`), argued
