@@ -42,3 +42,8 @@ export SKIP_INCREMENTAL_REPAIR ?= 0
 # Hold is repaired to 20 ps above zero before routing, because the routed
 # wires shift early paths at the fast corner by a few ps.
 export HOLD_SLACK_MARGIN ?= 20
+
+# RUN SETTINGS
+# A run with more to set than its line of syn/pnr/runs can carry has a file
+# of its own, syn/pnr/<run>.mk, read last.
+-include $(PNR_DIR)/$(DESIGN_NICKNAME).mk
