@@ -51,6 +51,7 @@ rtl/units/amu_srt_row.v
 rtl/units/amu_sum.v
 rtl/units/amu_sum_cordic.v
 rtl/units/amu_sum_jets.v
+rtl/units/amu_sum_split.v
 rtl/units/amu_sum_towers.v
 rtl/units/amu_sum_trig.v
 rtl/amu_top.v

@@ -41,8 +41,6 @@ module amu_sum_jets (
   localparam [TOTAL_HIGH_W-1:0] ONE_HIGH = 1;
   localparam [TOTAL_HIGH_W-1:0] TWO_HIGH = 2;
   localparam integer SPLIT = 26;  // low and high sums of the event
-  localparam integer LOW_SUM_W = SPLIT + 2;  // with the carries of four terms
-  localparam integer HIGH_SUM_W = SUM_MHT_ACC_W - SPLIT;
   localparam integer ROW_HT_W = CAND_ET_W + SLOT_W;
   localparam integer MHT_SHIFT = TRIG_FRAC - VEC_FRAC;
   localparam integer MHT_VEC_W = SUM_MHT_ACC_W - MHT_SHIFT;
@@ -275,49 +273,50 @@ module amu_sum_jets (
   end
 
   // STAGE 5: LOW AND HIGH SUMS
-  // Each kind is weighed by its place, and the sums below and above bit
-  // SPLIT are formed apart, so that no carry chain runs the full width. The
-  // low sum keeps its carries for the next stage.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [LOW_SUM_W-1:0] low_x_q;  // bits below MHT_SHIFT dropped
-  reg [LOW_SUM_W-1:0] low_y_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [HIGH_SUM_W-1:0] high_x_q;
-  reg [HIGH_SUM_W-1:0] high_y_q;
-  reg [LOW_SUM_W-1:0] low_x;
-  reg [LOW_SUM_W-1:0] low_y;
-  reg [HIGH_SUM_W-1:0] high_x;
-  reg [HIGH_SUM_W-1:0] high_y;
-  reg [SUM_MHT_ACC_W-1:0] term_x;
-  reg [SUM_MHT_ACC_W-1:0] term_y;
+  // Kind k weighs (k % HALVES) * HALF_W + (k / HALVES) * COEF_LOW_W bits. The
+  // split sums are registered here and joined by their carries in stage 6.
+  wire [KINDS*KIND_ACC_W-1:0] kinds_x;
+  wire [KINDS*KIND_ACC_W-1:0] kinds_y;
+  wire [MHT_VEC_W-1:0] event_x;
+  wire [MHT_VEC_W-1:0] event_y;
 
-  function automatic [SUM_MHT_ACC_W-1:0] weighed(input [KIND_ACC_W-1:0] value,
-                                                 input integer kind_index);
-    weighed = {{(SUM_MHT_ACC_W - KIND_ACC_W) {value[KIND_ACC_W-1]}}, value}
-        << (kind_index % HALVES * HALF_W + kind_index / HALVES * COEF_LOW_W);
-  endfunction
-
-  always @(*) begin
-    low_x  = {LOW_SUM_W{1'b0}};
-    low_y  = {LOW_SUM_W{1'b0}};
-    high_x = {HIGH_SUM_W{1'b0}};
-    high_y = {HIGH_SUM_W{1'b0}};
-    for (kind = 0; kind < KINDS; kind = kind + 1) begin
-      term_x = weighed(total_cos_q[kind], kind);
-      term_y = weighed(total_sin_q[kind], kind);
-      low_x  = low_x + {{(LOW_SUM_W - SPLIT) {1'b0}}, term_x[SPLIT-1:0]};
-      low_y  = low_y + {{(LOW_SUM_W - SPLIT) {1'b0}}, term_y[SPLIT-1:0]};
-      high_x = high_x + term_x[SUM_MHT_ACC_W-1:SPLIT];
-      high_y = high_y + term_y[SUM_MHT_ACC_W-1:SPLIT];
+  genvar kind_index;
+  generate
+    for (kind_index = 0; kind_index < KINDS; kind_index = kind_index + 1) begin : g_kind
+      assign kinds_x[kind_index*KIND_ACC_W+:KIND_ACC_W] = total_cos_q[kind_index];
+      assign kinds_y[kind_index*KIND_ACC_W+:KIND_ACC_W] = total_sin_q[kind_index];
     end
-  end
+  endgenerate
 
-  always @(posedge clk_i) begin
-    low_x_q  <= low_x;
-    low_y_q  <= low_y;
-    high_x_q <= high_x;
-    high_y_q <= high_y;
-  end
+  amu_sum_split #(
+      .TERMS(KINDS),
+      .TERM_W(KIND_ACC_W),
+      .SUM_W(SUM_MHT_ACC_W),
+      .SPLIT(SPLIT),
+      .DROP(MHT_SHIFT),
+      .COLUMNS(HALVES),
+      .COLUMN_STEP(HALF_W),
+      .ROW_STEP(COEF_LOW_W)
+  ) u_split_x (
+      .clk_i(clk_i),
+      .terms_i(kinds_x),
+      .sum_o(event_x)
+  );
+
+  amu_sum_split #(
+      .TERMS(KINDS),
+      .TERM_W(KIND_ACC_W),
+      .SUM_W(SUM_MHT_ACC_W),
+      .SPLIT(SPLIT),
+      .DROP(MHT_SHIFT),
+      .COLUMNS(HALVES),
+      .COLUMN_STEP(HALF_W),
+      .ROW_STEP(COEF_LOW_W)
+  ) u_split_y (
+      .clk_i(clk_i),
+      .terms_i(kinds_y),
+      .sum_o(event_y)
+  );
 
   // STAGE 6: VECTOR AND HT
   // The vector outputs are zero but in the cycle of vec_valid_o, so that the
@@ -327,14 +326,6 @@ module amu_sum_jets (
   wire restart = stage_first_q[5];
   wire vector_done = stage_valid_q[5] && stage_last_q[5];
   wire [SUM_HT_ACC_W-1:0] row_ht_late = {{(SUM_HT_ACC_W - ROW_HT_W) {1'b0}}, row_ht_q[5]};
-  wire [HIGH_SUM_W-1:0] carry_x = {
-    {(HIGH_SUM_W - LOW_SUM_W + SPLIT) {1'b0}}, low_x_q[LOW_SUM_W-1:SPLIT]
-  };
-  wire [HIGH_SUM_W-1:0] carry_y = {
-    {(HIGH_SUM_W - LOW_SUM_W + SPLIT) {1'b0}}, low_y_q[LOW_SUM_W-1:SPLIT]
-  };
-  wire [MHT_VEC_W-1:0] event_x = {high_x_q + carry_x, low_x_q[SPLIT-1:MHT_SHIFT]};
-  wire [MHT_VEC_W-1:0] event_y = {high_y_q + carry_y, low_y_q[SPLIT-1:MHT_SHIFT]};
 
   always @(posedge clk_i) begin
     if (stage_valid_q[5]) begin

@@ -43,8 +43,6 @@ module amu_sum_towers (
   localparam integer ET_LOW_W = SUM_ET_ACC_W / 2;
   localparam integer ET_HIGH_W = SUM_ET_ACC_W - ET_LOW_W;
   localparam integer SPLIT = 28;  // low and high sums of the event
-  localparam integer LOW_SUM_W = SPLIT + 2;  // with the carries of three terms
-  localparam integer HIGH_SUM_W = SUM_MET_ACC_W - SPLIT;
   localparam integer ET_ROUND_W = SUM_ET_ACC_W - CAL_FRAC_W;
   localparam [SUM_ET_ACC_W-1:0] ET_HALF = 1 << (CAL_FRAC_W - 1);
 
@@ -411,61 +409,54 @@ module amu_sum_towers (
   end
 
   // STAGE 5: LOW AND HIGH SUMS
-  // Each part is weighed by its place in the column sum, and the sums below
-  // and above bit SPLIT are formed apart, so that no carry chain runs the
-  // full width. The low sum keeps its carries for the next stage.
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [LOW_SUM_W-1:0] low_x_q;  // bits below MET_SHIFT dropped
-  reg [LOW_SUM_W-1:0] low_y_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  reg [HIGH_SUM_W-1:0] high_x_q;
-  reg [HIGH_SUM_W-1:0] high_y_q;
-  reg [LOW_SUM_W-1:0] low_x;
-  reg [LOW_SUM_W-1:0] low_y;
-  reg [HIGH_SUM_W-1:0] high_x;
-  reg [HIGH_SUM_W-1:0] high_y;
-  reg [SUM_MET_ACC_W-1:0] term_x;
-  reg [SUM_MET_ACC_W-1:0] term_y;
+  // Part p weighs p * PART_W bits, its place in the column sum. The split sums
+  // are registered here and joined by their carries in stage 6.
+  wire [PARTS*PART_ACC_W-1:0] parts_x;
+  wire [PARTS*PART_ACC_W-1:0] parts_y;
+  wire [MET_VEC_W-1:0] event_x;
+  wire [MET_VEC_W-1:0] event_y;
 
-  function automatic [SUM_MET_ACC_W-1:0] weighed(input [PART_ACC_W-1:0] value,
-                                                 input integer part_place);
-    weighed = {{(SUM_MET_ACC_W - PART_ACC_W) {value[PART_ACC_W-1]}}, value}
-        << (part_place * PART_W);
-  endfunction
-
-  always @(*) begin
-    low_x  = {LOW_SUM_W{1'b0}};
-    low_y  = {LOW_SUM_W{1'b0}};
-    high_x = {HIGH_SUM_W{1'b0}};
-    high_y = {HIGH_SUM_W{1'b0}};
-    for (part_index = 0; part_index < PARTS; part_index = part_index + 1) begin
-      term_x = weighed(total_cos_q[part_index], part_index);
-      term_y = weighed(total_sin_q[part_index], part_index);
-      low_x  = low_x + {{(LOW_SUM_W - SPLIT) {1'b0}}, term_x[SPLIT-1:0]};
-      low_y  = low_y + {{(LOW_SUM_W - SPLIT) {1'b0}}, term_y[SPLIT-1:0]};
-      high_x = high_x + term_x[SUM_MET_ACC_W-1:SPLIT];
-      high_y = high_y + term_y[SUM_MET_ACC_W-1:SPLIT];
+  genvar place;
+  generate
+    for (place = 0; place < PARTS; place = place + 1) begin : g_place
+      assign parts_x[place*PART_ACC_W+:PART_ACC_W] = total_cos_q[place];
+      assign parts_y[place*PART_ACC_W+:PART_ACC_W] = total_sin_q[place];
     end
-  end
+  endgenerate
 
-  always @(posedge clk_i) begin
-    low_x_q  <= low_x;
-    low_y_q  <= low_y;
-    high_x_q <= high_x;
-    high_y_q <= high_y;
-  end
+  amu_sum_split #(
+      .TERMS(PARTS),
+      .TERM_W(PART_ACC_W),
+      .SUM_W(SUM_MET_ACC_W),
+      .SPLIT(SPLIT),
+      .DROP(MET_SHIFT),
+      .COLUMNS(PARTS),
+      .COLUMN_STEP(PART_W),
+      .ROW_STEP(0)
+  ) u_split_x (
+      .clk_i(clk_i),
+      .terms_i(parts_x),
+      .sum_o(event_x)
+  );
+
+  amu_sum_split #(
+      .TERMS(PARTS),
+      .TERM_W(PART_ACC_W),
+      .SUM_W(SUM_MET_ACC_W),
+      .SPLIT(SPLIT),
+      .DROP(MET_SHIFT),
+      .COLUMNS(PARTS),
+      .COLUMN_STEP(PART_W),
+      .ROW_STEP(0)
+  ) u_split_y (
+      .clk_i(clk_i),
+      .terms_i(parts_y),
+      .sum_o(event_y)
+  );
 
   // STAGE 6: VECTOR AND ROUNDED ET
   // The vector outputs are zero but in the cycle of vec_valid_o, so that the
   // caller can merge them with the jet vector by an OR.
-  wire [HIGH_SUM_W-1:0] carry_x = {
-    {(HIGH_SUM_W - LOW_SUM_W + SPLIT) {1'b0}}, low_x_q[LOW_SUM_W-1:SPLIT]
-  };
-  wire [HIGH_SUM_W-1:0] carry_y = {
-    {(HIGH_SUM_W - LOW_SUM_W + SPLIT) {1'b0}}, low_y_q[LOW_SUM_W-1:SPLIT]
-  };
-  wire [MET_VEC_W-1:0] event_x = {high_x_q + carry_x, low_x_q[SPLIT-1:MET_SHIFT]};
-  wire [MET_VEC_W-1:0] event_y = {high_y_q + carry_y, low_y_q[SPLIT-1:MET_SHIFT]};
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SUM_ET_ACC_W-1:0] et_rounded = total_et_q + ET_HALF;  // fraction bits dropped
   /* verilator lint_on UNUSEDSIGNAL */
