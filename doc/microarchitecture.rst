@@ -1423,8 +1423,24 @@ them all (``make pnr RUN=<run>`` one of them).
      - layout
      -
 
-amu_lbf is laid out at a utilisation of 20 % instead of 40 %, because its
-2,726 ports need a die perimeter of over 262 µm at the layout build.
+amu_lbf has 2,726 ports at the layout build, and its run has settings of
+its own (``syn/pnr/lbf.mk``). Its pins are placed on two layers each way,
+M4 and M6 on the left and right edges and M5 and M7 on the top and bottom,
+which lets the die start at a utilisation of 30 % instead of 40 %. With one
+layer each way the pins needed a perimeter of over 262 µm, and the die was
+laid out at 20 %. In ``make pnr RUN=lbf`` the pins took all four edges
+(658 to 698 pins an edge) of a die of 59.8 µm square.
+
+Every registered output and every shift stage of amu_lbf needs a string of
+hold buffers at BC. The hold repair caps the buffers that one call may add
+at a share of the cells that the design has when it starts, so for amu_lbf
+the repair after the clock tree is called in rounds
+(``syn/pnr/repair_hold_rounds.tcl``) until hold is met with the 20 ps margin
+or a round adds no buffer. In ``make pnr RUN=lbf`` the flow's own repair
+stopped at its cap after 1,817 buffers, two rounds added 19,751 more and the
+repair after global routing 2. The routed unit holds 21,570 hold buffers
+among its 30,046 cells, at a utilisation of 89.9 %, and its worst hold
+slack at BC is +19.8 ps.
 
 Each run synthesizes the unit at the ASAP7 slow corner and places and
 routes it in the ASAP7 flow of OpenROAD, with one configuration

@@ -127,7 +127,7 @@ the figures were measured on this tree.
 | Planted faults | 30 killed or proved equivalent, at most two waived | 51 rows: 46 killed by their tests, 3 proved equivalent, 2 waived (argued, not proved) | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined`) |
 | Formal proofs | every job proved or passed at its stated depth | 22 tasks pass: 12 proved for all depths (6 by k-induction, 6 by PDR), 7 bounded checks of the sorter at depth 31 or 24, 3 cover runs reached | | `make formal` |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +85 ps worst slack (u_jet), 700,588 cells | +28 ps worst slack (u_cfg), 659,186 cells | `make synth` |
-| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 12 of 13 runs pass; amu_lbf misses hold at BC by 58 ps (Known issues) | | `make pnr` |
+| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 13 of 13 runs pass (amu_lbf by `make pnr RUN=lbf`, the others by `make pnr` on an earlier tree) | | `make pnr` |
 | Routed netlist equal to the RTL | every run | 13 of 13 proved | | `make pnr` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact), X-start passes | `make gls` |
 | CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 34 minutes (2,031 s: lint 75, test with the planted faults 1,086, elab 7, coverage 643, formal 220), 200 CPU-minutes in all | | `.ci/run` |
@@ -191,7 +191,7 @@ unrouted net.
 |---|---|---|---|---|---|---|---|---|
 | dbg_access | amu_dbg_access | small | 1,172 / 1,980 | +1,204.7 (TCK +2,304.3) | +49.4 (TCK +74.5) | +1,301.9 (TCK +2,408.9) | +21.4 (TCK +19.1) | proved |
 | ofm | amu_ofm | small | 5,551 / 9,726 | +703.7 | +24.7 | +1,508.8 | +19.9 | proved |
-| lbf | amu_lbf | layout, utilisation 20 % | 5,629 / 25,825 | +1,456.2 | +23.8 | +1,682.2 | **−58.3** | proved |
+| lbf | amu_lbf | layout, utilisation 30 %, pins on two layers each way | 5,629 / 30,046 | +1,425.6 | +46.9 | +1,659.1 | +19.8 | proved |
 | cfg | amu_cfg | small | 7,523 / 11,874 | +453.1 | +21.3 | +1,158.9 | +18.7 | proved |
 | cal | amu_cal | layout | 8,908 / 13,340 | +878.4 | +31.6 | +1,118.7 | +16.5 | proved |
 | pus | amu_pus | layout | 9,885 / 14,216 | +394.0 | +33.6 | +1,045.7 | +17.8 | proved |
@@ -210,18 +210,13 @@ doc/microarchitecture.rst ("Layout runs").
 
 ## Known issues
 
-- amu_lbf misses hold at the fast corner in its layout run (layout build,
-  `make pnr RUN=lbf`): −58.3 ps at its output ports and −6.8 ps between
-  registers, 441 endpoints. Hold repair stops at its buffer cap on the shift
-  chains and the 2,726 registered outputs of a die that must be sparse (20 %)
-  to give the ports their perimeter. Two attempts were made: the standard
-  repair gave −60.9 ps, a second repair after the clock tree −58.3 ps, and a
-  denser die was worse (−66.9 ps at WC).
 - Hold buffers take a large share of some layouts (amu_dbg 22,578 of 44,709
-  cells), because the port constraints count the whole spread of a unit's
-  clock tree as skew to its neighbours. With them the layouts of amu_dbg and
-  of the 36-slot amu_srt pass 40,000 cells, though their netlists from
-  synthesis have 17,084 and 35,951.
+  cells, amu_lbf 21,570 of 30,046), because the port constraints count the
+  whole spread of a unit's clock tree as skew to its neighbours. With them
+  the layouts of amu_dbg and of the 36-slot amu_srt pass 40,000 cells,
+  though their netlists from synthesis have 17,084 and 35,951. amu_lbf meets
+  hold only with its repair called in rounds, and its die ends 89.9 % full
+  (`make pnr RUN=lbf`), so a larger amu_lbf would need a larger die.
 - The layout runs cover each unit against port budgets. The paths between
   units, the clock tree of the whole chip and the shipped sizes of the units
   laid out at the layout build are not laid out. The layout build (8
