@@ -19,6 +19,19 @@
   localparam integer COV_EG_NOT_ISOLATED = 1;
   localparam integer COV_EG_VETOED = 2;
 
+  localparam integer COV_TAU_ISOLATED = 0;
+  localparam integer COV_TAU_NOT_ISOLATED = 1;
+  localparam integer COV_TAU_SATURATED = 2;
+  localparam integer COV_TAU_FULL_LIST = 3;
+  localparam integer COV_TAU_ACROSS_WRAP = 4;
+  localparam integer COV_TAU_HADRONIC_CUT = 5;
+  localparam integer COV_TAU_TABLE_SWITCH = 6;
+
+  localparam integer COV_STRIP_NORTH = 0;
+  localparam integer COV_STRIP_SOUTH = 1;
+  localparam integer COV_STRIP_EAST = 2;
+  localparam integer COV_STRIP_WEST = 3;
+
   localparam integer COV_PORT_WIRE_OR = 0;
   localparam integer COV_PORT_POINT_TO_POINT = 1;
   localparam integer COV_PORT_SEND = 0;
@@ -79,6 +92,27 @@
       bins isolated = {COV_EG_ISOLATED};
       bins not_isolated = {COV_EG_NOT_ISOLATED};
       bins vetoed = {COV_EG_VETOED};
+    }
+  endgroup
+
+  covergroup cg_tau with function sample (int point);
+    tau: coverpoint point {
+      bins isolated = {COV_TAU_ISOLATED};
+      bins not_isolated = {COV_TAU_NOT_ISOLATED};
+      bins saturated = {COV_TAU_SATURATED};
+      bins full_list = {COV_TAU_FULL_LIST};
+      bins across_wrap = {COV_TAU_ACROSS_WRAP};
+      bins hadronic_cut = {COV_TAU_HADRONIC_CUT};
+      bins table_switch = {COV_TAU_TABLE_SWITCH};
+    }
+  endgroup
+
+  covergroup cg_tau_strip with function sample (int side);
+    largest: coverpoint side {
+      bins north = {COV_STRIP_NORTH};
+      bins south = {COV_STRIP_SOUTH};
+      bins east = {COV_STRIP_EAST};
+      bins west = {COV_STRIP_WEST};
     }
   endgroup
 
@@ -152,6 +186,8 @@
   cg_link_return link_return_cov = new();
   cg_pileup pileup_cov = new();
   cg_eg eg_cov = new();
+  cg_tau tau_cov = new();
+  cg_tau_strip tau_strip_cov = new();
   cg_sum_overflow sum_overflow_cov = new();
   cg_xtrig_route route_cov = new();
   cg_xtrig_port port_cov = new();
@@ -171,6 +207,11 @@
   int masked_run[NUM_LINKS];
   bit errored_since_unmask[NUM_LINKS];
   bit eg_vetoed_seen = 0;
+  bit tau_cut_seen = 0;
+  bit tau_frame_seen = 0;
+  bit [31:0] tau_last_number;
+  bit tau_last_bank;
+  amu_bank_cfg tau_last_cfg;
   bit bridge_open = 0;
   bit cover_rst_last = 0;
   bit dbg_disable_last = 0;
@@ -192,6 +233,7 @@
     commit_at_tag.delete();
     link_drops.delete();
     cover_frame_seen = 0;
+    tau_frame_seen = 0;
     frames_since_restart = 0;
     foreach (masked_run[l]) begin
       masked_run[l] = 0;
@@ -341,11 +383,121 @@
       eg_cov.sample(COV_EG_VETOED);
     end
 
+    cover_tau(ev);
+
     for (int i = 0; i < OFM_SUM_SLOTS; i++) begin
       slot = OFM_SUM_SLOT0 + i;
       word = frame_words[(slot%8)/2][OFM_HDR_WORDS+slot/8] >> (32 * (slot % 2));
       if (word[SUM_OVF_BIT]) sum_overflow_cov.sample(i);
     end
+  endfunction
+
+  // TAU
+  function automatic longint tau_tower(amu_event ev, int eta, int phi);
+    if (eta < 0 || eta >= NUM_ROWS) return 0;
+    return ev.tower_et[eta][(phi%NUM_PHI+NUM_PHI)%NUM_PHI];
+  endfunction
+
+  // Strip sums N, S, E and W of the τ at (eta, phi)
+  function automatic void tau_strips(amu_event ev, int eta, int phi, output longint strip[4]);
+    foreach (strip[i]) strip[i] = 0;
+    for (int d = -1; d <= 1; d++) begin
+      strip[COV_STRIP_NORTH] += tau_tower(ev, eta + 2, phi + d);
+      strip[COV_STRIP_SOUTH] += tau_tower(ev, eta - 2, phi + d);
+      strip[COV_STRIP_EAST] += tau_tower(ev, eta + d, phi + 2);
+      strip[COV_STRIP_WEST] += tau_tower(ev, eta + d, phi - 2);
+    end
+  endfunction
+
+  // The only strip larger than the other three, or -1
+  function automatic int tau_largest_strip(amu_event ev, int eta, int phi);
+    longint strip[4];
+    int largest = 0;
+    tau_strips(ev, eta, phi, strip);
+    for (int i = 1; i < 4; i++) if (strip[i] > strip[largest]) largest = i;
+    for (int i = 0; i < 4; i++) if (i != largest && strip[i] == strip[largest]) return -1;
+    return largest;
+  endfunction
+
+  // A tower of the core or strips that lies across the 71/0 wrap from the seed
+  function automatic bit tau_across_wrap(amu_event ev, int eta, int phi);
+    for (int d = -TAU_REACH; d <= TAU_REACH; d++) begin
+      if (phi + d >= 0 && phi + d < NUM_PHI) continue;
+      for (int e = -TAU_REACH; e <= TAU_REACH; e++)
+        if (!(e * e == 4 && d * d == 4) && tau_tower(ev, eta + e, phi + d) != 0) return 1;
+    end
+    return 0;
+  endfunction
+
+  // A seed of the τ rule whose τ passes TAU_THR or is saturated, refused by TAU_HAD_MIN
+  function automatic bit tau_seed_cut(amu_event ev);
+    amu_jet_finder finder = new();
+    bit centre[NUM_PHI];
+    bit [15:0] tower;
+    longint strip[4];
+    longint widest;
+    longint energy;
+    if (ev.cfg.tau_had_min == 0) return 0;
+    for (int eta = 0; eta < NUM_ROWS; eta++)
+    for (int phi = 0; phi < NUM_PHI; phi++) begin
+      tower = ev.cfg.tower_mask[eta][phi] ? '0 : raw_tower(ev, eta, phi);
+      finder.et[eta][phi] = ev.tower_et[eta][phi];
+      finder.sat[eta][phi] = (ev.tower_et[eta][phi] == CAL_ET_MAX);
+      finder.had[eta][phi] = tower[TWR_HAD_LSB+:TWR_HAD_W];
+    end
+    for (int eta = 0; eta < NUM_ROWS; eta++) begin
+      finder.row_condition(eta, TAU_REACH, centre);
+      for (int phi = 0; phi < NUM_PHI; phi++) begin
+        if (finder.had[eta][phi] >= ev.cfg.tau_had_min) continue;
+        if (!finder.is_seed(eta, phi, centre[phi], ev.cfg.tau_seed_thr, TAU_REACH)) continue;
+        tau_strips(ev, eta, phi, strip);
+        energy = finder.box(eta - 1, eta + 1, phi - 1, phi + 1);
+        widest = strip[0];
+        for (int i = 1; i < 4; i++) if (strip[i] > widest) widest = strip[i];
+        energy += widest;
+        if (energy >= longint'(ev.cfg.tau_thr) * 256 || finder.sat[eta][phi]) return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit tau_table_differs(amu_bank_cfg a, amu_bank_cfg b);
+    foreach (a.tau_iso[i, j]) if (a.tau_iso[i][j] != b.tau_iso[i][j]) return 1;
+    return 0;
+  endfunction
+
+  // The listed τs of the model's event, and its τ table against the event before
+  function automatic void cover_tau(amu_event ev);
+    bit [31:0] word;
+    int eta;
+    int phi;
+    int side;
+    for (int i = 0; i < TOP_N; i++) begin
+      word = ev.tau_words[i];
+      if (word[CAND_ET_W-1:0] == 0) continue;
+      eta = word[CAND_ETA_LSB+:ETA_W];
+      phi = word[CAND_PHI_LSB+:PHI_W];
+      tau_cov.sample(word[CAND_ISO_BIT] ? COV_TAU_ISOLATED : COV_TAU_NOT_ISOLATED);
+      if (word[CAND_SAT_BIT]) tau_cov.sample(COV_TAU_SATURATED);
+      else begin
+        side = tau_largest_strip(ev, eta, phi);
+        if (side >= 0) tau_strip_cov.sample(side);
+      end
+      if (tau_across_wrap(ev, eta, phi)) tau_cov.sample(COV_TAU_ACROSS_WRAP);
+    end
+    if (ev.tau_words[TOP_N-1] != 0) tau_cov.sample(COV_TAU_FULL_LIST);
+    // the search stops at the first hit, to keep the sink fast
+    if (!tau_cut_seen && tau_seed_cut(ev)) begin
+      tau_cut_seen = 1;
+      tau_cov.sample(COV_TAU_HADRONIC_CUT);
+    end
+    if (tau_frame_seen && ev.number == tau_last_number + 1 && ev.bank != tau_last_bank &&
+        tau_table_differs(ev.cfg, tau_last_cfg))
+      tau_cov.sample(COV_TAU_TABLE_SWITCH);
+    tau_frame_seen = 1;
+    tau_last_number = ev.number;
+    tau_last_bank = ev.bank;
+    tau_last_cfg = ev.cfg;
   endfunction
 
   // CYCLE STEP

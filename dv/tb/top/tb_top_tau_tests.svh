@@ -1,9 +1,5 @@
   // TAU HELPERS
 
-  localparam bit [15:0] TAU_SEED_THR_OFFSET = 16'h0024;
-  localparam bit [15:0] TAU_THR_OFFSET = 16'h0028;
-  localparam bit [15:0] TAU_HAD_MIN_OFFSET = 16'h002C;
-
   typedef struct {
     int et;
     int eta;
@@ -13,15 +9,15 @@
   } tau_expect_t;
 
   function automatic bit [15:0] tau_iso_offset(int b, int k);
-    return 16'(32'h3800 + 4 * (16 * b + k));
+    return reg_address("B_TAU_ISO", b, k);
   endfunction
 
   function automatic amu_bank tau_bank(bit [14:0] config_id, int seed_thr, int tau_thr,
                                        int had_min, int iso);
     amu_bank image = identity_bank(config_id, 1, 0);
-    image.set(TAU_SEED_THR_OFFSET, seed_thr);
-    image.set(TAU_THR_OFFSET, tau_thr);
-    image.set(TAU_HAD_MIN_OFFSET, had_min);
+    image.set(reg_address("B_TAU_SEED_THR"), seed_thr);
+    image.set(reg_address("B_TAU_THR"), tau_thr);
+    image.set(reg_address("B_TAU_HAD_MIN"), had_min);
     for (int b = 0; b < EG_ETA_BINS; b++)
       for (int k = 0; k < EG_ET_BINS; k++) image.set(tau_iso_offset(b, k), iso);
     return image;
@@ -387,13 +383,13 @@
       end
     axil_read(reg_address("BANK_ACTIVE") + tau_iso_offset(1, 2), data, resp);
     expect_value("active TAU_ISO 1 2", data, 2);
-    axil_read(reg_address("BANK_ACTIVE") + TAU_THR_OFFSET, data, resp);
+    axil_read(reg_address("BANK_ACTIVE") + reg_address("B_TAU_THR"), data, resp);
     expect_value("active TAU_THR", data, 0);
-    axil_read(reg_address("BANK_SHADOW") + TAU_THR_OFFSET, data, resp);
+    axil_read(reg_address("BANK_SHADOW") + reg_address("B_TAU_THR"), data, resp);
     expect_value("shadow TAU_THR", data, 30);
-    axil_read(reg_address("BANK_ACTIVE") + TAU_HAD_MIN_OFFSET, data, resp);
+    axil_read(reg_address("BANK_ACTIVE") + reg_address("B_TAU_HAD_MIN"), data, resp);
     expect_value("active TAU_HAD_MIN", data, 2);
-    axil_read(reg_address("BANK_SHADOW") + TAU_SEED_THR_OFFSET, data, resp);
+    axil_read(reg_address("BANK_SHADOW") + reg_address("B_TAU_SEED_THR"), data, resp);
     expect_value("shadow TAU_SEED_THR", data, 5);
     finish_test(30);
   endtask
@@ -420,7 +416,7 @@
 
     axil_write(reg_address("BANK_SHADOW") + tau_iso_offset(0, 0), 32'h55, resp);
     expect_value("TAU_ISO write while checking", resp, RESP_SLVERR);
-    axil_write(reg_address("BANK_SHADOW") + TAU_THR_OFFSET, 32'h77, resp);
+    axil_write(reg_address("BANK_SHADOW") + reg_address("B_TAU_THR"), 32'h77, resp);
     expect_value("TAU_THR write while checking", resp, RESP_SLVERR);
     wait_commit_done(outcome);
     expect_value("outcome", outcome, OUTCOME_CRC_MISMATCH);
@@ -428,7 +424,7 @@
     expect_value("computed CRC", data, tau_spec_crc(second));
     axil_read(reg_address("BANK_SHADOW") + tau_iso_offset(0, 0), data, resp);
     expect_value("TAU_ISO after the refused write", data, second.get(tau_iso_offset(0, 0)));
-    axil_read(reg_address("BANK_SHADOW") + TAU_THR_OFFSET, data, resp);
+    axil_read(reg_address("BANK_SHADOW") + reg_address("B_TAU_THR"), data, resp);
     expect_value("TAU_THR after the refused write", data, 0);
 
     write_reg("BANK_CRC", tau_spec_crc(second));
