@@ -25,7 +25,7 @@ Benches
    * - top
      - amu_top
      - reference model, zlib through DPI-C
-     - link transmitters with skew, faults and drop-outs, timing receiver, orbit markers that move the phase (cuts, two markers in one frame, a resync in the marker's cycle, the window of slot 0 under WINDOW 12 with transmitters that lead by up to 16 cycles), AXI4-Lite host, global-trigger sink, latency, throughput, commits (with writes in the cycle the drain ends), resync, reset, e/γ edges (wrap, hadronic code, thresholds, isolation, ET bins, η edges, saturation, bank switch), sum limits (saturation, overflow, ranges, HT threshold, bank switch, an overflow without a saturated tower across a bank switch), and the debug plane (below)
+     - link transmitters with skew, faults and drop-outs, timing receiver, orbit markers that move the phase (cuts, two markers in one frame, a resync in the marker's cycle, the window of slot 0 under WINDOW 12 with transmitters that lead by up to 16 cycles), AXI4-Lite host, global-trigger sink, latency, throughput, commits (with writes in the cycle the drain ends), resync, reset, e/γ edges (wrap, hadronic code, thresholds, isolation, ET bins, η edges, saturation, bank switch), τ edges (ties across the wrap, strip sides, hadronic code, isolation, ET bins, a masked strip tower, η edges, the list limit, the cleared bank, bank switch, the commit check), sum limits (saturation, overflow, ranges, HT threshold, bank switch, an overflow without a saturated tower across a bank switch), and the debug plane (below)
    * - lnk
      - amu_lnk
      - link-state and event-count reference
@@ -879,6 +879,60 @@ Sums and e/γ edges
      -
      - Directed and random events under four banks, dumped for ``make accuracy``.
 
+τ candidates
+^^^^^^^^^^^^
+
+Each τ test places a few cases in one grid, far enough apart that no case
+reaches into another's 7 × 7, and runs it under an identity tower
+calibration, so that integer ET is the raw ET. Besides the frame comparison
+with the model, each test checks every τ slot of a chosen frame against the
+candidates worked from the specification by hand and put in list order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - tau_tie_wrap
+     - both
+     -
+     - Two equal towers two columns apart, in a row and at φ 71 and 1, each give one τ at the higher φ; a tower of 40 with smaller maxima two towers away gives one τ of 46, in a row and with its E strip across the wrap.
+   * - tau_strips
+     - both
+     -
+     - The N, S, E and W strip each the largest in turn (strips of 9, 7, 5 and 3, so a wrong side changes ET), four equal strips and two equal largest strips.
+   * - tau_had_min
+     - both
+     -
+     - Seeds with hadronic codes 2, 3 and 7 under TAU_HAD_MIN 3, and a refused seed whose smaller neighbour two columns away still does not seed.
+   * - tau_iso_bins
+     - both
+     -
+     - Isolation at the TAU_ISO entry and one fraction LSB above it (a ring slope of 257), T of 239 and 240 on both sides of ET bin 15, T of 400 clamped to bin 15, and a saturated seed.
+   * - tau_masked_edges
+     - both
+     -
+     - A masked tower larger than the seed in its N strip, and seeds in rows 0, 1, NUM_ROWS − 2 and NUM_ROWS − 1 with strips and isolation reaching the padding.
+   * - tau_top_n
+     - both
+     -
+     - TOP_N + 3 single-tower τs, five of equal ET across the end of the list, placed out of raster order.
+   * - tau_cleared_bank
+     - both
+     -
+     - Raw 511 towers before the first commit give saturated τs, jets and one e/γ cluster (the other seed's hadronic code vetoes it), and a raw 100 tower gives nothing.
+   * - tau_bank_switch
+     - both
+     -
+     - Adjacent events under banks with other τ thresholds, hadronic code limit and TAU_ISO table, then TAU_ISO and the τ scalars read in the shadow and active views.
+   * - tau_commit_crc
+     - both
+     -
+     - Writes to TAU_ISO and TAU_THR of a shadow locked by a check answered SLVERR, a BANK_CRC that differs only in the last TAU_ISO word refused with CRC_MISMATCH, then the same bank committed with the CRC formed in the specification's word order.
+
 Acceptance figures
 ------------------
 
@@ -946,7 +1000,7 @@ and ``make test-random`` runs every random-start line.
      - 6 (12 runs)
      - sum_overflow, sum_banks_gap14
    * - top
-     - 78 (156 runs)
+     - 87 (174 runs)
      - smoke, reset_noclk, jtag_tck_reset, spy_reset
 
 Every reset pin (``rst_ni``, ``jtag_trst_ni`` and the reset of each unit
@@ -1243,6 +1297,22 @@ counts them as well.
        ``cluster.vetoed``
      - sink frames; the veto by the reference model's seed rule over the
        event's towers, searched until its first hit
+   * - ``cg_tau``
+     - an isolated, a non-isolated and a saturated τ listed, a list of TOP_N
+       τs, a listed τ with a core or strip tower across the φ 71/0 wrap, a
+       seed refused by TAU_HAD_MIN, and consecutive frames on different
+       banks whose TAU_ISO tables differ
+     - ``tau.isolated``, ``tau.not_isolated``, ``tau.saturated``,
+       ``tau.full_list``, ``tau.across_wrap``, ``tau.hadronic_cut``,
+       ``tau.table_switch``
+     - sink frames, from the reference model's τ list and towers; the cut by
+       the model's seed rule over the event's towers, searched until its
+       first hit
+   * - ``cg_tau_strip``
+     - a listed τ whose N, S, E or W strip is larger than the other three
+     - ``largest.north``, ``largest.south``, ``largest.east``,
+       ``largest.west``
+     - sink frames, the strips summed from the model's calibrated towers
    * - ``cg_sum_overflow``
      - the overflow bit (bit 24) of the ET, HT, missing ET and missing HT
        words
@@ -1296,7 +1366,7 @@ counts them as well.
 ``h`` field of Verilator's coverage data (covergroup, coverpoint or cross,
 and bin, joined by dots, such as ``cg_tap.selected.idcode``), then a short
 description. Blank lines and lines starting with ``#`` are skipped. The
-list holds 130 points, and the Points column of the table above gives each
+list holds 141 points, and the Points column of the table above gives each
 of them once, its name following the covergroup and a dot.
 ``dv/scripts/cover_points.py MERGED_DAT LIST`` reads a coverage file written
 by a Verilator model or merged by ``verilator_coverage``, takes its user and
@@ -1323,6 +1393,11 @@ Some points are narrower than their names suggest.
   spy changed state unseen is not counted.
 * A host handshake counts as meeting a bridge access when it falls anywhere
   in the access, not only when both request one channel in the same cycle.
+* A strip side is counted only for a τ that is not saturated and whose
+  largest strip is larger than each of the other three. Equal largest
+  strips count no side.
+* ``tau.table_switch`` looks at the TAU_ISO table alone. A switch that
+  changes only the τ scalars is not counted.
 
 Gate level
 ----------
