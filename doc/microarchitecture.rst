@@ -582,6 +582,16 @@ in the layout build, whose last triple has two columns). The e/γ path is
 not changed by this. A τ slot word holds the fields below, named in
 ``amu_defs.vh``. A slot without a local maximum is zero.
 
+The local maxima take three stages in ``amu_eg_tau``, as the e/γ seeds do.
+The first forms the maximum of rows η + 1 and η + 2 and that of rows η − 1
+and η − 2 in every column, with the centre-row compares. The second forms
+three-column maxima of those and the centre-row condition, and the third
+compares the centre with the three-column maxima of φ − 1 and φ + 1, which
+together cover φ − 2 to φ + 2. The slots are merged in the fourth stage.
+The strips come from ``amu_eg_sums`` with C and S7 − C. N and S are
+three-tower sums of rows η + 2 and η − 2, and E and W are the three-row
+column sums of φ + 2 and φ − 2 that C is built from.
+
 .. list-table:: τ slot word
    :header-rows: 1
 
@@ -1158,8 +1168,10 @@ The cross-trigger matrix, the trigger ports, the interrupt, both spy
 buffers and the AXI4 spy port. The input spy keeps its rows in one
 single-port RAM of 32 × NUM_ROWS words of ROW_RAW_W + 36 bits and its
 records in a two-port RAM of 32 words. The frame spy keeps one single-port
-RAM of 256 words of 4 × 64 bits, eight words per entry. A spy RAM is read
-only while its spy is frozen, so reads never meet writes.
+RAM of 256 words of 4 × 64 bits, eight words per entry. A frame of the
+large build fills its entry, and a frame of the small build leaves the last
+two words of its entry unwritten. A spy RAM is read only while its spy is
+frozen, so reads never meet writes.
 
 .. list-table::
    :header-rows: 1
