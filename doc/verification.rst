@@ -1379,6 +1379,12 @@ top/host_slverr, top/spy_burst_meet and top/sum_met_overflow reach points
 that no earlier test reached. The first five keep every tower at zero, so
 their frames carry no jets, clusters or sums.
 
+The τ points are reached by five short directed tests in the list, so that
+none of them rests on random traffic: top/tau_strips (each strip side, and
+isolated τs), top/tau_tie_wrap (strips across the wrap), top/tau_top_n (a full
+list), top/tau_cleared_bank (saturated τs) and top/tau_bank_switch (a
+non-isolated τ, the hadronic cut and a TAU_ISO table switch).
+
 Some points are narrower than their names suggest.
 
 * WRITE_PENDING is reached only in the configuration bench, because the
