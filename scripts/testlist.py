@@ -10,6 +10,9 @@ RANDOM_START = "random-start="
 # Word that puts a random-start line into the sample that every test pass runs
 SAMPLE = "sample"
 
+# Word that leaves a fixed-start line to the full pass (make test-full)
+FULL = "full"
+
 # Random-start lines taken by a run: the sample, all, or all and nothing else
 RANDOM_START_CHOICES = ("sample", "all", "only")
 
@@ -38,11 +41,12 @@ def read_tests(bench, problems, tests_file="tests"):
         fields = words[4:]
         random_start = [word for word in fields if word.startswith(RANDOM_START)]
         sample = fields.count(SAMPLE)
+        full = fields.count(FULL)
         plusargs = [word for word in fields
-                    if not word.startswith(RANDOM_START) and word != SAMPLE]
+                    if not word.startswith(RANDOM_START) and word not in (SAMPLE, FULL)]
         modules = random_start[0][len(RANDOM_START):].split(",") if random_start else []
-        if len(random_start) > 1 or "" in modules or sample > 1 \
-                or (sample and not random_start) \
+        if len(random_start) > 1 or "" in modules or sample > 1 or full > 1 \
+                or (sample and not random_start) or (full and random_start) \
                 or any(not word.startswith("+") for word in plusargs):
             problems.append(f"{path}:{number}: bad line")
             continue
@@ -50,20 +54,23 @@ def read_tests(bench, problems, tests_file="tests"):
         for build in builds:
             tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
                               top=words[3], plusargs=plusargs, random_start=modules,
-                              sample=sample == 1, xfail=xfail))
+                              sample=sample == 1, full=full == 1, xfail=xfail))
     return tests
 
 
-def select(tests, only="", builds="both", random_start="sample"):
-    """Tests picked by build, then by name or by their random-start marking.
+def select(tests, only="", builds="both", random_start="sample", full=True):
+    """Tests picked by build, then by name or by their markings.
 
-    Names given in only are taken whatever their marking.
+    Names given in only are taken whatever their marking. Without full, the
+    fixed-start lines marked full are left out.
     """
     if builds != "both":
         tests = [test for test in tests if test["build"] == builds]
     if only:
         names = set(only.split(","))
         return [test for test in tests if test["name"] in names]
+    if not full:
+        tests = [test for test in tests if not test["full"]]
     if random_start == "sample":
         return [test for test in tests if not test["random_start"] or test["sample"]]
     if random_start == "only":
