@@ -127,6 +127,8 @@ def main():
     parser.add_argument("--random-start", default="sample", choices=RANDOM_START_CHOICES,
                         help="random-start lines to run: those marked sample (default), all, "
                              "or only random-start lines (all of them)")
+    parser.add_argument("--full", action="store_true",
+                        help="also run the fixed-start lines marked full")
     parser.add_argument("benches", nargs="*")
     options = parser.parse_args()
 
@@ -142,9 +144,11 @@ def main():
     problems = []
     listed = [test for bench in benches
               for test in read_tests(bench, problems, options.tests_file)]
-    tests = select(listed, options.only, options.builds, options.random_start)
+    tests = select(listed, options.only, options.builds, options.random_start, options.full)
     left = len(select(listed, "", options.builds, "only")) - sum(
         bool(test["random_start"]) for test in tests) if not options.only else 0
+    left_full = sum(test["full"] for test in select(listed, "", options.builds, "sample")) \
+        if not options.only and not options.full and options.random_start != "only" else 0
     for problem in problems:
         print(f"FAIL   {problem}")
 
@@ -164,6 +168,8 @@ def main():
         failed += 1
     if left:
         print(f"{left} random-start runs not in the sample, left to make test-random")
+    if left_full:
+        print(f"{left_full} fixed-start runs marked full, left to make test-full")
     if xfailed:
         print(f"{xfailed} expected failures (known issues)")
     print(f"{passed} passed, {failed} failed")
