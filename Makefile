@@ -20,7 +20,7 @@ WRAPPER_SHAPES := \
 	amu_ram_1r1w:64:100 \
 	amu_ram_1r1w:200:64
 
-.PHONY: all lint test test-random test-verilator coverage elab synth synth-unit reconfig-long accuracy mutants formal pnr clean
+.PHONY: all lint test test-full test-random test-verilator coverage elab synth synth-unit reconfig-long accuracy mutants formal pnr clean
 
 all: lint test elab
 
@@ -28,9 +28,18 @@ lint:
 	scripts/lint.sh -j $(JOBS) "$(WRAPPER_SHAPES)" $(BENCH)
 
 # Fixed-start tests and the random-start lines marked sample. The planted
-# faults of units whose own tests pass run with the full suite.
+# faults of units whose own tests pass run with the full suite, each on the
+# test that kills it. The lines marked full and the waived faults, which
+# are known to survive, are left to test-full.
 test:
 	$(TEST_RUNNER) -j $(JOBS) $(BENCH)
+ifeq ($(BENCH),)
+	dv/mutants/run.sh -j $(JOBS) --joined --no-waived
+endif
+
+# make test with the lines marked full and the waived faults
+test-full:
+	$(TEST_RUNNER) -j $(JOBS) --full $(BENCH)
 ifeq ($(BENCH),)
 	dv/mutants/run.sh -j $(JOBS) --joined
 endif

@@ -1,18 +1,21 @@
 #!/usr/bin/env bash
 # Apply each mutant of mutants.tsv to a copy of rtl/ and run its bench.
-# Usage: dv/mutants/run.sh [-j JOBS] [--joined] [ID ...]
+# Usage: dv/mutants/run.sh [-j JOBS] [--joined] [--no-waived] [ID ...]
 # With --joined only the units listed in dv/mutants/joined are run. A row
 # listed in dv/mutants/equivalent is proved equivalent instead of simulated.
+# With --no-waived the rows of dv/mutants/waived are left out.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
 joined_only=0
+waived_rows=1
 jobs=$(nproc)
 ids=()
 while [ $# -gt 0 ]; do
   case $1 in
     --joined) joined_only=1 ;;
+    --no-waived) waived_rows=0 ;;
     -j)
       jobs=${2:?mutants: -j needs a count}
       shift
@@ -96,16 +99,22 @@ export out
 # The rows that run longest start first: a waived row runs all of its tests,
 # a proof takes minutes, and the top-level tests are the slowest.
 rows=$(tail -n +2 "$table")
-selected=$(while IFS=$'\t' read -r id unit file line class operator old new test; do
+ranked=$(while IFS=$'\t' read -r id unit file line class operator old new test; do
   if [ ${#ids[@]} -gt 0 ] && [[ ! " ${ids[*]} " =~ " $id " ]]; then continue; fi
   if [ $joined_only = 1 ] && ! grep -qx "$unit" dv/mutants/joined 2>/dev/null; then continue; fi
+  if [ $waived_rows = 0 ] && grep -q "^$id[[:space:]]" dv/mutants/waived 2>/dev/null; then
+    printf 'left %s\n' "$id"
+    continue
+  fi
   rank=3
   [[ $test == top* ]] && rank=2
   if grep -q "^$id[[:space:]]" dv/mutants/waived dv/mutants/equivalent 2>/dev/null; then
     rank=1
   fi
   printf '%s %s\n' "$rank" "$id"
-done <<<"$rows" | sort -s -n -k1,1 | cut -d' ' -f2)
+done <<<"$rows")
+selected=$(grep -v '^left ' <<<"$ranked" | sort -s -n -k1,1 | cut -d' ' -f2)
+left_waived=$(grep -c '^left ' <<<"$ranked" || true)
 
 results=$(for id in $selected; do
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
@@ -125,4 +134,7 @@ while read -r id; do
 done < <(grep -o '^SURVIVED m[0-9]*' <<<"$results" | cut -d' ' -f2)
 failed=$((others - waived))
 echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $failed not killed"
+if [ "$left_waived" -gt 0 ]; then
+  echo "mutants: $left_waived waived rows not run, left to make test-full"
+fi
 [ "$failed" -eq 0 ] && [ -n "$selected" ]
