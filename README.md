@@ -89,7 +89,8 @@ make lint test elab coverage formal
 | Target | In CI | What it runs |
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes, and a Verilator read of every bench top (large and small) |
-| `make test` | yes | every fixed-start test of every bench in `dv/tb/`, both builds, with assertions on; the random-start lines marked `sample` (top smoke, reset_noclk, jtag_tck_reset and spy_reset, and two or three a unit bench); then the planted faults of the units in `dv/mutants/joined` |
+| `make test` | yes | every fixed-start test of every bench in `dv/tb/`, both builds, with assertions on, except the lines marked `full`; the random-start lines marked `sample` (top smoke, reset_noclk, jtag_tck_reset and spy_reset, and two or three a unit bench); then the planted faults of the units in `dv/mutants/joined`, each on the test that kills it, except the two waived rows |
+| `make test-full` | no | `make test` with the fixed-start lines marked `full` (second seeds and the long CRC run of the unit benches, a second seed of top reset_midtraffic) and the waived planted faults |
 | `make elab` | yes | the whole design of each build in synthesis, for latches, loops and undriven or multiply driven nets |
 | `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (large build); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
 | `make formal` | yes | every SymbiYosys task of `FORMAL_JOBS`; an undecided or timed-out proof fails it |
@@ -130,8 +131,10 @@ the figures were measured on this tree.
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 12 of 13 runs pass; amu_lbf misses hold at BC by 58 ps (Known issues) | | `make pnr` |
 | Routed netlist equal to the RTL | every run | 13 of 13 proved | | `make pnr` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact), X-start passes | `make gls` |
-| CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 34 minutes (2,031 s: lint 75, test with the planted faults 1,086, elab 7, coverage 643, formal 220), 200 CPU-minutes in all | | `.ci/run` |
-| CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | well inside 120 minutes | 105 minutes on the tree before the last merges, with the other six cores loaded (Known issues) | | `.ci/run` |
+| CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 34 minutes (2,031 s: lint 75, test with the planted faults 1,086, elab 7, coverage 643, formal 220), 200 CPU-minutes in all, before the cuts of `make test` | | `.ci/run` |
+| CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | 105 minutes on an earlier tree, with the other six cores loaded; not measured after the cuts (Known issues) | | `.ci/run` |
+| `make test` CPU time, eight jobs on a loaded machine | | before the cuts 148 CPU-minutes in 51 minutes (simulator 107, of which 98 in the 174 top-level runs, planted faults 41); the runs that the cuts leave out took about 8 CPU-minutes of it | | `make test JOBS=8` |
+| `make test-full`, six jobs on a loaded machine | every test passes or is an expected failure | simulator: 331 runs, 329 passed, 2 expected failures, none failed, 113 CPU-minutes in 47 minutes, of which 112 in the 323 runs that `make test` keeps | | `make test-full JOBS=6` |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
@@ -284,20 +287,28 @@ doc/microarchitecture.rst ("Layout runs").
   level. The bound checkers do not run on the netlist, and
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
-- CI on two cores stays inside the 120-minute limit but not well inside it.
-  Pinned to two of this machine's cores (`JOBS=2`), with the other six
-  loaded by other work, `.ci/run` took 105 minutes on the tree before the
-  last merges: lint 4, test 66 (most of it the 157 fixed-start top-level
-  runs and the planted faults), elab 0.1, coverage 31 and formal 4.5
-  minutes. Since that run the small-build coverage run (about 13
-  CPU-minutes) and 13 coverage runs whose points the others hit were taken
-  out, and the six proof tasks of the bridge crossing (about 10
-  CPU-minutes) and ten top-level runs (about 7 CPU-minutes) were added. The
-  two-core run was not measured again. The eight-job run of this tree used
-  200 CPU-minutes in all, so two cores need at least 100 minutes. The cuts so far (parallel lint, the
-  planted faults' build check in slang and on all jobs, a smaller random-start
-  sample, a shorter coverage list) leave the fixed-start tests, which must
-  not be dropped, as the bulk of the run.
+- CI on two cores is not inside its target of 60 minutes, and it was not
+  measured after the cuts of `make test`. A pinned two-core run was started
+  and stopped in its lint stage, because the machine was loaded (load
+  average 80 to 130 on eight cores) and the run could not end in time.
+  Eight-job runs on that machine give the CPU time instead. `make test`
+  took 148 CPU-minutes before the cuts: 107 in the simulator, of which 98
+  in the 174 top-level runs, and about 41 in the planted faults. The cuts
+  (the second seeds marked `full`, each planted fault on its killing test
+  alone, the two waived faults left to `make test-full`) leave out runs
+  that took about 8 CPU-minutes of it. The rest is hard to cut without
+  dropping fixed-start runs.
+  - Every top-level run compiles the design again, about 5 of its 15 to 35
+    CPU-seconds, because the simulator keeps no compiled image for a bench
+    with foreign code (tools/README.rst).
+  - The coverage build of the top-level bench is compiled without
+    optimization (724 CPU-seconds), and its runs then take from 26 to over
+    280 CPU-seconds each. One ran past the 900-second time-out under the
+    load. An optimized build was not compared to the end.
+  - The three proofs of the planted faults in `dv/mutants/equivalent` read
+    the whole RTL twice and took about 8 minutes each under the load.
+  - The unit benches took under 9 CPU-minutes in all, mostly compiling, so
+    their event counts were left as they are.
 - The coverage holes left are the bank re-read of a ring word when a host
   write meets an event in amu_cal and amu_pus, requests of the JTAG bridge
   that meet debug disable or a core reset while waiting on the other
