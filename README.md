@@ -134,7 +134,7 @@ the figures were measured on this tree.
 | CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 34 minutes (2,031 s: lint 75, test with the planted faults 1,086, elab 7, coverage 643, formal 220), 200 CPU-minutes in all, before the cuts of `make test` | | `.ci/run` |
 | CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | 105 minutes on an earlier tree, with the other six cores loaded; not measured after the cuts (Known issues) | | `.ci/run` |
 | `make test` CPU time, eight jobs on a loaded machine | | before the cuts 148 CPU-minutes in 51 minutes (simulator 107, of which 98 in the 174 top-level runs, planted faults 41); the runs that the cuts leave out took about 8 CPU-minutes of it | | `make test JOBS=8` |
-| `make test-full`, six jobs on a loaded machine | every test passes or is an expected failure | simulator: 331 runs, 329 passed, 2 expected failures, none failed, 113 CPU-minutes in 47 minutes, of which 112 in the 323 runs that `make test` keeps | | `make test-full JOBS=6` |
+| `make test-full`, six jobs on a loaded machine | | simulator: 331 runs, 329 passed, 2 expected failures, none failed, 113 CPU-minutes in 47 minutes, of which 112 in the 323 runs that `make test` keeps | | `make test-full JOBS=6` |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
