@@ -125,7 +125,7 @@ the figures were measured on this tree.
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (19 events below 4 LSB not counted) | at most 1 bin (35 events below 4 LSB not counted) | `make accuracy` |
 | Line and branch coverage of `rtl/` | 90 % each | 97.4 % of lines (666 of 684), 97.8 % of branches (883 of 903), large build, 37 points excluded with their reasons | | `make coverage` |
 | Cover points of the test plan | every point hit | 130 of 130 hit | | `make coverage` |
-| Planted faults | 30 killed or proved equivalent, at most two waived | 51 rows: 46 killed by their tests, 3 proved equivalent, 2 waived (argued, not proved) | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined`) |
+| Planted faults | 30 killed or proved equivalent, at most two waived | 51 rows: 46 killed by their tests, 3 proved equivalent, 2 waived (argued, not proved) | not run (the faults run on the large build) | `make test-full` (`dv/mutants/run.sh --joined`); `make test` runs the 49 rows that are not waived |
 | Formal proofs | every job proved or passed at its stated depth | 22 tasks pass: 12 proved for all depths (6 by k-induction, 6 by PDR), 7 bounded checks of the sorter at depth 31 or 24, 3 cover runs reached | | `make formal` |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +85 ps worst slack (u_jet), 700,588 cells | +28 ps worst slack (u_cfg), 659,186 cells | `make synth` |
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 12 of 13 runs pass; amu_lbf misses hold at BC by 58 ps (Known issues) | | `make pnr` |
@@ -134,7 +134,7 @@ the figures were measured on this tree.
 | CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 34 minutes (2,031 s: lint 75, test with the planted faults 1,086, elab 7, coverage 643, formal 220), 200 CPU-minutes in all, before the cuts of `make test` | | `.ci/run` |
 | CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | 105 minutes on an earlier tree, with the other six cores loaded; not measured after the cuts (Known issues) | | `.ci/run` |
 | `make test` CPU time, eight jobs on a loaded machine | | before the cuts 148 CPU-minutes in 51 minutes (simulator 107, of which 98 in the 174 top-level runs, planted faults 41); the runs that the cuts leave out took about 8 CPU-minutes of it | | `make test JOBS=8` |
-| `make test-full`, six jobs on a loaded machine | | simulator: 331 runs, 329 passed, 2 expected failures, none failed, 113 CPU-minutes in 47 minutes, of which 112 in the 323 runs that `make test` keeps | | `make test-full JOBS=6` |
+| `make test-full`, six jobs on a loaded machine | | passed in 60 minutes, 159 CPU-minutes. Simulator: 331 runs, 329 passed, 2 expected failures, none failed, 113 CPU-minutes, of which 112 in the 323 runs that `make test` keeps. Planted faults: 46 killed, 3 proved equivalent, 2 waived, none left, 46 CPU-minutes with the waived rows | | `make test-full JOBS=6` |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
