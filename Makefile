@@ -70,8 +70,9 @@ coverage:
 	exit $$status
 
 # 500 commits at random times under traffic with link faults, both builds
+# Each run takes longer than the runner's default time limit of 900 s
 reconfig-long:
-	$(TEST_RUNNER) -j $(JOBS) --tests-file tests_long top
+	$(TEST_RUNNER) -j $(JOBS) --timeout 5400 --tests-file tests_long top
 
 # jet ET, ET, HT, missing ET and missing HT against a double-precision model, both builds
 ACCURACY_DUMPS := $(foreach build,large small,$(foreach test,accuracy sum_accuracy,build/test/top/$(build)/$(test).dump))
@@ -92,6 +93,7 @@ FORMAL_JOBS += amu_dbg_access:cross amu_dbg_access:cross_payload amu_dbg_access:
 FORMAL_JOBS += amu_dbg_access:cross_held amu_dbg_access:cross_settle amu_dbg_access:cross_agree
 FORMAL_JOBS += amu_dbg_access:cross_cover amu_dbg_access:cross_cover_late
 FORMAL_JOBS += amu_dbg_access:arb amu_dbg_access:arb_bound
+FORMAL_JOBS += amu_dbg_access:sync_model amu_dbg_access:sync_model_cover
 
 # Expanded late, so that a FORMAL_JOBS line further down is still taken
 FORMAL_RUNS = $(addprefix formal-job.,$(subst :,.,$(FORMAL_JOBS)))

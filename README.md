@@ -1,25 +1,29 @@
 # Amudarya-L1Calo
 
-Release 1.0.
+Release 1.1.
 
 Amudarya-L1Calo is a time-multiplexed level-1 calorimeter trigger processor
 in Verilog-2005. It takes one event per slot on 36 input links, finds jets,
-e/γ clusters and energy sums over a 72-column tower grid, and sends one frame
-per event on four output links at a constant latency. Every run-time
+e/γ clusters, hadronic τ candidates and energy sums over a 72-column tower
+grid, and sends one frame per event on four output links at a constant
+latency. Every run-time
 parameter is held in two configuration banks, and every frame names the bank
 its event ran under.
 
 ```
- lnk_data_i ─► amu_lnk ─► amu_cal ─┬─► amu_lbf ─┬─► amu_jet ─► amu_pus ─┬─► amu_srt ────────┐
-  36 × 32      deskew,    tower    │   15-row   │   9×9 sums,  pile-up,  │   jet top-N       │
-               lock,      calib-   │   window   │   seed rule  jet cal.  │                   ▼
-               CRC,       ration   │            └─► amu_eg ──► amu_srt ──┼───────────────► amu_ofm ─► ofm_data_o
-               masking             │                3×3 seeds, e/γ top-N │   ┌──────────► header,    4 × 64
-                 │  raw rows       └──────────────► amu_sum ◄────────────┘   │ sum words  payload,
-                 │                                  ET, HT, missing ET/HT ───┘            CRC-32
-                 ▼                                  by CORDIC                              │
- s_axil_* ─► amu_dbg_access ─► amu_cfg: CSR decode, banks, commit check, tag point, timing ◄┘ retire
- jtag_*  ──► TAP, JTAG bridge   │  config bus to lnk, cal, pus, eg, dbg
+ lnk_data_i ─► amu_lnk ─► amu_cal ─┬─► amu_lbf ─┬─► amu_jet ─► amu_pus ─┬─► amu_srt ─────────────┐
+  36 × 32      deskew,    tower    │   15-row   │   9×9 sums,  pile-up,  │   jet top-N            │
+               lock,      calib-   │   window   │   seed rule  jet cal.  │                        ▼
+               CRC,       ration   │            ├─► amu_eg ──► amu_srt ──┼──────────────────► amu_ofm ─► ofm_data_o
+               masking             │            │   3×3 seeds, e/γ top-N │                    header,    4 × 64
+                 │                 │            │   5×5 τ maxima         │                    payload,
+                 │                 │            │      └─► amu_tau ─► amu_srt ──────────────► CRC-32
+                 │                 │            │          τ rules    τ top-N                  ▲   │
+                 │  raw rows       └────────────┴─────────► amu_sum ◄───┘ jets                 │   │
+                 │                                          ET, HT, missing ET/HT by CORDIC ───┘   │
+                 ▼                                                                                 │
+ s_axil_* ─► amu_dbg_access ─► amu_cfg: CSR decode, banks, commit check, tag point, timing ◄───────┘ retire
+ jtag_*  ──► TAP, JTAG bridge   │  config bus to lnk, cal, pus, eg, tau, dbg
  tmg_*   ──────────────────────►│
  s_axi_* ─► amu_dbg: cross-trigger matrix, trigger ports, interrupt, input and frame spies ◄─ rows, frames
  xtrig_* ◄─►
@@ -44,12 +48,18 @@ its event ran under.
   eight-segment jet calibration per ring.
 - e/γ clusters on 3×3 local maxima with a hadronic-fraction veto and a banked
   7×7 isolation table indexed by η and ET.
+- Hadronic τ candidates on 5×5 local maxima under the jet tie rule: the 3×3
+  core plus the largest of the four bordering 3×1 strips, a minimum
+  hadronic-fraction code, a banked threshold and a banked isolation table of
+  their own. The e/γ finder forms the τ maxima and strips beside its own
+  sums and hands one slot per column triple to amu_tau.
 - Scalar ET and HT, and missing ET and HT from generated cosine and sine
   tables with magnitude and phase (144 bins) by a pipelined CORDIC. Every sum
   saturates and flags its overflow, which also sets the saturation bit of
   the frame's CRC word.
-- Streaming top-N of jets and of e/γ clusters by rank selection and rank
-  merge.
+- Streaming top-N of jets, e/γ clusters and τs by rank selection and rank
+  merge. A frame carries the three lists and the four sum words (8 words
+  per link in the large build, 6 in the small).
 - Hitless bank switching: the host fills the shadow bank over AXI4-Lite,
   writes its CRC and commits it for a named event. The commit is refused
   with a status code if the CRC differs, a write is pending, a commit is in
@@ -89,7 +99,7 @@ make lint test elab coverage formal
 | Target | In CI | What it runs |
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes, and a Verilator read of every bench top (large and small) |
-| `make test` | yes | every fixed-start test of every bench in `dv/tb/`, both builds, with assertions on, except the lines marked `full`; the random-start lines marked `sample` (top smoke, reset_noclk, jtag_tck_reset and spy_reset, and two or three a unit bench); then the planted faults of the units in `dv/mutants/joined`, each on the test that kills it, except the two waived rows |
+| `make test` | yes | every fixed-start test of every bench in `dv/tb/`, both builds, with assertions on, except the lines marked `full`; the random-start lines marked `sample` (top smoke, reset_noclk, jtag_tck_reset and spy_reset, and two or three a unit bench); then the planted faults of the units in `dv/mutants/joined`, each on the test that kills it, except the waived row |
 | `make test-full` | no | `make test` with the fixed-start lines marked `full` (second seeds and the long CRC run of the unit benches, a second seed of top reset_midtraffic) and the waived planted faults |
 | `make elab` | yes | the whole design of each build in synthesis, for latches, loops and undriven or multiply driven nets |
 | `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (large build); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
