@@ -1504,7 +1504,7 @@ We lay out every unit of amu_top in a run of its own, because the whole
 design has about 685,000 cells and a layout run takes at most 40,000. A
 unit with fewer cells than that at the small build is laid out there, and
 the others at the layout build. amu_srt is laid out once with the
-parameters of each of its two instances, and amu_dbg with its spy RAM
+parameters of each of its three instances, and amu_dbg with its spy RAM
 macros. The runs are the lines of ``syn/pnr/runs``, and ``make pnr`` runs
 them all (``make pnr RUN=<run>`` one of them).
 
@@ -1559,10 +1559,18 @@ them all (``make pnr RUN=<run>`` one of them).
      - amu_eg
      - layout
      -
+   * - tau_srt
+     - amu_srt
+     - small
+     - ``SLOTS`` = 24, ``LIST_N`` = 6
    * - eg_srt
      - amu_srt
      - small
      - ``SLOTS`` = 36, ``LIST_N`` = 6
+   * - tau
+     - amu_tau
+     - small
+     -
    * - sum
      - amu_sum
      - layout
