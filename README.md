@@ -127,8 +127,8 @@ the figures were measured on this tree.
 | Planted faults | 30 killed or proved equivalent, at most two waived | 51 rows: 46 killed by their tests, 3 proved equivalent, 2 waived (argued, not proved) | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined`) |
 | Formal proofs | every job proved or passed at its stated depth | 22 tasks pass: 12 proved for all depths (6 by k-induction, 6 by PDR), 7 bounded checks of the sorter at depth 31 or 24, 3 cover runs reached | | `make formal` |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +85 ps worst slack (u_jet), 700,588 cells | +28 ps worst slack (u_cfg), 659,186 cells | `make synth` |
-| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 12 of 13 runs pass; amu_lbf misses hold at BC by 58 ps (Known issues) | | `make pnr` |
-| Routed netlist equal to the RTL | every run | 13 of 13 proved | | `make pnr` |
+| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 14 of 15 runs pass; amu_lbf misses hold at BC by 58 ps (Known issues). Twelve of the runs predate the τ finder (Layout) | | `make pnr`, and `make pnr RUN=eg`, `RUN=tau_srt` and `RUN=tau` on this tree |
+| Routed netlist equal to the RTL | every run | 15 of 15 proved. Twelve of the runs predate the τ finder (Layout) | | `make pnr`, and `make pnr RUN=eg`, `RUN=tau_srt` and `RUN=tau` on this tree |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact), X-start passes | `make gls` |
 | CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 34 minutes (2,031 s: lint 75, test with the planted faults 1,086, elab 7, coverage 643, formal 220), 200 CPU-minutes in all | | `.ci/run` |
 | CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | well inside 120 minutes | 105 minutes on the tree before the last merges, with the other six cores loaded (Known issues) | | `.ci/run` |
@@ -172,6 +172,13 @@ uncertainty, port delays of 500 ps) has 86,936 cells and +449 ps in both
 builds. Its long carry chains are split, with the upper half formed for
 each carry and kept from merging by a keep attribute.
 
+amu_tau alone, under the same unit constraints, has 38,044 cells (10,668
+registers) and +886.8 ps in the small build (`make synth-unit UNIT=amu_tau
+BUILD=small`), and 52,787 cells (14,765 registers) and +567.5 ps in the
+large build (`make synth-unit UNIT=amu_tau BUILD=large`). The whole-design
+rows above were measured before the τ finder was added and have not been
+repeated.
+
 ### Layout
 
 `make pnr` lays out every unit of amu_top on its own in the stock
@@ -199,9 +206,18 @@ unrouted net.
 | jet | amu_jet | layout | 16,606 / 26,539 | +435.8 | +36.3 | +1,119.5 | +18.8 | proved |
 | lnk | amu_lnk | layout | 17,108 / 23,948 | +702.6 | +41.4 | +1,038.9 | +18.9 | proved |
 | dbg | amu_dbg, 19 macros | small | 17,084 / 44,709 | +529.6 | +29.6 | +1,053.4 | +14.1 | proved |
-| eg | amu_eg | layout | 20,671 / 28,464 | +636.2 | +33.1 | +1,147.6 | +17.8 | proved |
+| eg | amu_eg | layout | 29,862 / 46,648 | +435.0 | +26.4 | +1,111.9 | +16.2 | proved |
+| tau_srt | amu_srt, 24 slots | small | 20,296 / 29,635 | +1,238.2 | +44.5 | +1,719.6 | +19.4 | proved |
 | eg_srt | amu_srt, 36 slots | small | 35,951 / 52,353 | +1,151.6 | +52.5 | +1,679.1 | +16.3 | proved |
+| tau | amu_tau | small | 38,063 / 73,985 | +900.1 | +34.2 | +1,117.6 | +15.0 | proved |
 | sum | amu_sum | layout | 31,830 / 35,780 | +588.6 | +53.1 | +1,363.1 | +17.0 | proved |
+
+The eg, tau_srt and tau rows were measured on this tree by `make pnr
+RUN=eg`, `make pnr RUN=tau_srt` and `make pnr RUN=tau`, each on four
+threads of a loaded shared machine, in 18, 5 and 18 minutes. The other
+rows were measured by `make pnr` before the τ finder was added and have not
+been repeated. Since then the RTL of amu_cfg, amu_dbg and amu_ofm has
+changed, so their rows no longer describe this tree.
 
 The paths between units, the clock tree of the whole chip and the shipped
 sizes of the units laid out at the layout build are not laid out. The port
@@ -218,10 +234,12 @@ doc/microarchitecture.rst ("Layout runs").
   repair gave −60.9 ps, a second repair after the clock tree −58.3 ps, and a
   denser die was worse (−66.9 ps at WC).
 - Hold buffers take a large share of some layouts (amu_dbg 22,578 of 44,709
-  cells), because the port constraints count the whole spread of a unit's
-  clock tree as skew to its neighbours. With them the layouts of amu_dbg and
-  of the 36-slot amu_srt pass 40,000 cells, though their netlists from
-  synthesis have 17,084 and 35,951.
+  cells). In amu_tau hold repair inserted 30,118 buffers into a layout of
+  73,985 cells, and in amu_eg 13,803 into 46,648. This is because the
+  port constraints count the whole spread of a unit's clock tree as skew to
+  its neighbours. With them the layouts of amu_dbg, amu_eg, amu_tau and the
+  36-slot amu_srt pass 40,000 cells, though their netlists from synthesis
+  have 17,084, 29,862, 38,063 and 35,951.
 - The layout runs cover each unit against port budgets. The paths between
   units, the clock tree of the whole chip and the shipped sizes of the units
   laid out at the layout build are not laid out. The layout build (8
@@ -279,6 +297,9 @@ doc/microarchitecture.rst ("Layout runs").
   the control rule, because it has two clocks, so glitches and the crossing
   are not checked there. Registers are matched freely, and amu_top as a
   whole, the large build and the inside of the RAM macros are not compared.
+  The routed amu_tau is checked the same way (`make pnr RUN=tau`), because
+  a read of one of its flop RAMs of depth 6 can pass the end of the array.
+  Whether the tests reach that read has not been checked.
 - Gate-level simulation covers the small build only, one test at one seed,
   without timing (no SDF), so hold and the crossings are not checked at gate
   level. The bound checkers do not run on the netlist, and
