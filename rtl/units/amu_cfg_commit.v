@@ -468,21 +468,29 @@ module amu_cfg_commit (
   end
 
   // DRAIN COUNTS
-  integer bank;
+  // The tag bank settles late, after the event number compare, so both
+  // next counts are formed ahead of it and the tag only selects.
+  genvar bank;
 
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (bank = 0; bank < 2; bank = bank + 1) begin
-        inflight_q[bank] <= {INFLIGHT_W{1'b0}};
-      end
-    end else begin
-      for (bank = 0; bank < 2; bank = bank + 1) begin
-        inflight_q[bank] <= inflight_q[bank]
-            + {{(INFLIGHT_W - 1) {1'b0}}, lnk_evt_valid_i && (tag_bank == bank[0])}
-            - {{(INFLIGHT_W - 1) {1'b0}}, ofm_retire_valid_i && (ofm_retire_bank_i == bank[0])};
+  generate
+    for (bank = 0; bank < 2; bank = bank + 1) begin : g_drain
+      localparam [0:0] BANK = bank;
+      wire take = lnk_evt_valid_i && (tag_bank == BANK);
+      wire retire = ofm_retire_valid_i && (ofm_retire_bank_i == BANK);
+      wire [INFLIGHT_W-1:0] count_up = inflight_q[bank] + 1'b1;
+      wire [INFLIGHT_W-1:0] count_down = inflight_q[bank] - 1'b1;
+      wire [INFLIGHT_W-1:0] count_untagged = retire ? count_down : inflight_q[bank];
+      wire [INFLIGHT_W-1:0] count_tagged = retire ? inflight_q[bank] : count_up;
+
+      always @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          inflight_q[bank] <= {INFLIGHT_W{1'b0}};
+        end else begin
+          inflight_q[bank] <= take ? count_tagged : count_untagged;
+        end
       end
     end
-  end
+  endgenerate
 
   // OUTPUTS
   assign active_bank_o         = active_q;
