@@ -348,15 +348,17 @@ module amu_cfg_commit (
     end
   end
 
+  // A scalar word is zero in the cycles it is not folded, so the fold joins
+  // the two sources with an OR and no late select.
   always @(posedge clk_i) begin
-    scalar_data_q <= chk_scalar_data_i;
+    scalar_data_q <= chk_scalar_data_i & {CRC_W{(phase_q == PH_SCALAR) & ~decide}};
   end
 
   // CRC FOLD
   // Scalar words come back one cycle after issue and bus words three, and
   // every scalar precedes every bus word, so the two never meet.
   wire             fold = scalar_valid_q | chk_rvalid_i;
-  wire [CRC_W-1:0] fold_data = scalar_valid_q ? scalar_data_q : chk_rdata_i;
+  wire [CRC_W-1:0] fold_data = scalar_data_q | (chk_rdata_i & {CRC_W{chk_rvalid_i}});
   wire [CRC_W-1:0] crc_next;
 
   amu_crc32 #(
