@@ -18,7 +18,7 @@ module amu_table_mon (
 
   import amu_dbg_tb_pkg::*;
 
-  parameter int UNIT = 0;  // 0 amu_cal, 1 amu_pus, 2 amu_eg
+  parameter int UNIT = 0;  // 0 amu_cal, 1 amu_pus, 2 amu_eg, 3 amu_tau
 
   input logic clk_i;
   input logic rst_ni;

@@ -47,3 +47,19 @@ bind amu_eg amu_table_mon #(
     .pipe_event_bank_i(1'b0),
     .pipe_eta_i       ('0)
 );
+
+bind amu_tau amu_table_mon #(
+    .UNIT(3)
+) u_amu_table_mon (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .cfgbus_valid_i   (cfgbus_valid_i),
+    .cfgbus_ready_o   (cfgbus_ready_o),
+    .cfgbus_write_i   (cfgbus_write_i),
+    .cfgbus_bank_i    (cfgbus_bank_i),
+    .cfgbus_addr_i    (cfgbus_addr_i),
+    .pipe_valid_i     (1'b0),
+    .pipe_event_i     (1'b0),
+    .pipe_event_bank_i(1'b0),
+    .pipe_eta_i       ('0)
+);

@@ -3,7 +3,7 @@ package amu_dbg_tb_pkg;
   int dbg_error_count = 0;
   int dbg_printed = 0;
 
-  // banked table bus of amu_cal, amu_pus and amu_eg, counted by amu_table_mon
+  // banked table bus of amu_cal, amu_pus, amu_eg and amu_tau, counted by amu_table_mon
   // where it is bound (not on the netlist)
   bit table_mon_bound = 0;
   int unsigned table_writes_taken = 0;
