@@ -302,6 +302,9 @@ module amu_eg (
 
   // CANDIDATE WORDS
   wire [ETA_W-1:0] out_eta = side_q[(SIDE_OUT-1)*SIDE_W+1+:ETA_W];
+  // The datapath registers have no reset, so a short core reset can leave a
+  // kept slot behind. The row's valid, which is reset, clears it.
+  wire out_valid = side_q[(SIDE_OUT-1)*SIDE_W+SIDE_W-1];
 
   generate
     for (slot = 0; slot < EG_SLOTS; slot = slot + 1) begin : g_cand
@@ -321,7 +324,7 @@ module amu_eg (
       };
 
       always @(posedge clk_i) begin
-        eg_row_cand_o[slot*CAND_W+:CAND_W] <= slot_keep5_q[slot] ? cand : {CAND_W{1'b0}};
+        eg_row_cand_o[slot*CAND_W+:CAND_W] <= (out_valid & slot_keep5_q[slot]) ? cand : {CAND_W{1'b0}};
       end
     end
   endgenerate

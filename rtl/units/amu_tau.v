@@ -121,6 +121,9 @@ module amu_tau (
   wire [TAU_THR_W-1:0] tau_thr = cfg_tau_thr_i[thr_bank*TAU_THR_W+:TAU_THR_W];
 
   wire [ETA_W-1:0] out_eta = side_q[(SIDE_OUT-1)*SIDE_W+1+:ETA_W];
+  // The datapath registers have no reset, so a short core reset can leave a
+  // kept slot behind. The row's valid, which is reset, clears it.
+  wire out_valid = side_q[(SIDE_OUT-1)*SIDE_W+SIDE_W-1];
 
   generate
     for (slot = 0; slot < TAU_SLOTS; slot = slot + 1) begin : g_slot
@@ -225,7 +228,8 @@ module amu_tau (
       wire [CAND_W-1:0] cand = {1'b0, isolated, sat3_q, phi, out_eta, cand_et};
 
       always @(posedge clk_i) begin
-        tau_row_cand_o[slot*CAND_W+:CAND_W] <= (keep3_q & et_nonzero) ? cand : {CAND_W{1'b0}};
+        tau_row_cand_o[slot*CAND_W+:CAND_W] <= (out_valid & keep3_q & et_nonzero) ? cand
+            : {CAND_W{1'b0}};
       end
     end
   endgenerate
