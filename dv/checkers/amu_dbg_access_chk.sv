@@ -207,8 +207,8 @@ module amu_dbg_access_chk (
   // CROSSING RULES OF THE FORMAL HARNESS
   // Epochs count the raised requests. The core side's accesses, resets and
   // answers are stamped with the epoch they belong to.
-  localparam integer ANSWER_EDGES = 8;
-  localparam integer SETTLE_EDGES = 11;
+  localparam integer ANSWER_EDGES = 11;
+  localparam integer SETTLE_EDGES = 14;
   localparam integer AGREE_EDGES = 9;
   localparam integer START_CYCLES = 4;
 

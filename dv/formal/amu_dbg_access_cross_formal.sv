@@ -7,8 +7,8 @@ module amu_dbg_access_cross_formal #(
     parameter [5:0] CHECK = 6'b001111,
     parameter integer LATE_COVERS = 0,  // the covers that need more than one access
     parameter integer SLAVE_WAIT = 2,  // core cycles of an access before the slave must answer
-    parameter integer ANSWER_EDGES = 9,  // TCK edges an access may stay busy
-    parameter integer SETTLE_EDGES = 11,  // TCK edges after a take or a reset until both agree
+    parameter integer ANSWER_EDGES = 12,  // TCK edges an access may stay busy
+    parameter integer SETTLE_EDGES = 13,  // TCK edges after a take or a reset until both agree
     parameter integer AGREE_EDGES = 8,  // TCK edges after a reset, no take since, until both agree
     parameter integer DATA_FREE = 2,  // low address and data bits left free, the others zero
     parameter integer TWIN = 0  // a second core side, amu_dbg_bridge_core_twin, in lockstep

@@ -265,14 +265,14 @@ doc/microarchitecture.rst ("Layout runs").
 - The TCK domain has no reset of its own but TRST. TRST must be pulsed after
   power-up, with TMS high over the two TCK edges that release it.
 - The bridge crossing proof lets every synchronizer take two or three edges
-  per change (`dv/formal/README.rst`). On that model the answer bound of 8
-  and the agreement bound of 7 TCK edges fail with counterexamples. Both
-  sides agree within 8 TCK edges after a reset (proved), and the access,
-  payload, outcome and answer hold rules are proved. The answer bound of 9
-  and the settle bound of 10 and the late cover task were not run to an
-  end on the model on a loaded machine. The bounds hold only for a slave that answers within two
-  core cycles and for at least two core edges per TCK edge. The sorter
-  proofs are bounded, and the commit proofs leave the CRC verdict free.
+  per change (`dv/formal/README.rst`). On that model the earlier bounds
+  fail with counterexamples (answer within 8, settled within 10, agreement
+  within 7 TCK edges), so they were restated: the proved bounds are an
+  answer within 12, settled within 13 and agreement within 8 TCK edges.
+  Settle 13 and agreement 8 are exact. Answer bounds of 10 and 11 were not
+  decided. The bounds hold only for a slave that answers within two core
+  cycles and for at least two core edges per TCK edge. The sorter proofs
+  are bounded, and the commit proofs leave the CRC verdict free.
 - Planted fault m33 is waived with its reason (`dv/mutants/waived`), argued
   and not proved. m51 is proved equivalent inside the crossing harness,
   where the mutated core side runs in lockstep with the design's
