@@ -137,10 +137,10 @@ the figures were measured on this tree.
 | Cover points of the test plan | every point hit | 130 of 130 hit | | `make coverage` |
 | Planted faults | 30 killed or proved equivalent, at most two waived | 51 rows: 46 killed by their tests, 3 proved equivalent, 2 waived (argued, not proved) | not run (the faults run on the large build) | `make test-full` (`dv/mutants/run.sh --joined`); `make test` runs the 49 rows that are not waived |
 | Formal proofs | every job proved or passed at its stated depth | 22 tasks pass: 12 proved for all depths (6 by k-induction, 6 by PDR), 7 bounded checks of the sorter at depth 31 or 24, 3 cover runs reached | | `make formal` |
-| Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +85 ps worst slack (u_jet), 700,588 cells | +28 ps worst slack (u_cfg), 659,186 cells | `make synth` |
-| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 15 of 15 runs pass (Layout) | | `make pnr` |
-| Routed netlist equal to the RTL | every run | 15 of 15 proved | | `make pnr` |
-| Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact), X-start passes | `make gls` |
+| Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +56 ps worst slack (u_lnk), 862,818 cells | +14 ps worst slack (u_cfg), 802,598 cells | `make synth` |
+| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 15 of 15 runs pass, 9 of them on the RTL of this tree and 6 on unchanged RTL of an earlier tree (Layout) | | `make pnr`, `make pnr RUN=<run>` |
+| Routed netlist equal to the RTL | every run | 15 of 15 proved | | `make pnr`, `make pnr RUN=<run>` |
+| Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs listed), X-start passes | `make gls` |
 | CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 34 minutes (2,031 s: lint 75, test with the planted faults 1,086, elab 7, coverage 643, formal 220), 200 CPU-minutes in all, before the cuts of `make test` | | `.ci/run` |
 | CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | 105 minutes on an earlier tree, with the other six cores loaded; not measured after the cuts (Known issues) | | `.ci/run` |
 | `make test` CPU time, eight jobs on a loaded machine | | before the cuts 148 CPU-minutes in 51 minutes (simulator 107, of which 98 in the 174 top-level runs, planted faults 41); the runs that the cuts leave out took about 8 CPU-minutes of it | | `make test JOBS=8` |
@@ -177,20 +177,30 @@ estimate is the tool's own (wires, clock tree, port buffers).
 
 | Run | Cells (registers) | Worst setup slack, core clock | Lowest units | TCK | Layout estimate, core clock | Measured by |
 |---|---|---|---|---|---|---|
-| large build | 700,588 (153,134) | +85 ps | u_jet +85, u_ofm +91, u_pus +110, u_sum +111 | +2,289 ps | met, 45 ps to spare | `make synth BUILD=large` |
-| small build | 659,186 (146,917) | +28 ps | u_cfg +28, u_jet +85, u_pus +115, u_eg +137 | +2,281 ps | met, 15 ps to spare | `make synth BUILD=small` |
+| large build | 862,818 (193,655) | +56 ps | u_lnk +56, u_ofm +91, u_pus +105, u_cfg +119, u_eg +168, u_tau +564 | +2,288 ps | met, 13 ps to spare | `make synth BUILD=large` |
+| small build | 802,598 (182,285) | +14 ps | u_cfg +14, u_ofm +95, u_lnk +106, u_pus +107, u_eg +128, u_tau +619 | +2,288 ps | met, 1 ps to spare | `make synth BUILD=small` |
+
+The τ finder added about 162,000 cells to the large build and 143,000 to the small one. The jet seed's
+four-row maxima (one compare level in place of two), the drain counts of
+the commit unit (both next counts formed ahead of the late tag bank) and
+its CRC fold (an OR in place of a late select) were changed to meet the
+clock with it.
 
 amu_sum alone (`make synth-unit UNIT=amu_sum`, ideal clocks, no
 uncertainty, port delays of 500 ps) has 86,936 cells and +449 ps in both
 builds. Its long carry chains are split, with the upper half formed for
 each carry and kept from merging by a keep attribute.
 
-amu_tau alone, under the same unit constraints, has 38,044 cells (10,668
-registers) and +886.8 ps in the small build (`make synth-unit UNIT=amu_tau
-BUILD=small`), and 52,787 cells (14,765 registers) and +567.5 ps in the
-large build (`make synth-unit UNIT=amu_tau BUILD=large`). The whole-design
-rows above were measured before the τ finder was added and have not been
-repeated.
+amu_eg and amu_tau alone, under the same unit constraints
+(`make synth-unit UNIT=amu_eg` and `UNIT=amu_tau`, `BUILD=large` and
+`small`):
+
+| Unit | Build | Cells (registers) | Area (um²) | Worst setup slack |
+|---|---|---|---|---|
+| amu_eg | large | 190,514 (48,751) | 29,108.5 | +423.5 ps |
+| amu_eg | small | 176,171 (44,654) | 26,949.2 | +508.7 ps |
+| amu_tau | large | 52,560 (14,765) | 8,011.1 | +722.7 ps |
+| amu_tau | small | 37,989 (10,668) | 5,825.8 | +869.3 ps |
 
 ### Layout
 
@@ -210,27 +220,29 @@ unrouted net.
 | Run | Unit | Build | Cells (synthesis / layout) | WC setup | WC hold | BC setup | BC hold | Routed netlist |
 |---|---|---|---|---|---|---|---|---|
 | dbg_access | amu_dbg_access | small | 1,172 / 1,980 | +1,204.7 (TCK +2,304.3) | +49.4 (TCK +74.5) | +1,301.9 (TCK +2,408.9) | +21.4 (TCK +19.1) | proved |
-| ofm | amu_ofm | small | 5,551 / 9,726 | +703.7 | +24.7 | +1,508.8 | +19.9 | proved |
+| ofm | amu_ofm | small | 5,644 / 9,947 | +612.4 | +27.8 | +1,420.3 | +19.2 | proved |
 | lbf | amu_lbf | layout, utilisation 30 %, pins on two layers each way | 5,629 / 30,046 | +1,425.6 | +46.9 | +1,659.1 | +19.8 | proved |
-| cfg | amu_cfg | small | 7,523 / 11,874 | +453.1 | +21.3 | +1,158.9 | +18.7 | proved |
+| cfg | amu_cfg | small | 7,856 / 12,318 | +626.9 | +24.4 | +1,235.3 | +19.2 | proved |
 | cal | amu_cal | layout | 8,908 / 13,340 | +878.4 | +31.6 | +1,118.7 | +16.5 | proved |
 | pus | amu_pus | layout | 9,885 / 14,216 | +394.0 | +33.6 | +1,045.7 | +17.8 | proved |
 | jet_srt | amu_srt, 18 slots | small | 14,692 / 22,919 | +1,218.6 | +51.8 | +1,714.2 | +17.4 | proved |
-| jet | amu_jet | layout | 16,606 / 26,539 | +435.8 | +36.3 | +1,119.5 | +18.8 | proved |
+| jet | amu_jet | layout | 17,229 / 26,605 | +612.6 | +33.6 | +1,232.9 | +18.5 | proved |
 | lnk | amu_lnk | layout | 17,108 / 23,948 | +702.6 | +41.4 | +1,038.9 | +18.9 | proved |
-| dbg | amu_dbg, 19 macros | small | 17,084 / 44,709 | +529.6 | +29.6 | +1,053.4 | +14.1 | proved |
-| eg | amu_eg | layout | 29,862 / 46,648 | +435.0 | +26.4 | +1,111.9 | +16.2 | proved |
+| dbg | amu_dbg, 19 macros | small | 17,101 / 43,064 | +748.4 | +42.2 | +1,177.4 | +12.1 | proved |
+| eg | amu_eg | layout | 29,857 / 47,388 | +419.5 | +41.9 | +1,092.9 | +17.4 | proved |
 | tau_srt | amu_srt, 24 slots | small | 20,296 / 29,635 | +1,238.2 | +44.5 | +1,719.6 | +19.4 | proved |
 | eg_srt | amu_srt, 36 slots | small | 35,951 / 52,353 | +1,151.6 | +52.5 | +1,679.1 | +16.3 | proved |
-| tau | amu_tau | small | 38,063 / 73,985 | +900.1 | +34.2 | +1,117.6 | +15.0 | proved |
-| sum | amu_sum | layout | 31,830 / 35,780 | +588.6 | +53.1 | +1,363.1 | +17.0 | proved |
+| tau | amu_tau | small | 37,986 / 74,950 | +902.4 | +25.4 | +1,108.8 | +17.2 | proved |
+| sum | amu_sum | layout | 31,830 / 36,005 | +603.3 | +45.2 | +1,424.2 | +17.8 | proved |
 
-The eg, tau_srt and tau rows were measured on this tree by `make pnr
-RUN=eg`, `make pnr RUN=tau_srt` and `make pnr RUN=tau`, each on four
-threads of a loaded shared machine, in 18, 5 and 18 minutes. The other
-rows were measured by `make pnr` before the τ finder was added and have not
-been repeated. Since then the RTL of amu_cfg, amu_dbg and amu_ofm has
-changed, so their rows no longer describe this tree.
+The rows of the units whose RTL changed with the τ finder were measured on
+the RTL of this tree, run by run (`make pnr RUN=<run>`): ofm, cfg, jet,
+dbg, eg, tau, tau_srt, lbf (new settings) and sum (amu_sum_split). The
+rows of dbg_access, cal, pus, jet_srt, lnk and eg_srt were measured by the
+whole `make pnr` on an earlier tree, and the RTL of those units has not
+changed since. The whole `make pnr` was not repeated. The area of the
+routed cells is 6,034 um² for amu_eg at the layout build and 8,896 um² for
+amu_tau at the small build.
 
 The paths between units, the clock tree of the whole chip and the shipped
 sizes of the units laid out at the layout build are not laid out. The port
@@ -239,12 +251,12 @@ doc/microarchitecture.rst ("Layout runs").
 
 ## Known issues
 
-- Hold buffers take a large share of some layouts (amu_dbg 22,578 of 44,709
-  cells, amu_lbf 21,570 of 30,046, amu_tau 30,118 of 73,985, amu_eg 13,803
-  of 46,648), because the port constraints count the whole spread of a
+- Hold buffers take a large share of some layouts (amu_dbg 21,956 of 43,064
+  cells, amu_lbf 21,570 of 30,046, amu_tau 30,762 of 74,950, amu_eg 14,602
+  of 47,388), because the port constraints count the whole spread of a
   unit's clock tree as skew to its neighbours. With them the layouts of
   amu_dbg, amu_eg, amu_tau and the 36-slot amu_srt pass 40,000 cells, though
-  their netlists from synthesis have 17,084, 29,862, 38,063 and 35,951.
+  their netlists from synthesis have 17,101, 29,857, 37,986 and 35,951.
   amu_lbf meets hold only with its repair called in rounds, and its die ends
   89.9 % full (`make pnr RUN=lbf`), so a larger amu_lbf would need a larger
   die.
@@ -256,10 +268,15 @@ doc/microarchitecture.rst ("Layout runs").
   amu_ofm's header word was proved equal for the shipped builds on that word
   alone, not for the whole module (the top-level tests compare whole
   frames).
-- Synthesis margins are thin: +28 ps in the small build (u_cfg) with a layout
-  estimate 15 ps inside the clock, and unit slacks moved by tens and at times
-  hundreds of ps between runs whose RTL differed elsewhere. amu_sum's split
-  sums meet the clock only while synthesis honours their keep attributes.
+- Synthesis margins are thin: +14 ps in the small build (u_cfg, the drain
+  count after the event number compare) with a layout estimate 1 ps inside
+  the clock, and +56 ps in the large build with 13 ps to spare in the
+  estimate. Unit slacks moved by tens and at times hundreds of ps between
+  runs whose RTL differed elsewhere: with the τ finder added, u_jet went
+  from +85 to −84 ps and u_cfg to −21 and then −36 ps, before the three
+  changes to amu_jet_seed and amu_cfg_commit named under Synthesis. amu_sum's
+  split sums meet the clock only while synthesis honours their keep
+  attributes.
 - The latency keeps one cycle of margin to each limit (47 of 48 and 63 of
   64 in both builds). The fixed latency is 29 + SUM_DLY with SUM_DLY = 18.
 - The TCK domain has no reset of its own but TRST. TRST must be pulsed after
