@@ -1507,7 +1507,7 @@ Layout runs
 -----------
 
 We lay out every unit of amu_top in a run of its own, because the whole
-design has about 685,000 cells and a layout run takes at most 40,000. A
+design has over 800,000 cells and a layout run takes at most 40,000. A
 unit with fewer cells than that at the small build is laid out there, and
 the others at the layout build. amu_srt is laid out once with the
 parameters of each of its three instances, and amu_dbg with its spy RAM
