@@ -129,10 +129,10 @@ the figures were measured on this tree.
 | Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 63 | 63 | `make test` (top/latency) |
 | Throughput at full link occupancy | one event per slot | one frame per slot | one frame per slot | `make test` (top/throughput) |
 | Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (354 switched, 105 too late, 41 CRC mismatch), 24,863 frames, no error | 500 commits (326, 110, 64), 28,608 frames, no error | `make reconfig-long` |
-| Calibrated jet ET against a double-precision model | within 1 LSB | 6,996 jets, largest error 0.50 LSB | 3,667 jets, largest error 0.50 LSB | `make accuracy` |
-| Missing ET magnitude | within 2 LSB or 0.5% | 1,280 events, largest error 0.53 LSB, 0.12% | 1,282 events, largest error 0.52 LSB, 0.12% | `make accuracy` |
-| Missing HT magnitude | within 2 LSB or 0.5% | 995 events, largest error 0.57 LSB, 0.10% | 1,127 events, largest error 0.56 LSB, 0.10% | `make accuracy` |
-| Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (19 events below 4 LSB not counted) | at most 1 bin (35 events below 4 LSB not counted) | `make accuracy` |
+| Calibrated jet ET against a double-precision model | within 1 LSB | 7,868 jets, largest error 0.50 LSB | 4,192 jets, largest error 0.50 LSB | `make accuracy` |
+| Missing ET magnitude | within 2 LSB or 0.5% | 1,335 events, largest error 0.53 LSB, 0.12% | 1,341 events, largest error 0.54 LSB, 0.12% | `make accuracy` |
+| Missing HT magnitude | within 2 LSB or 0.5% | 956 events, largest error 0.57 LSB, 0.11% | 1,198 events, largest error 0.59 LSB, 0.11% | `make accuracy` |
+| Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (30 events below 4 LSB not counted) | at most 1 bin (28 events below 4 LSB not counted) | `make accuracy` |
 | Line and branch coverage of `rtl/` | 90 % each | 97.4 % of lines (666 of 684), 97.8 % of branches (883 of 903), large build, 37 points excluded with their reasons | | `make coverage` |
 | Cover points of the test plan | every point hit | 130 of 130 hit | | `make coverage` |
 | Planted faults | 30 killed or proved equivalent, at most two waived | 51 rows: 46 killed by their tests, 3 proved equivalent, 2 waived (argued, not proved) | not run (the faults run on the large build) | `make test-full` (`dv/mutants/run.sh --joined`); `make test` runs the 49 rows that are not waived |
