@@ -128,7 +128,7 @@ the figures were measured on this tree.
 | Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 47 | 47 | `make test` (top/latency) |
 | Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 63 | 63 | `make test` (top/latency) |
 | Throughput at full link occupancy | one event per slot | one frame per slot | one frame per slot | `make test` (top/throughput) |
-| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (354 switched, 105 too late, 41 CRC mismatch), 24,863 frames, no error | 500 commits (326, 110, 64), 28,608 frames, no error | `make reconfig-long` |
+| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (338 switched, 90 too late, 72 CRC mismatch), 28,801 frames with 228,326 τs, no error, on the τ finder's RTL before the last changes (below) | 500 commits (332, 106, 62), 31,715 frames with 136,664 τs, no error | `make reconfig-long` |
 | Calibrated jet ET against a double-precision model | within 1 LSB | 7,868 jets, largest error 0.50 LSB | 4,192 jets, largest error 0.50 LSB | `make accuracy` |
 | Missing ET magnitude | within 2 LSB or 0.5% | 1,335 events, largest error 0.53 LSB, 0.12% | 1,341 events, largest error 0.54 LSB, 0.12% | `make accuracy` |
 | Missing HT magnitude | within 2 LSB or 0.5% | 956 events, largest error 0.57 LSB, 0.11% | 1,198 events, largest error 0.59 LSB, 0.11% | `make accuracy` |
@@ -148,8 +148,13 @@ the figures were measured on this tree.
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
-and the remote trigger ports active beside the host (1,292 bridge accesses
-and 299 spy entries checked in the large build, 738 and 175 in the small).
+and the remote trigger ports active beside the host (825 bridge accesses
+and 190 spy entries checked in the small build), and every commit draws new
+τ thresholds, hadronic minimum and isolation limits. The small-build run is
+of this tree. The large-build run was made before the test holes, the
+synchronizer proofs and the timing changes of amu_jet_seed and
+amu_cfg_commit were merged, and its repeat on this tree was stopped to
+leave the machine to the CI run.
 
 The planted faults are the rows of `dv/mutants/mutants.tsv`, which are
 deliberate one-line test bugs applied to a copy of `rtl/`: the first draw
