@@ -135,7 +135,7 @@ the figures were measured on this tree.
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (30 events below 4 LSB not counted) | at most 1 bin (28 events below 4 LSB not counted) | `make accuracy` |
 | Line and branch coverage of `rtl/` | 90 % each | 97.4 % of lines (666 of 684), 97.8 % of branches (883 of 903), large build, 37 points excluded with their reasons | | `make coverage` |
 | Cover points of the test plan | every point hit | 130 of 130 hit | | `make coverage` |
-| Planted faults | 30 killed or proved equivalent, at most two waived | 58 rows: 53 killed by their tests, 4 proved equivalent, 1 waived (argued, not proved); the 8 rows of the τ finder all killed | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 57 rows not waived) |
+| Planted faults | 30 killed or proved equivalent, at most two waived | 58 rows: 53 killed by their tests, 4 proved equivalent, 1 waived (argued, not proved); the 8 rows of the τ finder all killed. m20 and m50 were killed by their new tests in a separate run of their rows | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 57 rows not waived) |
 | Formal proofs | every job proved or passed at its stated depth | 22 tasks pass: 12 proved for all depths (6 by k-induction, 6 by PDR), 7 bounded checks of the sorter at depth 31 or 24, 3 cover runs reached | | `make formal` |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +56 ps worst slack (u_lnk), 862,818 cells | +14 ps worst slack (u_cfg), 802,598 cells | `make synth` |
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 15 of 15 runs pass, 9 of them on the RTL of this tree and 6 on unchanged RTL of an earlier tree (Layout) | | `make pnr`, `make pnr RUN=<run>` |
