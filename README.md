@@ -133,8 +133,8 @@ the figures were measured on this tree.
 | Missing ET magnitude | within 2 LSB or 0.5% | 1,335 events, largest error 0.53 LSB, 0.12% | 1,341 events, largest error 0.54 LSB, 0.12% | `make accuracy` |
 | Missing HT magnitude | within 2 LSB or 0.5% | 956 events, largest error 0.57 LSB, 0.11% | 1,198 events, largest error 0.59 LSB, 0.11% | `make accuracy` |
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (30 events below 4 LSB not counted) | at most 1 bin (28 events below 4 LSB not counted) | `make accuracy` |
-| Line and branch coverage of `rtl/` | 90 % each | 97.4 % of lines (666 of 684), 97.8 % of branches (883 of 903), large build, 37 points excluded with their reasons | | `make coverage` |
-| Cover points of the test plan | every point hit | 130 of 130 hit | | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 97.4 % of lines (681 of 699), 97.8 % of branches (899 of 919), large build, 37 points excluded with their reasons | | `make coverage` |
+| Cover points of the test plan | every point hit | 140 of 140 hit (11 of them the τ finder's), read from the coverage data of the CI run below after the spy frame gap left the list | | `make coverage` |
 | Planted faults | 30 killed or proved equivalent, at most two waived | 58 rows: 53 killed by their tests, 4 proved equivalent, 1 waived (argued, not proved); the 8 rows of the τ finder all killed. m20 and m50 were killed by their new tests in a separate run of their rows | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 57 rows not waived) |
 | Formal proofs | every job proved or passed at its stated depth | 22 tasks pass: 12 proved for all depths (6 by k-induction, 6 by PDR), 7 bounded checks of the sorter at depth 31 or 24, 3 cover runs reached | | `make formal` |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +56 ps worst slack (u_lnk), 862,818 cells | +14 ps worst slack (u_cfg), 802,598 cells | `make synth` |
