@@ -136,15 +136,14 @@ the figures were measured on this tree.
 | Line and branch coverage of `rtl/` | 90 % each | 97.4 % of lines (681 of 699), 97.8 % of branches (899 of 919), large build, 37 points excluded with their reasons | | `make coverage` |
 | Cover points of the test plan | every point hit | 140 of 140 hit (11 of them the τ finder's), read from the coverage data of the CI run below after the spy frame gap left the list | | `make coverage` |
 | Planted faults | 30 killed or proved equivalent, at most two waived | 58 rows: 53 killed by their tests, 4 proved equivalent, 1 waived (argued, not proved); the 8 rows of the τ finder all killed. m20 and m50 were killed by their new tests in a separate run of their rows | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 57 rows not waived) |
-| Formal proofs | every job proved or passed at its stated depth | 22 tasks pass: 12 proved for all depths (6 by k-induction, 6 by PDR), 7 bounded checks of the sorter at depth 31 or 24, 3 cover runs reached | | `make formal` |
+| Formal proofs | every job proved or passed at its stated depth | 24 tasks pass: 13 proved for all depths (6 by k-induction, 7 by PDR, the bridge crossing on the synchronizer model among them), 7 bounded checks of the sorter at depth 31 or 24, 4 cover runs reached | | `make formal` |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +56 ps worst slack (u_lnk), 862,818 cells | +14 ps worst slack (u_cfg), 802,598 cells | `make synth` |
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 15 of 15 runs pass, 9 of them on the RTL of this tree and 6 on unchanged RTL of an earlier tree (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 15 of 15 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 34 minutes (2,031 s: lint 75, test with the planted faults 1,086, elab 7, coverage 643, formal 220), 200 CPU-minutes in all, before the cuts of `make test` | | `.ci/run` |
-| CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | 105 minutes on an earlier tree, with the other six cores loaded; not measured after the cuts (Known issues) | | `.ci/run` |
-| `make test` CPU time, eight jobs on a loaded machine | | before the cuts 148 CPU-minutes in 51 minutes (simulator 107, of which 98 in the 174 top-level runs, planted faults 41); the runs that the cuts leave out took about 8 CPU-minutes of it | | `make test JOBS=8` |
-| `make test-full`, six jobs on a loaded machine | | passed in 60 minutes, 159 CPU-minutes. Simulator: 331 runs, 329 passed, 2 expected failures, none failed, 113 CPU-minutes, of which 112 in the 323 runs that `make test` keeps. Planted faults: 46 killed, 3 proved equivalent, 2 waived, none left, 46 CPU-minutes with the waived rows | | `make test-full JOBS=6` |
+| CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 51 minutes (3,042 s: lint 173, test with the planted faults 1,502, elab 8, coverage 869, formal 490), 270 CPU-minutes in all, on a machine with other work running; test and coverage failed in that run on three fault rows and one cover point, mended after it (Known issues) | | `.ci/run` |
+| CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | not measured on this tree; at least 135 minutes by its CPU time (Known issues) | | `.ci/run` |
+| `make test-full`, six jobs on a loaded machine | | passed in 60 minutes, 159 CPU-minutes, on the tree before the τ finder. Simulator: 331 runs, 329 passed, 2 expected failures. Planted faults: 46 killed, 3 proved equivalent, 2 waived | | `make test-full JOBS=6` |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
@@ -354,28 +353,37 @@ doc/microarchitecture.rst ("Layout runs").
   level. The bound checkers do not run on the netlist, and
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
-- CI on two cores is not inside its target of 60 minutes, and it was not
-  measured after the cuts of `make test`. A pinned two-core run was started
-  and stopped in its lint stage, because the machine was loaded (load
-  average 80 to 130 on eight cores) and the run could not end in time.
-  Eight-job runs on that machine give the CPU time instead. `make test`
-  took 148 CPU-minutes before the cuts: 107 in the simulator, of which 98
-  in the 174 top-level runs, and about 41 in the planted faults. The cuts
-  (the second seeds marked `full`, each planted fault on its killing test
-  alone, the two waived faults left to `make test-full`) leave out runs
-  that took about 8 CPU-minutes of it. The rest is hard to cut without
-  dropping fixed-start runs.
+- CI on two cores is not inside its target of 60 minutes. The eight-job
+  run of `.ci/run` on this tree took 270 CPU-minutes (test 176, of which
+  the planted faults and their proofs are a large part, coverage 49, formal
+  37, lint 9), so two cores need at least 135 minutes, past the limit of
+  120 as well. A pinned two-core run was not made on this tree, because it
+  could not have ended in time. The cuts made (second seeds and the long
+  CRC run marked `full` for `make test-full`, each planted fault on its
+  killing test alone, the waived fault left to `make test-full`) saved about
+  8 CPU-minutes, and the τ finder and the new orbit, bridge and commit
+  tests added more than that. The rest is hard to cut without dropping
+  fixed-start runs.
   - Every top-level run compiles the design again, about 5 of its 15 to 35
     CPU-seconds, because the simulator keeps no compiled image for a bench
     with foreign code (tools/README.rst).
   - The coverage build of the top-level bench is compiled without
-    optimization (724 CPU-seconds), and its runs then take from 26 to over
-    280 CPU-seconds each. One ran past the 900-second time-out under the
-    load. An optimized build was not compared to the end.
-  - The three proofs of the planted faults in `dv/mutants/equivalent` read
-    the whole RTL twice and took about 8 minutes each under the load.
-  - The unit benches took under 9 CPU-minutes in all, mostly compiling, so
-    their event counts were left as they are.
+    optimization (about 830 CPU-seconds), and its runs then take from 26 to
+    over 280 CPU-seconds each. An optimized build was not compared to the
+    end.
+  - The proofs of the planted faults in `dv/mutants/equivalent`, among them
+    m51's in the crossing harness, read the whole RTL or the bridge twice
+    and take minutes each.
+- That `.ci/run` failed in two places, both mended after it and checked
+  alone, and the whole run was not repeated: fault row m19 had lost its
+  line to the τ table decode and left the table, and m20 and m50 were no
+  longer killed by the single tests named for them (the random traffic
+  changed with the τ settings, and the bridge's answer twin was widened
+  with the synchronizer proof), so they now name top/accuracy and
+  top/jtag_wait_meet_disable, which kill them (`dv/mutants/run.sh m20
+  m50`). The cover point of a spy beat past the frame words cannot be hit
+  in the large build, whose frames fill their spy entries, and left the
+  list; the run's coverage data hit the other 140.
 - The coverage holes left are the bank re-read of a ring word when a host
   write meets an event in amu_cal and amu_pus, requests of the JTAG bridge
   that meet debug disable or a core reset while waiting on the other
