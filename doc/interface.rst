@@ -236,9 +236,15 @@ WINDOW value in force when the event's arrival window opened.
   before cycle m is not seen in the slot. It neither votes nor locks there,
   and a locked link is not checked in it, so it is neither errored nor
   masked and its recovery count is kept. The windows of later slots open
-  as usual.
+  as usual. The same holds for the slot that begins at the first marker
+  after the bank-clear sweep, whether or not that marker moves the phase,
+  because the block has no slot timing before it and no earlier slot
+  exists. A marker that restarts events after a resync without moving the
+  phase does not limit the window, which may begin in the previous slot
+  as under Arrival window.
 * The first marker after the bank-clear sweep is exempt from the rule
-  above, and the first event starts in the slot that begins at it. The
+  Slot 0 starts no event, and the first event starts in the slot that
+  begins at it. The
   marker that restarts events after a resync is not exempt. When it moves
   the phase, the restart comes in the slot after it.
 * **A second marker.** A marker that moves the phase before the trailer's
@@ -298,7 +304,8 @@ of 17 cycles that ends at the latest allowed arrival, the cycle of slot s in
 which the phase equals WINDOW (link register, reset value 16). A link may
 therefore lead the latest allowed arrival by 0 to 16 cycles, its skew, and
 the window may begin in the previous slot, except for the slot that begins
-at a marker that moves the phase (Orbit markers that move the phase). The
+at a marker that moves the phase or at the first marker after the bank-clear
+sweep (Window of slot 0 under Orbit markers that move the phase). The
 expected crossing ID is always that of slot s. The skew of a link is
 constant while it is locked. The block delays each locked link by its own skew, so
 that every link is processed as if it had arrived at the latest allowed
