@@ -1334,6 +1334,27 @@ A window that finds the frame position still busy with an event that was
 not cut starts no frame and no event. This happens when WINDOW is written
 while events run.
 
+Markers in phase
+----------------
+
+A marker that keeps the phase still sets the crossing ID to 0, and amu_lnk
+sees the new ID only when the slot starts. With WINDOW below LNK_SKEW_MAX
+the window of that slot opened in the previous slot, so until the slot
+starts each link takes a start-of-frame word with the expected ID and also
+with ID 0. The slot start settles these early words by the ID it brings.
+
+* A locked link whose word fits either ID is held as a voter. At the slot
+  start it loses alignment when its word does not fit the slot's ID, with
+  the usual mask, count and state, a few cycles later than a loss found
+  live.
+* A scanning link locks on the expected ID as before, and keeps the earliest
+  word with ID 0 aside, with its position and word 1. When the slot starts
+  with a new ID, that word replaces the live result. Without one the link
+  is unlocked and scans on from the slot start.
+* A window closed by a marker that moves the phase is not settled, and the
+  first window after the sweep opens at its marker, so neither has early
+  words.
+
 Resync inside the pipeline
 --------------------------
 

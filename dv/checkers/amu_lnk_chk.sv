@@ -19,7 +19,10 @@ module amu_lnk_chk (
     link_masked_i,
     link_good_i,
     phase_jump_i,
-    row_cut_i
+    row_cut_i,
+    early_take_i,
+    win_restart_i,
+    tmg_bcid_i
 );
 
   `include "amu_defs.vh"
@@ -47,6 +50,9 @@ module amu_lnk_chk (
   input logic [NUM_LINKS*GOOD_W-1:0] link_good_i;  // good frames in a row
   input logic phase_jump_i;  // a marker moved the slot phase
   input logic row_cut_i;  // the row leaving the deskew buffer is cut
+  input logic early_take_i;  // the slot start settles the words of its early window
+  input logic win_restart_i;  // with the crossing ID a marker in phase gave
+  input logic [BCID_W-1:0] tmg_bcid_i;
 
   logic in_reset;
   assign in_reset = !rst_ni;
@@ -223,6 +229,16 @@ module amu_lnk_chk (
 
   c_cut :
   cover property (@(posedge clk_i) disable iff (in_reset) lnk_err_cut_o);
+
+  // EARLY WINDOW AT A MARKER IN PHASE
+  // The links take the early words of such a window with crossing ID 0.
+  a_restart_id_zero :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      early_take_i && win_restart_i |-> tmg_bcid_i == '0)
+  else $error("amu_lnk: early words settled with crossing ID %0d", tmg_bcid_i);
+
+  c_early_restart :
+  cover property (@(posedge clk_i) disable iff (in_reset) early_take_i && win_restart_i);
 
   // CONFIGURATION BUS
   logic read_accepted;

@@ -228,6 +228,25 @@ module amu_lnk (
     end
   end
 
+  // EARLY PART OF THE WINDOW
+  // A window opened in the previous slot is early until its slot starts.
+  // The slot start settles its words, with ID 0 when a marker in phase reset
+  // the crossing ID. A marker that moves the phase closes the window instead,
+  // and a window whose first position is the slot start has no early part.
+  // The first marker after the sweep keeps the expected ID, because no
+  // earlier slot exists whose window could hold the words of its slot.
+  reg win_early_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      win_early_q <= 1'b0;
+    end else if (win_open_pin) begin
+      win_early_q <= ~win_late & ~win_in_slot_q;
+    end else if (slot_start) begin
+      win_early_q <= 1'b0;
+    end
+  end
+
   // SEQUENCERS
   // The frame strobes are decoded from the next frame position and
   // registered, because each one fans out to every link. The frame
@@ -332,6 +351,9 @@ module amu_lnk (
   wire [RAW_POS_W-1:0] scan_pos = win_late ? win_late_pos : raw_pos_q;
   wire win_open = scan_pos <= WIN_LAST_POS;
   wire win_first = (raw_pos_q == {RAW_POS_W{1'b0}}) | win_late;
+  wire win_early = win_early_q & win_open & ~slot_start;
+  wire early_take = win_early_q & slot_start & ~phase_jump & ~win_first;
+  wire win_restart = win_rebase & ran_q & (tmg_bcid_i != exp_bcid_q);
   wire vote_start = raw_pos_q == VOTE_POS[RAW_POS_W-1:0];
   wire record_cycle = raw_pos_q == RECORD_POS[RAW_POS_W-1:0];
   wire tail_row = (tail_pos_q >= ROW_WORD0) & (tail_pos_q < TRAILER_POS);
@@ -418,6 +440,9 @@ module amu_lnk (
           .win_open_i    (win_open),
           .win_first_i   (win_first),
           .win_pos_i     (scan_pos[POS_W-1:0]),
+          .win_early_i   (win_early),
+          .early_take_i  (early_take),
+          .win_restart_i (win_restart),
           .exp_bcid_i    (exp_bcid_now),
           .wptr_i        (wptr_q),
           .rd_base_i     (rd_base_q),

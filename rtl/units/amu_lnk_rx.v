@@ -7,6 +7,9 @@ module amu_lnk_rx (
     win_open_i,
     win_first_i,
     win_pos_i,
+    win_early_i,
+    early_take_i,
+    win_restart_i,
     exp_bcid_i,
     wptr_i,
     rd_base_i,
@@ -64,6 +67,9 @@ module amu_lnk_rx (
   input wire win_open_i;  // input register holds a word of the arrival window
   input wire win_first_i;  // first cycle of the window
   input wire [POS_W-1:0] win_pos_i;
+  input wire win_early_i;  // the window's slot has not started yet
+  input wire early_take_i;  // the slot starts and settles the early words
+  input wire win_restart_i;  // with crossing ID 0 from a marker in phase
   input wire [BCID_W-1:0] exp_bcid_i;
   input wire [DESKEW_ADDR_W-1:0] wptr_i;
   input wire [DESKEW_ADDR_W-1:0] rd_base_i;
@@ -109,7 +115,8 @@ module amu_lnk_rx (
   wire sof_code_ok = in_data_q[LNK_SOF_CODE_LSB+:8] == LNK_SOF_CODE;
   wire sof_zero_ok = in_data_q[BCID_W+:SOF_ZERO_W] == {SOF_ZERO_W{1'b0}};
   wire sof_bcid_ok = in_data_q[BCID_W-1:0] == exp_bcid_i;
-  wire sof_word = in_ctrl_q & sof_code_ok & sof_zero_ok & sof_bcid_ok;
+  wire sof_frame = in_ctrl_q & sof_code_ok & sof_zero_ok;
+  wire sof_word = sof_frame & sof_bcid_ok;
 
   reg [1:0] lock_state_q;
   reg [POS_W-1:0] lock_pos_q;  // window position of the start of frame
@@ -117,15 +124,85 @@ module amu_lnk_rx (
   wire rescan = (lock_state_q == LOCK_LOST) & win_first_i;  // may lock again from this window
   wire scan = win_open_i & ((lock_state_q == LOCK_UNLOCKED) | rescan);
   wire at_lock_pos = win_open_i & (lock_state_q == LOCK_LOCKED) & (win_pos_i == lock_pos_q);
+
+  // EARLY WORDS
+  // Before its slot starts, a window cannot tell whether a marker in phase
+  // will give the slot crossing ID 0. Words of that part are also taken
+  // with ID 0, and the slot start keeps the outcome of the ID it brings.
+  // A locked link whose word fits either ID is held as a voter until then.
+  // A scanning link locks live on the expected ID and keeps the earliest
+  // word with ID 0 aside, with its word 1, to lock on instead.
+  wire sof_restart = win_early_i & sof_frame & (in_data_q[BCID_W-1:0] == {BCID_W{1'b0}});
+  reg scan_window_q;  // the link scans in this window
+  reg restart_hit_q;
+  reg [POS_W-1:0] restart_pos_q;
+  reg restart_seen_q;  // its word 1 is in the input register
+  reg [LINK_W-1:0] restart_word1_q;
+  reg early_checked_q;  // the lock position lay in the early part
+  reg early_ok_q;
+  reg early_restart_ok_q;
+
+  wire scan_window = win_first_i ? (lock_state_q != LOCK_LOCKED) : scan_window_q;
+  wire restart_catch = scan_window & sof_restart & ~(restart_hit_q & ~win_first_i);
+  wire early_check = at_lock_pos & win_early_i;
+  wire early_kept = win_restart_i ? early_restart_ok_q : early_ok_q;
+  wire early_loss = early_take_i & early_checked_q & (early_ok_q | early_restart_ok_q) & ~early_kept;
+  wire restart_take = early_take_i & win_restart_i & scan_window_q;
+  wire take_now = restart_take & ~restart_hit_q & win_open_i & sof_word;
+  wire take_lock = restart_hit_q | take_now;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scan_window_q      <= 1'b0;
+      restart_hit_q      <= 1'b0;
+      restart_pos_q      <= {POS_W{1'b0}};
+      restart_seen_q     <= 1'b0;
+      early_checked_q    <= 1'b0;
+      early_ok_q         <= 1'b0;
+      early_restart_ok_q <= 1'b0;
+    end else begin
+      restart_seen_q <= restart_catch;
+      if (win_first_i) begin
+        scan_window_q <= scan_window;
+      end
+      if (restart_catch) begin
+        restart_hit_q <= 1'b1;
+        restart_pos_q <= win_pos_i;
+      end else if (win_first_i) begin
+        restart_hit_q <= 1'b0;
+      end
+      if (early_check) begin
+        early_checked_q    <= 1'b1;
+        early_ok_q         <= sof_word;
+        early_restart_ok_q <= sof_restart;
+      end else if (win_first_i) begin
+        early_checked_q <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (restart_seen_q) begin
+      restart_word1_q <= in_data_q;
+    end
+  end
+
   wire acquire = scan & sof_word;
-  wire sof_good = acquire | (at_lock_pos & sof_word);
-  wire align_loss = at_lock_pos & ~sof_word;
+  wire sof_good = acquire | (at_lock_pos & (sof_word | sof_restart));
+  wire align_loss = (at_lock_pos & ~sof_word & ~sof_restart) | early_loss;
 
   // LOCK STATE
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       lock_state_q <= LOCK_UNLOCKED;
       lock_pos_q   <= LNK_SKEW_MAX[POS_W-1:0];
+    end else if (restart_take) begin
+      lock_state_q <= take_lock ? LOCK_LOCKED : LOCK_UNLOCKED;
+      if (restart_hit_q) begin
+        lock_pos_q <= restart_pos_q;
+      end else if (take_now) begin
+        lock_pos_q <= win_pos_i;
+      end
     end else begin
       case (lock_state_q)
         LOCK_UNLOCKED: begin
@@ -168,10 +245,15 @@ module amu_lnk_rx (
       loss_q     <= 1'b0;
       sof_seen_q <= 1'b0;
     end else begin
-      sof_seen_q <= sof_good;
+      sof_seen_q <= restart_take ? take_now : sof_good;
       if (win_first_i) begin
         voter_q <= sof_good;
         loss_q  <= align_loss;
+      end else if (restart_take) begin
+        voter_q <= take_lock;
+      end else if (early_loss) begin
+        voter_q <= 1'b0;
+        loss_q  <= 1'b1;
       end else begin
         voter_q <= voter_q | sof_good;
         loss_q  <= loss_q | align_loss;
@@ -185,7 +267,9 @@ module amu_lnk_rx (
   reg [LINK_W-1:0] word1_q;
 
   always @(posedge clk_i) begin
-    if (sof_seen_q) begin
+    if (restart_take & restart_hit_q) begin
+      word1_q <= restart_seen_q ? in_data_q : restart_word1_q;
+    end else if (sof_seen_q) begin
       word1_q <= in_data_q;
     end
   end
