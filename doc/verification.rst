@@ -705,7 +705,7 @@ Links and orbit
      - WINDOW 12, links leading by 14 and 16 alone in the slot of the first marker after the sweep.
    * - first_marker_lead_in_phase
      - both
-     - Both builds: start-of-frame words before a restart marker in phase are not seen
+     -
      - The same links back with a restart marker on the slot boundary after a resync.
    * - first_marker_lead_moving
      - both
@@ -1217,7 +1217,7 @@ left are these.
 * amu_cfg_regs.v line 163, amu_lnk_regs.v lines 142 and 158,
   amu_dbg_port.v line 111: default arms of decodes and states.
 * amu_dbg_axi.v line 159, amu_dbg_port.v line 108, amu_dbg_regs.v line
-  203, amu_dbg_tap.v line 132, amu_lnk.v line 182, amu_lnk_rx.v line 333:
+  203, amu_dbg_tap.v line 132, amu_lnk.v line 182, amu_lnk_rx.v line 417:
   single branches that no test of the list takes.
 
 None of them is excluded, because none was shown unreachable.
