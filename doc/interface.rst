@@ -242,9 +242,8 @@ WINDOW value in force when the event's arrival window opened.
   exists. A marker that restarts events after a resync without moving the
   phase does not limit the window, which may begin in the previous slot
   as under Arrival window.
-* The first marker after the bank-clear sweep is exempt from the rule
-  Slot 0 starts no event, and the first event starts in the slot that
-  begins at it. The
+* The first marker after the bank-clear sweep is exempt from Slot 0 starts
+  no event, and the first event starts in the slot that begins at it. The
   marker that restarts events after a resync is not exempt. When it moves
   the phase, the restart comes in the slot after it.
 * **A second marker.** A marker that moves the phase before the trailer's
