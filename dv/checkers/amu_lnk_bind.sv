@@ -23,5 +23,9 @@ bind amu_lnk amu_lnk_chk u_amu_lnk_chk (
     .row_cut_i       (tail_row),
     .early_take_i    (early_take),
     .win_restart_i   (win_restart),
-    .tmg_bcid_i      (tmg_bcid_i)
+    .tmg_bcid_i      (tmg_bcid_i),
+    .win_early_i     (win_early),
+    .early_hold_i    (early_hold),
+    .early_drop_i    (early_drop),
+    .link_locked_i   (link_locked)
 );

@@ -22,7 +22,11 @@ module amu_lnk_chk (
     row_cut_i,
     early_take_i,
     win_restart_i,
-    tmg_bcid_i
+    tmg_bcid_i,
+    win_early_i,
+    early_hold_i,
+    early_drop_i,
+    link_locked_i
 );
 
   `include "amu_defs.vh"
@@ -53,6 +57,10 @@ module amu_lnk_chk (
   input logic early_take_i;  // the slot start settles the words of its early window
   input logic win_restart_i;  // with the crossing ID a marker in phase gave
   input logic [BCID_W-1:0] tmg_bcid_i;
+  input logic win_early_i;  // the input register holds an early word
+  input logic early_hold_i;  // no marker since the sweep
+  input logic early_drop_i;  // the slot start at that marker drops the early words
+  input logic [NUM_LINKS-1:0] link_locked_i;
 
   logic in_reset;
   assign in_reset = !rst_ni;
@@ -239,6 +247,21 @@ module amu_lnk_chk (
 
   c_early_restart :
   cover property (@(posedge clk_i) disable iff (in_reset) early_take_i && win_restart_i);
+
+  // EARLY WINDOW BEFORE THE FIRST MARKER
+  // Its words lock and unlock no link before the slot starts.
+  a_hold_keeps_lock :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      win_early_i && early_hold_i |=> $stable(link_locked_i))
+  else $error("amu_lnk: a link locked or unlocked on an early word before the first marker");
+
+  a_drop_not_restart :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      early_drop_i |-> early_take_i && !win_restart_i)
+  else $error("amu_lnk: early words dropped and settled in one slot start");
+
+  c_early_drop :
+  cover property (@(posedge clk_i) disable iff (in_reset) early_drop_i);
 
   // CONFIGURATION BUS
   logic read_accepted;

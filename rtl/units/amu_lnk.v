@@ -233,8 +233,9 @@ module amu_lnk (
   // The slot start settles its words, with ID 0 when a marker in phase reset
   // the crossing ID. A marker that moves the phase closes the window instead,
   // and a window whose first position is the slot start has no early part.
-  // The first marker after the sweep keeps the expected ID, because no
-  // earlier slot exists whose window could hold the words of its slot.
+  // Until the first marker after the sweep the early words are only held,
+  // because that marker may start the slot, and its window opens at the
+  // marker. The slot start at that marker drops them.
   reg win_early_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -354,6 +355,8 @@ module amu_lnk (
   wire win_early = win_early_q & win_open & ~slot_start;
   wire early_take = win_early_q & slot_start & ~phase_jump & ~win_first;
   wire win_restart = win_rebase & ran_q & (tmg_bcid_i != exp_bcid_q);
+  wire early_hold = ~ran_q;
+  wire early_drop = early_take & tmg_run_i & ~ran_q;
   wire vote_start = raw_pos_q == VOTE_POS[RAW_POS_W-1:0];
   wire record_cycle = raw_pos_q == RECORD_POS[RAW_POS_W-1:0];
   wire tail_row = (tail_pos_q >= ROW_WORD0) & (tail_pos_q < TRAILER_POS);
@@ -443,6 +446,8 @@ module amu_lnk (
           .win_early_i   (win_early),
           .early_take_i  (early_take),
           .win_restart_i (win_restart),
+          .early_hold_i  (early_hold),
+          .early_drop_i  (early_drop),
           .exp_bcid_i    (exp_bcid_now),
           .wptr_i        (wptr_q),
           .rd_base_i     (rd_base_q),

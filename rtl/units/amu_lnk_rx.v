@@ -10,6 +10,8 @@ module amu_lnk_rx (
     win_early_i,
     early_take_i,
     win_restart_i,
+    early_hold_i,
+    early_drop_i,
     exp_bcid_i,
     wptr_i,
     rd_base_i,
@@ -70,6 +72,8 @@ module amu_lnk_rx (
   input wire win_early_i;  // the window's slot has not started yet
   input wire early_take_i;  // the slot starts and settles the early words
   input wire win_restart_i;  // with crossing ID 0 from a marker in phase
+  input wire early_hold_i;  // no marker since the sweep, early words change no state
+  input wire early_drop_i;  // the slot starts at that marker and drops them
   input wire [BCID_W-1:0] exp_bcid_i;
   input wire [DESKEW_ADDR_W-1:0] wptr_i;
   input wire [DESKEW_ADDR_W-1:0] rd_base_i;
@@ -132,7 +136,13 @@ module amu_lnk_rx (
   // A locked link whose word fits either ID is held as a voter until then.
   // A scanning link locks live on the expected ID and keeps the earliest
   // word with ID 0 aside, with its word 1, to lock on instead.
-  wire sof_restart = win_early_i & sof_frame & (in_data_q[BCID_W-1:0] == {BCID_W{1'b0}});
+  // Before the first marker after the sweep a scanning link keeps the word
+  // with the expected ID aside and does not lock, and a locked link loses
+  // alignment only at the slot start. The start of a slot at that marker
+  // drops the early words, because its window opens at the marker.
+  wire early_wait = win_early_i & early_hold_i;
+  wire aside_bcid_ok = early_hold_i ? sof_bcid_ok : (in_data_q[BCID_W-1:0] == {BCID_W{1'b0}});
+  wire sof_restart = win_early_i & sof_frame & aside_bcid_ok;
   reg scan_window_q;  // the link scans in this window
   reg restart_hit_q;
   reg [POS_W-1:0] restart_pos_q;
@@ -146,10 +156,12 @@ module amu_lnk_rx (
   wire restart_catch = scan_window & sof_restart & ~(restart_hit_q & ~win_first_i);
   wire early_check = at_lock_pos & win_early_i;
   wire early_kept = win_restart_i ? early_restart_ok_q : early_ok_q;
-  wire early_loss = early_take_i & early_checked_q & (early_ok_q | early_restart_ok_q) & ~early_kept;
-  wire restart_take = early_take_i & win_restart_i & scan_window_q;
-  wire take_now = restart_take & ~restart_hit_q & win_open_i & sof_word;
-  wire take_lock = restart_hit_q | take_now;
+  wire early_held = early_ok_q | early_restart_ok_q | early_hold_i;  // no live loss was taken
+  wire early_loss = early_take_i & ~early_drop_i & early_checked_q & early_held & ~early_kept;
+  wire restart_take = early_take_i & (win_restart_i | early_hold_i) & scan_window_q;
+  wire restart_hit = restart_hit_q & ~early_drop_i;
+  wire take_now = restart_take & ~restart_hit & win_open_i & sof_word;
+  wire take_lock = restart_hit | take_now;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -187,9 +199,9 @@ module amu_lnk_rx (
     end
   end
 
-  wire acquire = scan & sof_word;
+  wire acquire = scan & sof_word & ~early_wait;
   wire sof_good = acquire | (at_lock_pos & (sof_word | sof_restart));
-  wire align_loss = (at_lock_pos & ~sof_word & ~sof_restart) | early_loss;
+  wire align_loss = (at_lock_pos & ~sof_word & ~sof_restart & ~early_wait) | early_loss;
 
   // LOCK STATE
   always @(posedge clk_i or negedge rst_ni) begin
@@ -198,7 +210,7 @@ module amu_lnk_rx (
       lock_pos_q   <= LNK_SKEW_MAX[POS_W-1:0];
     end else if (restart_take) begin
       lock_state_q <= take_lock ? LOCK_LOCKED : LOCK_UNLOCKED;
-      if (restart_hit_q) begin
+      if (restart_hit) begin
         lock_pos_q <= restart_pos_q;
       end else if (take_now) begin
         lock_pos_q <= win_pos_i;
@@ -251,6 +263,9 @@ module amu_lnk_rx (
         loss_q  <= align_loss;
       end else if (restart_take) begin
         voter_q <= take_lock;
+      end else if (early_drop_i) begin
+        voter_q <= sof_good;
+        loss_q  <= align_loss;
       end else if (early_loss) begin
         voter_q <= 1'b0;
         loss_q  <= 1'b1;
@@ -267,7 +282,7 @@ module amu_lnk_rx (
   reg [LINK_W-1:0] word1_q;
 
   always @(posedge clk_i) begin
-    if (restart_take & restart_hit_q) begin
+    if (restart_take & restart_hit) begin
       word1_q <= restart_seen_q ? in_data_q : restart_word1_q;
     end else if (sof_seen_q) begin
       word1_q <= in_data_q;
