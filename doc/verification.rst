@@ -336,6 +336,14 @@ configuration bus.
      - both
      -
      - Every link under WINDOW at the last cycle of the slot for 40 events.
+   * - first_marker_early
+     - both
+     -
+     - WINDOW 8, links 0 to 17 sending the first run slot's start-of-frame word before its marker with the crossing ID of the free-running slot count, links 18 to 35 silent in it. None is seen, so the slot's number is predicted.
+   * - first_marker_early_locked
+     - both
+     -
+     - The same links locked two slots before the run. Links 0 to 17 are not checked in the first run slot and recover one slot after links 18 to 35.
 
 model
 ~~~~~
@@ -1034,7 +1042,7 @@ and ``make test-random`` runs every random-start line.
      - 8 (16 runs)
      - jet_directed, jet_mixed
    * - lnk
-     - 20 (40 runs)
+     - 22 (44 runs)
      - errors_random, startup_solo, reset_midtraffic
    * - model
      - none

@@ -192,6 +192,8 @@ module tb_lnk;
   int window_reg;
   int slot_window[HISTORY];
   longint run_since = -1;
+  bit ran;  // run has been high since reset
+  longint first_run_slot;  // slot of the first marker after the sweep
   longint next_slot = 0;
   longint quiet_lo = 0;
   longint quiet_hi = 0;
@@ -299,6 +301,8 @@ module tb_lnk;
     last_event = 0;
     last_mask = '1;
     window_reg = LNK_WINDOW_RESET;
+    ran = 1'b0;
+    first_run_slot = -1;
     rec_exp.delete();
     row_exp.delete();
     err_exp.delete();
@@ -320,15 +324,22 @@ module tb_lnk;
     bit predicted = 1'b0;
     record_t record;
     longint row0 = latest + 2 + LNK_DLY;
+    longint open_at = latest - LNK_SKEW_MAX;
 
     foreach (ones[bit_index]) ones[bit_index] = 0;
+
+    // The run rises in the cycle after its marker, and the window of the
+    // slot at the first marker after the sweep opens at the marker.
+    if (slot == first_run_slot && open_at < slot_start(slot) - 1) open_at = slot_start(slot) - 1;
 
     // HEADER
     for (int link = 0; link < NUM_LINKS; link++) begin
       checked[link] = 1'b0;
       if (lk[link].locked) begin
         position[link] = latest - lk[link].skew;
-        if (is_sof(word_at(link, position[link]), bcid)) begin
+        if (position[link] < open_at) begin
+          // not checked in this slot, state kept
+        end else if (is_sof(word_at(link, position[link]), bcid)) begin
           checked[link] = 1'b1;
         end else begin
           errored[link] = 1'b1;
@@ -338,7 +349,7 @@ module tb_lnk;
           lk[link].align_losses = saturate(lk[link].align_losses);
         end
       end else begin
-        for (longint at = latest - LNK_SKEW_MAX; at <= latest; at++) begin
+        for (longint at = open_at; at <= latest; at++) begin
           if (is_sof(word_at(link, at), bcid)) begin
             checked[link] = 1'b1;
             position[link] = at;
@@ -642,6 +653,8 @@ module tb_lnk;
         if (slot == run_from_slot) begin
           tmg_run <= 1'b1;
           run_since = next;
+          if (!ran) first_run_slot = slot;
+          ran = 1'b1;
         end
       end
       for (int link = 0; link < NUM_LINKS; link++) begin
@@ -1057,6 +1070,55 @@ module tb_lnk;
         check_registers();
         wait_slot(first + events);
         expect_record(first + 18, num_base + 17, 0, 1'b0);
+      end
+
+      // WINDOW below 16, links 0 to 17 leading so far that their words of
+      // the first run slot come before its marker, with the crossing ID of
+      // the free-running slot count. Links 18 to 35 are silent in that slot,
+      // so its number is predicted. With +locked every link locks two slots
+      // before the run instead, and links 0 to 17 are not checked in the
+      // first run slot, so they recover one slot after links 18 to 35.
+      "first_marker_early": begin
+        automatic int window = 8;
+        automatic int half = NUM_LINKS / 2;
+        automatic bit locked_before = $test$plusargs("locked");
+        void'($value$plusargs("window=%d", window));
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
+        gen_window = window;
+        foreach (skew[index]) begin
+          if (index < half) skew[index] = $urandom_range(LNK_SKEW_MAX, window + 2);
+          else skew[index] = $urandom_range(window + 1, 0);
+        end
+        skew[0] = LNK_SKEW_MAX;
+        skew[half-1] = window + 2;
+        if (locked_before) begin
+          start_traffic(first);
+          run_from_slot = first + 2;
+          wait_slot(first + 20);
+          check_registers();
+          wait_slot(first + 40);
+          expect_record(first + 2, num_base + 2, 0, 1'b1);
+          expect_record(first + 15, num_base + 15, half, 1'b1);
+          expect_record(first + 16, num_base + 16, half, 1'b0);
+          expect_record(first + 16, num_base + 16, 0, 1'b1);
+          expect_record(first + 16, num_base + 16, half - 1, 1'b1);
+          expect_record(first + 17, num_base + 17, 0, 1'b0);
+          expect_record(first + 17, num_base + 17, half - 1, 1'b0);
+        end else begin
+          for (int index = half; index < NUM_LINKS; index++) add_fault(first + 1, index, F_SILENT);
+          start_traffic(first + 1);
+          wait_slot(first + 20);
+          check_registers();
+          wait_slot(first + 40);
+          expect_record(first + 1, 0, 0, 1'b1);
+          expect_record(first + 2, num_base + 1, 0, 1'b1);
+          expect_record(first + 17, num_base + 16, 0, 1'b1);
+          expect_record(first + 18, num_base + 17, 0, 1'b0);
+          expect_record(first + 18, num_base + 17, half, 1'b0);
+          checks++;
+          if (!rec_seen.exists(first + 1) || !rec_seen[first+1].predicted)
+            fail("reference: the first run slot is not predicted");
+        end
       end
 
       default: begin
