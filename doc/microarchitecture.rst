@@ -1351,9 +1351,23 @@ with ID 0. The slot start settles these early words by the ID it brings.
   word with ID 0 aside, with its position and word 1. When the slot starts
   with a new ID, that word replaces the live result. Without one the link
   is unlocked and scans on from the slot start.
-* A window closed by a marker that moves the phase is not settled, and the
-  first window after the sweep opens at its marker, so neither has early
-  words.
+* A window closed by a marker that moves the phase is not settled.
+
+Before the first marker after the sweep the early words change no link
+state, because amu_lnk cannot tell whether that marker will start their
+slot. A scanning link keeps the earliest word with the expected ID aside
+instead of locking on it, and a locked link whose word does not carry the
+expected ID loses alignment only at the slot start.
+
+* Any other slot start locks a scanning link on the word kept aside and
+  applies a held loss, as if both had been found live.
+* At the first marker after the sweep, in phase, the slot start drops them,
+  because the window of its slot opens at the marker. A locked link whose
+  position lay in the early part is neither a voter nor checked in the
+  slot, and keeps its lock, mask and recovery count. A scanning link scans
+  on from the slot start.
+* When that marker moves the phase, its window opens late as described
+  under Markers that move the phase, so it has no early words.
 
 Resync inside the pipeline
 --------------------------
