@@ -465,8 +465,21 @@ module amu_lnk_rx (
   reg [COUNTERS*COUNTER_W-1:0] snapshots_q;
   integer counter;
 
+  // The loss count runs one cycle behind, because a loss settled at the slot
+  // start comes late from the phase decode and the counter's increment does
+  // not fit behind it in the same cycle.
+  reg loss_hit_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loss_hit_q <= 1'b0;
+    end else begin
+      loss_hit_q <= align_loss | (evt_emit_i & evt_mismatch_i);
+    end
+  end
+
   assign count_hit[0] = frm_end_i & frm_tracked_q & crc_err_q;
-  assign count_hit[1] = align_loss | (evt_emit_i & evt_mismatch_i);
+  assign count_hit[1] = loss_hit_q;
   assign count_hit[2] = evt_emit_i & evt_masked_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
