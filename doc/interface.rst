@@ -1,12 +1,13 @@
 Interface specification
 =======================
 
-:Release: 1.1
+:Release: 1.2
 
 Amudarya-L1Calo is a level-1 calorimeter trigger processor for a grid of
 NUM_ROWS η rows by 72 φ columns. One event arrives in every slot of
 SLOT_CYCLES core cycles on 36 input links, one η row per cycle. The block
-finds jets, e/γ clusters, hadronic τ candidates and energy sums, and sends
+finds jets, e/γ clusters, hadronic τ candidates, large-radius jets and
+energy sums, and sends
 one frame per event on four output links at a constant latency. Every run-time parameter is held in
 two configuration banks. The host fills the shadow bank and commits it for a
 named event number, and every output frame names the bank its event used.
@@ -40,8 +41,11 @@ Builds
      - 12
      - 6
    * - payload words per output frame (P)
-     - 5
-     - 3
+     - 7
+     - 4
+   * - block rows of the large-radius finder (LRJ_BLOCK_ROWS)
+     - 19
+     - 8
    * - e/γ and τ isolation η bins
      - 14
      - 6
@@ -591,6 +595,66 @@ A τ whose rounded ET is 0 never enters the list. The cleared bank has every
 every tower except a raw ET of 511, which is saturated, so before the first
 commit the only τs are those of saturated seeds, as for jets.
 
+Large-radius jets
+~~~~~~~~~~~~~~~~~
+
+The large-radius finder looks at fixed blocks of 3 × 3 calibrated towers.
+Block row r holds tower rows 3r to 3r + 2 and block column c holds φ 3c to
+3c + 2, so there are 24 block columns, which wrap like φ, and
+LRJ_BLOCK_ROWS = ceil(NUM_ROWS / 3) block rows. The last block row of the
+large build holds rows 54 and 55 and a row of zeros. A block's ET B is the
+sum of its nine calibrated towers with the eight fraction bits kept, and the
+block is saturated when one of its towers is. Masked towers and cut rows
+read as zero, and block rows outside 0 to LRJ_BLOCK_ROWS − 1 read as zero
+blocks. Events never share a block or a window.
+
+A block (r, c) with ET B is a large-radius seed when every condition holds:
+
+* B ≥ LRJ_SEED_THR × 256.
+* B is strictly greater than the blocks of block rows r + 1 and r + 2 in
+  block columns c − 2 to c + 2.
+* B is greater than or equal to the blocks of block rows r − 1 and r − 2
+  in block columns c − 2 to c + 2.
+* In block row r, the centre-row condition of the jet seed rule holds with
+  a reach of two over the 24 block columns. T(c) holds when B(c) ≥ B(c ± k)
+  for k = 1 and 2, and F(c) holds when B(c) = B(c + k) for k = 1 or 2,
+  indices modulo 24. The condition holds when T(c) holds and either F(c) is
+  false, or no block of the row has T true and F false and c is the highest
+  block column with T true.
+
+A seed thus dominates its 5 × 5 blocks. Two equal blocks two block columns
+apart in one block row give one seed, at the higher block column in index
+order across the wrap (blocks in block columns 23 and 1 give the seed in
+block column 1), and two equal blocks three apart give two. Two seeds in one
+block row are at least three block columns apart.
+
+The seed's ET S is the sum of B over block rows r − 2 to r + 2 and block
+columns c − 2 to c + 2, which is 15 × 15 towers. The large-radius jet is
+saturated when a tower of those 15 × 15 is saturated. A seed gives a
+large-radius jet when S ≥ LRJ_THR × 256 or the jet is saturated. No
+pile-up subtraction and no jet calibration apply.
+
+.. list-table:: Large-radius candidate fields
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ET
+     - 0xFFFF when the jet is saturated, otherwise min(0xFFFF, floor((S + 128) / 256))
+   * - η, φ
+     - 3r + 1 and 3c + 1, the centre tower of the seed block
+   * - saturated
+     - set whenever ET is 0xFFFF, whether from a saturated tower, the clamp
+       or the rounding
+   * - isolated
+     - zero
+
+A large-radius jet whose rounded ET is 0 never enters the list. The cleared
+bank has both large-radius thresholds at 0, so every seed is tested, but
+its calibration gives 0 for every tower except a raw ET of 511. Before the
+first commit the only large-radius jets are therefore those around a
+saturated tower, as for jets.
+
 Energy sums
 ~~~~~~~~~~~
 
@@ -742,7 +806,7 @@ Lists with fewer candidates end in zero words.
    * - 29
      - saturated
    * - 30
-     - isolated (e/γ and τ only)
+     - isolated (e/γ and τ only, zero in jets and large-radius jets)
    * - 31
      - zero
 
@@ -778,7 +842,7 @@ with ``ofm_valid_o`` high. ``ofm_sof_o`` is high with word 0. Outside frames
    * - 1
      - header word 1
    * - 2 to 1 + P
-     - payload, P = 5 (large) or 3 (small)
+     - payload, P = 7 (large) or 4 (small)
    * - 2 + P
      - CRC-32 of words 0 to 1 + P in bits 31:0, saturation in bit 32, zero in bits 63:33
 
@@ -831,10 +895,12 @@ payload word.
 The payload is a sequence of 32-bit slots. Payload word p of output link k
 holds slot 8p + 2k in bits 31:0 and slot 8p + 2k + 1 in bits 63:32. The
 jet list takes slots 0 to TOP_N − 1, the e/γ list slots TOP_N to
-2 × TOP_N − 1, the τ list slots 2 × TOP_N to 3 × TOP_N − 1, and the sum
-words ET, HT, missing ET and missing HT the next four slots. A frame is
-therefore 8 words long in the large build, whose 40 slots are all used, and
-6 words in the small build, whose slots 22 and 23 are zero.
+2 × TOP_N − 1, the τ list slots 2 × TOP_N to 3 × TOP_N − 1, the
+large-radius list slots 3 × TOP_N to 4 × TOP_N − 1, and the sum words ET,
+HT, missing ET and missing HT the next four slots. The remaining slots are
+zero. A frame is therefore 10 words long in the large build (56 slots,
+slots 52 to 55 zero) and 7 words in the small build (32 slots, slots 28 to
+31 zero).
 
 Latency
 -------
@@ -1146,6 +1212,12 @@ view). Ring r runs from 0 to NUM_ROWS − 1.
    * - 0x002C
      - TAU_HAD_MIN
      - 2:0 lowest hadronic code of a τ seed
+   * - 0x0030
+     - LRJ_SEED_THR
+     - 13:0 large-radius seed threshold on the block ET, integer ET
+   * - 0x0034
+     - LRJ_THR
+     - 15:0 large-radius threshold on S, integer ET
    * - 0x0800 + 4(8r + s)
      - CAL_SEG
      - 8:0 breakpoint, 20:9 slope, 30:21 offset of tower segment s
@@ -1167,10 +1239,10 @@ view). Ring r runs from 0 to NUM_ROWS − 1.
 
 The bank CRC is the zlib CRC-32 of the implemented banked words of the
 shadow in ascending address, which is the order of the table (scalars from
-0x0000 to 0x002C, then every CAL_SEG, TOWER_MASK, JCAL_SEG0, JCAL_SEG1,
+0x0000 to 0x0034, then every CAL_SEG, TOWER_MASK, JCAL_SEG0, JCAL_SEG1,
 EG_ISO and TAU_ISO word), each word as read (reserved bits zero) and taken
-least significant byte first. That is CFG_CRC_WORDS words, 1,972 in the
-large build and 852 in the small one.
+least significant byte first. That is CFG_CRC_WORDS words, 1,974 in the
+large build and 854 in the small one.
 
 Commit
 ------
@@ -1192,7 +1264,7 @@ that applies:
 
 Otherwise the commit is checking. The shadow is locked and read in the CRC
 order, one word per cycle. The check ends in cycle
-a + CFG_CHECK_CYCLES (1,980 in the large build, 860 in the small one).
+a + CFG_CHECK_CYCLES (1,982 in the large build, 862 in the small one).
 
 * A CRC mismatch with BANK_CRC refuses the commit with CRC_MISMATCH, which
   takes precedence over TOO_LATE.
@@ -1862,10 +1934,13 @@ A + 8i modulo 2^20, where A is ``araddr`` with bits 2:0 cleared.
      - record word 1: bits 35:0 masked links, bits 63:36 zero
    * - 0x00000 + 0x4000k + 0x3F10
      - record word 2: bits 35:0 errored links, bit 36 rows cut, bits 63:37 zero
-   * - 0x80000 + 0x100k + 32w + 8l
+   * - 0x80000 + 0x200k + 32w + 8l
      - frame spy entry k: frame word w (0 to OFM_FRAME_WORDS − 1) of output link l
 
-Entries k run from 0 to 31 and rows η from 0 to NUM_ROWS − 1. Record word 0
+Entries k run from 0 to 31 and rows η from 0 to NUM_ROWS − 1. The frame
+spy map is the same in both builds. OFM_FRAME_WORDS is 10 in the large build
+and 7 in the small one, and words w from OFM_FRAME_WORDS to 15 of an entry
+are gaps. Record word 0
 bit 62 is the OR of the errored links.
 
 A read beat answers OKAY with the data when its address is in the map, its

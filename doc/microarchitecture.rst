@@ -1,7 +1,7 @@
 Microarchitecture
 =================
 
-:Release: 1.1
+:Release: 1.2
 
 The processor is one synchronous pipeline in the core clock. It moves one
 η row of 72 towers per cycle from the link receivers to the output framer.
@@ -19,6 +19,7 @@ from outside are in ``interface.rst``.
               |  ^        ^  \-----------------------------------> amu_sum ------^
               |  ^        ^                    \-> amu_eg -> amu_srt (e/g) --/   ^
               |  ^        ^                          \-> amu_tau -> amu_srt (tau) ^
+              |  ^        ^  \-> amu_lrj -> amu_srt (large-radius) -------------^
               |  |        |                                                     |
               v  |        | tagged record                                      |
             amu_cfg ------+-------------------------------------------------------+
@@ -365,6 +366,14 @@ amu_cfg
      - out
      - 2 × 3
      - lowest hadronic code of a τ seed, per bank
+   * - ``cfg_lrj_seed_thr_o``
+     - out
+     - 2 × 14
+     - large-radius seed threshold per bank
+   * - ``cfg_lrj_thr_o``
+     - out
+     - 2 × 16
+     - large-radius threshold per bank
    * - ``ofm_retire_valid_i``, ``ofm_retire_bank_i``, ``ofm_retire_sent_i``, ``ofm_retire_sat_i``, ``ofm_retire_cut_i``
      - in
      - 1 each
@@ -681,13 +690,106 @@ The isolation table is the e/γ table block (``amu_eg_table``) with its own
 RAMs, so it is cleared by the reset sweep and served on the configuration
 bus in the same way, with the pipeline's row read first.
 
+amu_lrj
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``cal_row_valid_i``, ``cal_row_first_i``, ``cal_row_last_i``, ``cal_row_eta_i``, ``cal_row_bank_i``
+     - in
+     -
+     - calibrated row sideband from amu_cal (the tap of amu_sum)
+   * - ``cal_row_data_i``
+     - in
+     - ROW_CAL_W
+     - calibrated towers (CTW layout)
+   * - ``tmg_resync_i``
+     - in
+     - 1
+     - resync pulse
+   * - ``cfg_lrj_seed_thr_i``
+     - in
+     - 2 × 14
+     - seed threshold on B per bank, integer ET
+   * - ``cfg_lrj_thr_i``
+     - in
+     - 2 × 16
+     - threshold on S per bank, integer ET
+   * - ``lrj_row_valid_o``, ``lrj_row_first_o``, ``lrj_row_last_o``, ``lrj_row_eta_o``
+     - out
+     -
+     - block row sideband: first is block row 0, last is block row
+       LRJ_BLOCK_ROWS − 1, and eta is the seed's tower row 3r + 1
+   * - ``lrj_row_cand_o``
+     - out
+     - LRJ_SLOTS × 32
+     - candidate words; slot k holds the jet of block columns 3k to 3k + 2,
+       and a slot without a jet, or with rounded ET 0, is zero
+
+The unit works on block rows. Each calibrated row is reduced to
+LRJ_BLOCK_COLS three-tower sums with the saturation of each triple, and
+three rows are accumulated into a block row, with the accumulator cleared
+at the event's first row and at every third row after it. A block row
+closes at its third row, or at the event's last row when NUM_ROWS is not a
+multiple of three, in which case the missing rows count as zero. In the two
+cycles after the last block row closes, two zero block rows are closed, so
+the last two block rows reach the centre of the window at once and the
+unit's delay does not depend on the event.
+
+The last five closed block rows are held in registers, because every one of
+them is read at each step. At the event's first row the four rows behind it
+are cleared, so block row 0 never meets the previous event's rows nor, after
+a reset, an unknown one. A step runs in the cycle after a block row closes
+and takes block row r + 2 as the newest row, so it decides the seeds of
+centre row r. Each step passes through these stages, each with one carry
+chain at 400 MHz:
+
+#. Block-column sums over the five block rows (carry-save, then one
+   carry chain), the strict maximum of block rows r + 1 and r + 2 and the
+   non-strict maximum of block rows r − 1 and r − 2 per block column, the
+   centre row's pair compares, and the saturation OR of each block column.
+#. The sliding five-column sums with wrap, the maxima over the five block
+   columns, and the centre-row condition (``amu_seed_row``).
+#. The seed test with the bank's LRJ_SEED_THR, the threshold test of S
+   against LRJ_THR, and the saturation of the 5 × 5 blocks.
+#. Rounding and clamp, the candidate word and the compaction of each
+   block-column triple into its slot.
+
+Seeds of a block row are at least three block columns apart, so each
+triple holds at most one, and the row compacts into LRJ_SLOTS slots (8, and
+1 in the layout build, whose last block column has two towers). Both banks'
+thresholds are read, and each step uses the bank named by its centre row,
+so adjacent events may differ. The row of centre r leaves the unit
+LRJ_STEP_DLY cycles after block row r + 2 closes, and the last row of an
+event leaves LRJ_DLY cycles after the event's last row leaves amu_cal. At
+most one row leaves in a cycle, and never more than three in three cycles.
+
+A resync pulse clears the accumulator, the window and every step in flight,
+so no row of an event in progress leaves the unit after it. Those events
+are dropped by the resync, and the next event starts from its first row as
+after a reset.
+
+The centre-row condition of the seed rules of amu_eg (τ) and amu_lrj is
+formed by ``amu_seed_row``, with the column count and reach as parameters.
+It takes the row's values and gives for every column whether the condition
+holds, over the wrap of the row.
+
 amu_srt
 ~~~~~~~
 
-Parameters ``SLOTS`` and ``LIST_N``. There are three instances, one for the
+Parameters ``SLOTS`` and ``LIST_N``. There are four instances, one for the
 jets (``SLOTS`` = JET_SLOTS), one for the e/γ clusters (``SLOTS`` =
-EG_SLOTS) and one for the τs (``SLOTS`` = TAU_SLOTS), all with ``LIST_N`` =
-TOP_N. Ports ``row_valid_i``,
+EG_SLOTS), one for the τs (``SLOTS`` = TAU_SLOTS) and one for the
+large-radius jets (``SLOTS`` = LRJ_SRT_SLOTS), all with ``LIST_N`` = TOP_N.
+The row selection picks TOP_N of its slots, so amu_top pads the
+large-radius rows with zero words to TOP_N slots where LRJ_SLOTS is
+smaller (the large and layout builds). Rows need not come on consecutive
+cycles. Ports ``row_valid_i``,
 ``row_first_i``, ``row_last_i``, ``row_cand_i[SLOTS*32]``, ``list_valid_o``
 and ``list_o[LIST_N*32]``. The list is valid exactly ``SRT_DLY`` cycles after
 the last row and holds until the next list. Entry 0 is the best and empty
@@ -912,6 +1014,10 @@ amu_ofm
      - in
      - 1, TOP_N × 32
      - τ list
+   * - ``lrj_list_valid_i``, ``lrj_list_i``
+     - in
+     - 1, TOP_N × 32
+     - large-radius list
    * - ``sum_valid_i``, ``sum_words_i``
      - in
      - 1, 4 × 32
@@ -1266,6 +1372,10 @@ at fixed cycles.
      - R + CAL_DLY + LBF_DLY + TAU_PORT_DLY + η, + TAU_DLY
    * - τ list valid
      - L − (JET_DLY + PUS_DLY − TAU_PORT_DLY − TAU_DLY)
+   * - last large-radius row leaves amu_lrj
+     - R + NUM_ROWS − 1 + CAL_DLY + LRJ_DLY
+   * - large-radius list valid
+     - L − (LBF_DLY + JET_DLY + PUS_DLY − LRJ_DLY)
    * - last jet row leaves amu_pus (J)
      - R + NUM_ROWS − 1 + CAL_DLY + SUM_JET_LAG
    * - jet list valid (L)
@@ -1277,12 +1387,13 @@ at fixed cycles.
    * - frame CRC word
      - L + OFM_SUM_WAIT + OFM_PAYLOAD_WORDS + 1
 
-The e/γ and τ lists must be valid by L (they are 5 and 3 cycles early), and the sum words by the cycle in which the
+The e/γ, τ and large-radius lists must be valid by L (they are 5, 3 and
+19 − LRJ_DLY cycles early), and the sum words by the cycle in which the
 last payload word is formed, L + OFM_SUM_WAIT + OFM_PAYLOAD_WORDS − 2.
 Each list holds until the next event's list, which comes at least
-SLOT_CYCLES − 5 cycles after L, well after the payload has left. The τ list
-took a payload word, so OFM_SUM_WAIT dropped by one (6 cycles in the large
-build and 8 in the small one) and the latency did not change.
+SLOT_CYCLES − 19 cycles after L, well after the payload has left. The
+payload grew to 7 words in the large build and 4 in the small one, so
+OFM_SUM_WAIT is 4 and 7 cycles and the latency did not change.
 
 Markers that move the phase
 ---------------------------

@@ -111,7 +111,7 @@
 #define AMU_SPY_IN_ROW(k, eta, w)   (0x00000u + 0x4000u * (k) + 0x100u * (eta) + 8u * (w))
 #define AMU_SPY_IN_CTRL(k, eta)     (0x00000u + 0x4000u * (k) + 0x100u * (eta) + 0x90u)
 #define AMU_SPY_IN_RECORD(k, w)     (0x00000u + 0x4000u * (k) + 0x3F00u + 8u * (w))
-#define AMU_SPY_FRAME(k, w, l)      (0x80000u + 0x100u * (k) + 32u * (w) + 8u * (l))
+#define AMU_SPY_FRAME(k, w, l)      (0x80000u + 0x200u * (k) + 32u * (w) + 8u * (l))
 
 /* Banked space: views and offsets */
 #define AMU_BANK_SHADOW             0x8000u
@@ -128,6 +128,8 @@
 #define AMU_B_TAU_SEED_THR          0x0024u
 #define AMU_B_TAU_THR               0x0028u
 #define AMU_B_TAU_HAD_MIN           0x002Cu
+#define AMU_B_LRJ_SEED_THR          0x0030u
+#define AMU_B_LRJ_THR               0x0034u
 #define AMU_B_CAL_SEG(r, s)         (0x0800u + 4u * (8u * (r) + (s)))
 #define AMU_B_TOWER_MASK(r, w)      (0x1000u + 4u * (4u * (r) + (w)))
 #define AMU_B_JCAL_SEG0(r, s)       (0x2000u + 4u * (16u * (r) + 2u * (s)))

@@ -6,4 +6,4 @@ localparam integer SLOT_CYCLES = 90;
 localparam integer SLOT_CROSSINGS = 9;
 localparam integer TOP_N = 12;
 localparam integer EG_ETA_BINS = 14;
-localparam integer OFM_PAYLOAD_WORDS = 5;
+localparam integer OFM_PAYLOAD_WORDS = 7;

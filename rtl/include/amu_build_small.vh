@@ -6,4 +6,4 @@ localparam integer SLOT_CYCLES = 40;
 localparam integer SLOT_CROSSINGS = 4;
 localparam integer TOP_N = 6;
 localparam integer EG_ETA_BINS = 6;
-localparam integer OFM_PAYLOAD_WORDS = 3;
+localparam integer OFM_PAYLOAD_WORDS = 4;

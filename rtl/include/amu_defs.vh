@@ -137,6 +137,21 @@ localparam integer TAU_SLOT_RING_LSB = TAU_SLOT_CORE_LSB + EG_CLUSTER_W;  // 7 x
 localparam integer TAU_SLOT_STRIP_LSB = TAU_SLOT_RING_LSB + EG_ISO_SUM_W;
 localparam integer TAU_SLOT_W = TAU_SLOT_STRIP_LSB + TAU_STRIPS * TAU_STRIP_W;
 
+// LARGE-RADIUS JETS
+localparam integer LRJ_BLOCK = 3;  // towers on a block side
+localparam integer LRJ_BLOCK_COLS = (NUM_PHI + LRJ_BLOCK - 1) / LRJ_BLOCK;
+localparam integer LRJ_BLOCK_ROWS = (NUM_ROWS + LRJ_BLOCK - 1) / LRJ_BLOCK;
+localparam integer LRJ_REACH = 2;  // block rows and columns each side
+localparam integer LRJ_WIN_ROWS = 2 * LRJ_REACH + 1;
+localparam integer LRJ_SLOTS = (LRJ_BLOCK_COLS + 2) / 3;  // one per block-column triple
+localparam integer LRJ_SRT_SLOTS = (LRJ_SLOTS > TOP_N) ? LRJ_SLOTS : TOP_N;
+localparam integer LRJ_SEED_THR_W = 14;
+localparam integer LRJ_THR_W = 16;
+localparam integer LRJ_TRIPLE_W = CAL_ET_W + 2;  // 3 towers
+localparam integer LRJ_BLOCK_W = CAL_ET_W + 4;  // 9 towers, 14 integer and 8 fraction bits
+localparam integer LRJ_COL_W = 24;  // 5 blocks, at most 11,796,435
+localparam integer LRJ_SUM_W = 26;  // 25 blocks, at most 58,982,175
+
 // CANDIDATE WORD
 localparam integer CAND_W = 32;
 localparam integer CAND_ET_LSB = 0;
@@ -193,7 +208,8 @@ localparam integer OFM_SLOTS = OFM_LINKS * OFM_PAYLOAD_WORDS * 2;
 localparam integer OFM_JET_SLOT0 = 0;
 localparam integer OFM_EG_SLOT0 = TOP_N;
 localparam integer OFM_TAU_SLOT0 = 2 * TOP_N;
-localparam integer OFM_SUM_SLOT0 = 3 * TOP_N;
+localparam integer OFM_LRJ_SLOT0 = 3 * TOP_N;
+localparam integer OFM_SUM_SLOT0 = 4 * TOP_N;
 localparam integer OFM_SUM_SLOTS = 4;
 localparam integer LINKS_PER_OFM = NUM_LINKS / OFM_LINKS;
 localparam integer HDR0_EVT_LSB = 0;
@@ -210,7 +226,7 @@ localparam integer HDR1_CUT_BIT = 45;
 localparam integer CRCW_SAT_BIT = 32;  // in the CRC word, not covered by the CRC
 
 // COMMIT CHECK
-localparam integer CFG_SCALAR_WORDS = 12;
+localparam integer CFG_SCALAR_WORDS = 14;
 localparam integer CFG_CRC_WORDS = CFG_SCALAR_WORDS + NUM_ROWS * (CAL_SEGMENTS + CAL_MASK_WORDS
     + 2 * JCAL_SEGMENTS) + EG_ISO_WORDS + TAU_ISO_WORDS;
 localparam integer CFG_CHECK_CYCLES = CFG_CRC_WORDS + 8;
@@ -235,6 +251,8 @@ localparam integer PUS_DLY = 6;
 localparam integer EG_DLY = 6;  // window centre to e/gamma row out
 localparam integer TAU_PORT_DLY = 4;  // window centre to the tau slots of amu_eg
 localparam integer TAU_DLY = 4;  // tau slots to tau row out
+localparam integer LRJ_STEP_DLY = 4;  // block row r + 2 closed to the row of centre r out
+localparam integer LRJ_DLY = 9;  // last amu_cal row to the last amu_lrj row
 localparam integer SRT_DLY = 8;
 localparam integer OFM_PAYLOAD_LAG = 1;  // list valid to payload word 0 on the pins
 localparam integer PIPE_LIST_DLY = CAL_DLY + LBF_DLY + JET_DLY + PUS_DLY + SRT_DLY;
@@ -340,7 +358,7 @@ localparam integer SPY_IN_ROW_WORDS = NUM_LINKS / 2 + 1;  // link pairs, then th
 localparam integer SPY_REC_W = EVT_NUM_W + BCID_W + CFG_ID_W + 3 + 2 * NUM_LINKS + 1;
 localparam integer SPY_REC_WORDS = 3;
 localparam integer SPY_FRAME_W = OFM_LINKS * OFM_W;
-localparam integer SPY_FRAME_STRIDE = 8;  // RAM words per frame spy entry
+localparam integer SPY_FRAME_STRIDE = (OFM_FRAME_WORDS > 8) ? 16 : 8;  // RAM words per entry
 localparam integer SPY_FRAME_DEPTH = SPY_ENTRIES * SPY_FRAME_STRIDE;
 
 // SPY PORT ADDRESS MAP (byte addresses)
@@ -349,6 +367,6 @@ localparam integer SPY_FRAME_BASE = 'h80000;
 localparam integer SPY_IN_ENTRY_BYTES = 'h4000;
 localparam integer SPY_IN_ROW_BYTES = 'h0100;
 localparam integer SPY_IN_RECORD_OFFSET = 'h3F00;
-localparam integer SPY_FRAME_ENTRY_BYTES = 'h0100;
+localparam integer SPY_FRAME_ENTRY_BYTES = 'h0200;  // both builds, 16 words
 
 /* verilator lint_on UNUSEDPARAM */
