@@ -88,6 +88,8 @@ module amu_cfg (
     cfg_tau_seed_thr_o,
     cfg_tau_thr_o,
     cfg_tau_had_min_o,
+    cfg_lrj_seed_thr_o,
+    cfg_lrj_thr_o,
     ofm_retire_valid_i,
     ofm_retire_bank_i,
     ofm_retire_sent_i,
@@ -217,6 +219,8 @@ module amu_cfg (
   output wire [2*TAU_SEED_THR_W-1:0] cfg_tau_seed_thr_o;
   output wire [2*TAU_THR_W-1:0] cfg_tau_thr_o;
   output wire [2*TAU_HAD_MIN_W-1:0] cfg_tau_had_min_o;
+  output wire [2*LRJ_SEED_THR_W-1:0] cfg_lrj_seed_thr_o;
+  output wire [2*LRJ_THR_W-1:0] cfg_lrj_thr_o;
   input wire ofm_retire_valid_i;
   input wire ofm_retire_bank_i;
   input wire ofm_retire_sent_i;
@@ -544,7 +548,9 @@ module amu_cfg (
       .cfg_ht_thr_o        (cfg_ht_thr_o),
       .cfg_tau_seed_thr_o  (cfg_tau_seed_thr_o),
       .cfg_tau_thr_o       (cfg_tau_thr_o),
-      .cfg_tau_had_min_o   (cfg_tau_had_min_o)
+      .cfg_tau_had_min_o   (cfg_tau_had_min_o),
+      .cfg_lrj_seed_thr_o  (cfg_lrj_seed_thr_o),
+      .cfg_lrj_thr_o       (cfg_lrj_thr_o)
   );
 
 endmodule

@@ -38,7 +38,9 @@ module amu_cfg_regs (
     cfg_ht_thr_o,
     cfg_tau_seed_thr_o,
     cfg_tau_thr_o,
-    cfg_tau_had_min_o
+    cfg_tau_had_min_o,
+    cfg_lrj_seed_thr_o,
+    cfg_lrj_thr_o
 );
 
   `include "amu_defs.vh"
@@ -86,6 +88,8 @@ module amu_cfg_regs (
   localparam [SCALAR_INDEX_W-1:0] SC_TAU_SEED_THR = 4'd9;
   localparam [SCALAR_INDEX_W-1:0] SC_TAU_THR = 4'd10;
   localparam [SCALAR_INDEX_W-1:0] SC_TAU_HAD_MIN = 4'd11;
+  localparam [SCALAR_INDEX_W-1:0] SC_LRJ_SEED_THR = 4'd12;
+  localparam [SCALAR_INDEX_W-1:0] SC_LRJ_THR = 4'd13;
   localparam integer ETA_RANGE_W = 2 * ETA_W;  // last ring, first ring
   localparam integer HT_THR_W = 16;
   localparam integer ETA_LAST_LSB = 8;
@@ -129,6 +133,8 @@ module amu_cfg_regs (
   output wire [2*TAU_SEED_THR_W-1:0] cfg_tau_seed_thr_o;
   output wire [2*TAU_THR_W-1:0] cfg_tau_thr_o;
   output wire [2*TAU_HAD_MIN_W-1:0] cfg_tau_had_min_o;
+  output wire [2*LRJ_SEED_THR_W-1:0] cfg_lrj_seed_thr_o;
+  output wire [2*LRJ_THR_W-1:0] cfg_lrj_thr_o;
 
   // BANKED SCALARS
   reg [CFG_ID_W-1:0] config_id_q[0:1];
@@ -143,6 +149,8 @@ module amu_cfg_regs (
   reg [TAU_SEED_THR_W-1:0] tau_seed_thr_q[0:1];
   reg [TAU_THR_W-1:0] tau_thr_q[0:1];
   reg [TAU_HAD_MIN_W-1:0] tau_had_min_q[0:1];
+  reg [LRJ_SEED_THR_W-1:0] lrj_seed_thr_q[0:1];
+  reg [LRJ_THR_W-1:0] lrj_thr_q[0:1];
 
   wire [ETA_RANGE_W-1:0] wr_eta_range = {wr_data_i[ETA_LAST_LSB+:ETA_W], wr_data_i[ETA_W-1:0]};
   wire [SCALAR_INDEX_W-1:0] wr_scalar = wr_index_i[SCALAR_INDEX_W-1:0];
@@ -163,6 +171,8 @@ module amu_cfg_regs (
         tau_seed_thr_q[bank]   <= {TAU_SEED_THR_W{1'b0}};
         tau_thr_q[bank]        <= {TAU_THR_W{1'b0}};
         tau_had_min_q[bank]    <= {TAU_HAD_MIN_W{1'b0}};
+        lrj_seed_thr_q[bank]   <= {LRJ_SEED_THR_W{1'b0}};
+        lrj_thr_q[bank]        <= {LRJ_THR_W{1'b0}};
       end
     end else if (scalar_we_i) begin
       case (wr_scalar)
@@ -178,6 +188,8 @@ module amu_cfg_regs (
         SC_TAU_SEED_THR: tau_seed_thr_q[wr_bank_i] <= wr_data_i[TAU_SEED_THR_W-1:0];
         SC_TAU_THR: tau_thr_q[wr_bank_i] <= wr_data_i[TAU_THR_W-1:0];
         SC_TAU_HAD_MIN: tau_had_min_q[wr_bank_i] <= wr_data_i[TAU_HAD_MIN_W-1:0];
+        SC_LRJ_SEED_THR: lrj_seed_thr_q[wr_bank_i] <= wr_data_i[LRJ_SEED_THR_W-1:0];
+        SC_LRJ_THR: lrj_thr_q[wr_bank_i] <= wr_data_i[LRJ_THR_W-1:0];
         default: ;
       endcase
     end
@@ -217,6 +229,10 @@ module amu_cfg_regs (
       };
       scalar_word[bank][SC_TAU_THR] = {{(DATA_W - TAU_THR_W) {1'b0}}, tau_thr_q[bank]};
       scalar_word[bank][SC_TAU_HAD_MIN] = {{(DATA_W - TAU_HAD_MIN_W) {1'b0}}, tau_had_min_q[bank]};
+      scalar_word[bank][SC_LRJ_SEED_THR] = {
+        {(DATA_W - LRJ_SEED_THR_W) {1'b0}}, lrj_seed_thr_q[bank]
+      };
+      scalar_word[bank][SC_LRJ_THR] = {{(DATA_W - LRJ_THR_W) {1'b0}}, lrj_thr_q[bank]};
     end
   end
 
@@ -260,6 +276,8 @@ module amu_cfg_regs (
   assign cfg_tau_seed_thr_o = {tau_seed_thr_q[1], tau_seed_thr_q[0]};
   assign cfg_tau_thr_o = {tau_thr_q[1], tau_thr_q[0]};
   assign cfg_tau_had_min_o = {tau_had_min_q[1], tau_had_min_q[0]};
+  assign cfg_lrj_seed_thr_o = {lrj_seed_thr_q[1], lrj_seed_thr_q[0]};
+  assign cfg_lrj_thr_o = {lrj_thr_q[1], lrj_thr_q[0]};
 
   // BANK CRC AND SNAPSHOT REQUEST
   reg  [DATA_W-1:0] bank_crc_q;

@@ -30,6 +30,8 @@ unsigned cfg_tb_offset(const char *name)
         {"B_CONFIG_ID", AMU_B_CONFIG_ID},
         {"B_HT_THR", AMU_B_HT_THR},
         {"B_TAU_HAD_MIN", AMU_B_TAU_HAD_MIN},
+        {"B_LRJ_SEED_THR", AMU_B_LRJ_SEED_THR},
+        {"B_LRJ_THR", AMU_B_LRJ_THR},
         {"COMMIT_NONE", AMU_COMMIT_NONE},
         {"COMMIT_CHECKING", AMU_COMMIT_CHECKING},
         {"COMMIT_ARMED", AMU_COMMIT_ARMED},

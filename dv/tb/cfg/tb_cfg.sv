@@ -181,6 +181,8 @@ module tb_cfg;
   wire [2*TAU_SEED_THR_W-1:0] tau_seed_thr;
   wire [2*TAU_THR_W-1:0] tau_thr;
   wire [2*TAU_HAD_MIN_W-1:0] tau_had_min;
+  wire [2*LRJ_SEED_THR_W-1:0] lrj_seed_thr;
+  wire [2*LRJ_THR_W-1:0] lrj_thr;
 
   logic retire_valid = 0;
   logic retire_bank = 0;
@@ -278,6 +280,8 @@ module tb_cfg;
       .cfg_tau_seed_thr_o (tau_seed_thr),
       .cfg_tau_thr_o      (tau_thr),
       .cfg_tau_had_min_o  (tau_had_min),
+      .cfg_lrj_seed_thr_o (lrj_seed_thr),
+      .cfg_lrj_thr_o      (lrj_thr),
       .ofm_retire_valid_i (retire_valid),
       .ofm_retire_bank_i  (retire_bank),
       .ofm_retire_sent_i  (retire_sent),
@@ -412,7 +416,9 @@ module tb_cfg;
       8: return 32'hFFFF;
       9: return 32'h3FF;
       10: return 32'h3FFF;
-      default: return 32'h7;
+      11: return 32'h7;
+      12: return 32'h3FFF;
+      default: return 32'hFFFF;
     endcase
   endfunction
 
@@ -453,7 +459,7 @@ module tb_cfg;
     d.active_view = address >= cfg_tb_offset("BANK_ACTIVE");
     d.read_only = d.active_view;
     offset = address & 'h3FFF;
-    if (offset <= cfg_tb_offset("B_TAU_HAD_MIN")) begin
+    if (offset <= cfg_tb_offset("B_LRJ_THR")) begin
       d.kind = K_SCALAR;
       d.index = offset >> 2;
       d.implemented = scalar_implemented(d.index);
@@ -490,7 +496,9 @@ module tb_cfg;
   // Shadow words in CRC order, host offsets
   function automatic void crc_order(ref int unsigned order[$]);
     order.delete();
-    for (int index = 0; index < CFG_SCALAR_WORDS; index++) order.push_back(index * 4);
+    for (int unsigned offset = cfg_tb_offset("B_CONFIG_ID"); offset <= cfg_tb_offset("B_LRJ_THR");
+         offset += 4)
+      order.push_back(offset);
     for (int ring = 0; ring < NUM_ROWS; ring++)
       for (int segment = 0; segment < CAL_SEGMENTS; segment++) order.push_back(cfg_tb_cal_seg(ring, segment));
     for (int ring = 0; ring < NUM_ROWS; ring++)
@@ -777,7 +785,9 @@ module tb_cfg;
             || ht_thr[bank*16+:16] !== scalar[bank][8][15:0]
             || tau_seed_thr[bank*TAU_SEED_THR_W+:TAU_SEED_THR_W] !== scalar[bank][9][9:0]
             || tau_thr[bank*TAU_THR_W+:TAU_THR_W] !== scalar[bank][10][13:0]
-            || tau_had_min[bank*TAU_HAD_MIN_W+:TAU_HAD_MIN_W] !== scalar[bank][11][2:0]) begin
+            || tau_had_min[bank*TAU_HAD_MIN_W+:TAU_HAD_MIN_W] !== scalar[bank][11][2:0]
+            || lrj_seed_thr[bank*14+:14] !== scalar[bank][12][13:0]
+            || lrj_thr[bank*16+:16] !== scalar[bank][13][15:0]) begin
           fail($sformatf("bank %0d parameter outputs differ from the registers", bank));
         end
         if (sum_eta[bank*2*ETA_W+:2*ETA_W] !== {scalar[bank][6][13:8], scalar[bank][6][5:0]}
@@ -1248,8 +1258,8 @@ module tb_cfg;
                  $urandom());
         read_check(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tau_iso(EG_ETA_BINS - 1, EG_ET_BINS - 1));
         checks++;
-        if (CFG_CRC_WORDS != ((NUM_ROWS == 56) ? 1972 : 852)
-            || CFG_CHECK_CYCLES != ((NUM_ROWS == 56) ? 1980 : 860))
+        if (CFG_CRC_WORDS != ((NUM_ROWS == 56) ? 1974 : 854)
+            || CFG_CHECK_CYCLES != ((NUM_ROWS == 56) ? 1982 : 862))
           fail($sformatf("CRC words %0d and check cycles %0d differ from the interface figures",
                          CFG_CRC_WORDS, CFG_CHECK_CYCLES));
         write_ok(cfg_tb_offset("LNK_WINDOW"), 32'd40);
@@ -1266,8 +1276,8 @@ module tb_cfg;
       "slverr": begin
         automatic int unsigned bad[$] = '{
             'h024, 'h03C, 'h074, 'h0BC, 'h0F4, 'h3FC, 'h41C, 'h7FC, 'h80C + 16 * NUM_LINKS,
-            'hC0C, 'hC00 + 16 * NUM_LINKS, 'hFFC, 'h1058, 'h1FFC, 'h2000, 'h7FFC, 'h8030, 'h87FC,
-            'hBFFC, 'hC030, 'hFFFC
+            'hC0C, 'hC00 + 16 * NUM_LINKS, 'hFFC, 'h1058, 'h1FFC, 'h2000, 'h7FFC, 'h8038, 'h87FC,
+            'hBFFC, 'hC038, 'hFFFC
         };
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_cal_seg(NUM_ROWS, 0));
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tower_mask(0, 3));
@@ -1279,6 +1289,7 @@ module tb_cfg;
         bad.push_back(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tau_iso(0, 0) - 4);
         bad.push_back(cfg_tb_offset("BANK_ACTIVE") + cfg_tb_tau_iso(1, 7));
         bad.push_back(cfg_tb_offset("BANK_ACTIVE") + cfg_tb_offset("B_TAU_HAD_MIN"));
+        bad.push_back(cfg_tb_offset("BANK_ACTIVE") + cfg_tb_offset("B_LRJ_THR"));
         foreach (bad[index]) begin
           host_write(bad[index], 32'hFFFF_FFFF, resp);
           read_check(bad[index]);
@@ -1309,6 +1320,7 @@ module tb_cfg;
         host_write(cfg_tb_offset("BANK_SHADOW") + 4, '1, resp);
         host_write(cfg_tb_offset("BANK_SHADOW") + cfg_tb_cal_seg(0, 0), '1, resp);
         host_write(cfg_tb_offset("BANK_SHADOW") + cfg_tb_offset("B_TAU_HAD_MIN"), '1, resp);
+        host_write(cfg_tb_offset("BANK_SHADOW") + cfg_tb_offset("B_LRJ_SEED_THR"), '1, resp);
         host_write(cfg_tb_offset("BANK_SHADOW") + cfg_tb_tau_iso(1, 3), '1, resp);
         host_write(cfg_tb_offset("BANK_CRC"), '1, resp);
         read_check(cfg_tb_offset("STATUS"));
