@@ -10,6 +10,8 @@ bind amu_ofm amu_ofm_chk u_amu_ofm_chk (
     .eg_list_i         (eg_list_i),
     .tau_list_valid_i  (tau_list_valid_i),
     .tau_list_i        (tau_list_i),
+    .lrj_list_valid_i  (lrj_list_valid_i),
+    .lrj_list_i        (lrj_list_i),
     .sum_valid_i       (sum_valid_i),
     .sum_words_i       (sum_words_i),
     .tmg_resync_i      (tmg_resync_i),

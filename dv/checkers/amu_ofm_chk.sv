@@ -9,6 +9,8 @@ module amu_ofm_chk (
     eg_list_i,
     tau_list_valid_i,
     tau_list_i,
+    lrj_list_valid_i,
+    lrj_list_i,
     sum_valid_i,
     sum_words_i,
     tmg_resync_i,
@@ -34,6 +36,8 @@ module amu_ofm_chk (
   input logic [TOP_N*CAND_W-1:0] eg_list_i;
   input logic tau_list_valid_i;
   input logic [TOP_N*CAND_W-1:0] tau_list_i;
+  input logic lrj_list_valid_i;
+  input logic [TOP_N*CAND_W-1:0] lrj_list_i;
   input logic sum_valid_i;
   input logic [OFM_SUM_SLOTS*CAND_W-1:0] sum_words_i;
   input logic tmg_resync_i;
@@ -50,6 +54,7 @@ module amu_ofm_chk (
   localparam int QUEUE_DEPTH = 4;
   localparam int EG_LEAD = JET_DLY + PUS_DLY - EG_DLY;  // e/γ list ahead of the jet list
   localparam int TAU_LEAD = JET_DLY + PUS_DLY - TAU_PORT_DLY - TAU_DLY;
+  localparam int LRJ_LEAD = LBF_DLY + JET_DLY + PUS_DLY - LRJ_DLY;
 
   logic in_reset;
   assign in_reset = !rst_ni;
@@ -97,6 +102,11 @@ module amu_ofm_chk (
   assert property (@(posedge clk_i) disable iff (in_reset)
       ofm_sof_o[0] |=> $past(tau_list_valid_i, OFM_SUM_WAIT + TAU_LEAD))
   else $error("amu_ofm: τ list not %0d cycles before the jet list", TAU_LEAD);
+
+  a_lrj_list_in_time :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      ofm_sof_o[0] |=> $past(lrj_list_valid_i, OFM_SUM_WAIT + LRJ_LEAD))
+  else $error("amu_ofm: large-radius list not %0d cycles before the jet list", LRJ_LEAD);
 
   // The sums are loaded in the cycle the last payload word is formed
   a_sums_in_time :
@@ -243,11 +253,12 @@ module amu_ofm_chk (
 
   // PAYLOAD SLOTS
   // Each list and the sums as last given to the framer, in the slot order of
-  // the frame: jets, e/γ, τ, the four sums, then zero. Payload word p of
+  // the frame: jets, e/γ, τ, large-radius jets, the four sums, then zero. Payload word p of
   // link k holds slots 8p + 2k and 8p + 2k + 1.
   logic [CAND_W-1:0] jet_seen_q[TOP_N];
   logic [CAND_W-1:0] eg_seen_q[TOP_N];
   logic [CAND_W-1:0] tau_seen_q[TOP_N];
+  logic [CAND_W-1:0] lrj_seen_q[TOP_N];
   logic [CAND_W-1:0] sum_seen_q[OFM_SUM_SLOTS];
   logic [CAND_W-1:0] slot_expect[OFM_SLOTS];
   logic [OFM_LINKS*OFM_W-1:0] payload_expect[OFM_PAYLOAD_WORDS];
@@ -257,6 +268,7 @@ module amu_ofm_chk (
       if (jet_list_valid_i) jet_seen_q[entry] <= jet_list_i[entry*CAND_W+:CAND_W];
       if (eg_list_valid_i) eg_seen_q[entry] <= eg_list_i[entry*CAND_W+:CAND_W];
       if (tau_list_valid_i) tau_seen_q[entry] <= tau_list_i[entry*CAND_W+:CAND_W];
+      if (lrj_list_valid_i) lrj_seen_q[entry] <= lrj_list_i[entry*CAND_W+:CAND_W];
     end
     for (int entry = 0; entry < OFM_SUM_SLOTS; entry++) begin
       if (sum_valid_i) sum_seen_q[entry] <= sum_words_i[entry*CAND_W+:CAND_W];
@@ -268,7 +280,8 @@ module amu_ofm_chk (
       if (slot < TOP_N) slot_expect[slot] = jet_seen_q[slot];
       else if (slot < 2 * TOP_N) slot_expect[slot] = eg_seen_q[slot-TOP_N];
       else if (slot < 3 * TOP_N) slot_expect[slot] = tau_seen_q[slot-2*TOP_N];
-      else if (slot < 3 * TOP_N + OFM_SUM_SLOTS) slot_expect[slot] = sum_seen_q[slot-3*TOP_N];
+      else if (slot < 4 * TOP_N) slot_expect[slot] = lrj_seen_q[slot-3*TOP_N];
+      else if (slot < 4 * TOP_N + OFM_SUM_SLOTS) slot_expect[slot] = sum_seen_q[slot-4*TOP_N];
       else slot_expect[slot] = '0;
     end
     for (int word = 0; word < OFM_PAYLOAD_WORDS; word++) begin

@@ -23,6 +23,8 @@ module amu_ofm_formal (
     input wire [767:0] eg_list,
     input wire         tau_list_valid,
     input wire [767:0] tau_list,
+    input wire         lrj_list_valid,
+    input wire [767:0] lrj_list,
     input wire         sum_valid,
     input wire [127:0] sum_words,
     input wire         resync
@@ -74,6 +76,8 @@ module amu_ofm_formal (
       .eg_list_i         (eg_list[TOP_N*CAND_W-1:0]),
       .tau_list_valid_i  (tau_list_valid),
       .tau_list_i        (tau_list[TOP_N*CAND_W-1:0]),
+      .lrj_list_valid_i  (lrj_list_valid),
+      .lrj_list_i        (lrj_list[TOP_N*CAND_W-1:0]),
       .sum_valid_i       (sum_valid),
       .sum_words_i       (sum_words),
       .tmg_resync_i      (resync),

@@ -21,6 +21,8 @@ module amu_ofm (
     eg_list_i,
     tau_list_valid_i,
     tau_list_i,
+    lrj_list_valid_i,
+    lrj_list_i,
     sum_valid_i,
     sum_words_i,
     tmg_resync_i,
@@ -45,6 +47,7 @@ module amu_ofm (
   localparam integer JET_LSB = OFM_JET_SLOT0 * CAND_W;
   localparam integer EG_LSB = OFM_EG_SLOT0 * CAND_W;
   localparam integer TAU_LSB = OFM_TAU_SLOT0 * CAND_W;
+  localparam integer LRJ_LSB = OFM_LRJ_SLOT0 * CAND_W;
   localparam integer SUM_LSB = OFM_SUM_SLOT0 * CAND_W;
   localparam integer SPARE_LSB = SUM_LSB + SUMS_W;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
@@ -73,6 +76,8 @@ module amu_ofm (
   input wire [LIST_W-1:0] eg_list_i;
   input wire tau_list_valid_i;
   input wire [LIST_W-1:0] tau_list_i;
+  input wire lrj_list_valid_i;
+  input wire [LIST_W-1:0] lrj_list_i;
   input wire sum_valid_i;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [SUMS_W-1:0] sum_words_i;
@@ -232,6 +237,7 @@ module amu_ofm (
   assign payload_slots[JET_LSB+:LIST_W] = jet_list_i;
   assign payload_slots[EG_LSB+:LIST_W] = eg_list_i;
   assign payload_slots[TAU_LSB+:LIST_W] = tau_list_i;
+  assign payload_slots[LRJ_LSB+:LIST_W] = lrj_list_i;
   assign payload_slots[SUM_LSB+:SUMS_W] = sum_words_i;
 
   generate
