@@ -79,6 +79,8 @@ module amu_dbg_spy_formal (
   // a token that says whether the beat was allowed when it was read.
   reg token_read_q = 1'b0;  // RAM read cycle
   reg token_data_q = 1'b0;  // data cycle
+  wire frame_read;
+  wire [FRAME_ADDR_W-1:0] frame_addr;
   wire s_rvalid;
   wire [1:0] s_rresp;
   wire [63:0] s_rdata;
@@ -117,8 +119,8 @@ module amu_dbg_spy_formal (
       .input_rec_rdata_i({SPY_REC_W{token_data_q}}),
       .frame_readable_i (readable),
       .frame_valid_i    (entry_valid),
-      .frame_read_o     (),
-      .frame_addr_o     (),
+      .frame_read_o     (frame_read),
+      .frame_addr_o     (frame_addr),
       .frame_rdata_i    ({SPY_FRAME_W{token_data_q}})
   );
 
@@ -231,6 +233,10 @@ module amu_dbg_spy_formal (
       end
       if (rearm) p_rearm_refuses : assert (!readable);
       if (s_rvalid && s_rresp == RESP_OKAY) p_read_complete_frozen : assert (s_rdata[0]);
+      if (frame_read) begin
+        p_frame_read_mapped : assert (beat_issue && in_frame_spy && frame_in_map);
+        p_frame_addr : assert (frame_addr == beat_entry * SPY_FRAME_STRIDE + frame_word);
+      end
     end
   end
 

@@ -54,6 +54,8 @@ module amu_dbg_axi (
   localparam integer ROW_WORDS_W = SPY_IN_ROW_WORDS * DATA_W;
   localparam integer FLAG_PAD_W = DATA_W - NUM_LINKS;
   localparam integer FRAME_WORD_LAST = OFM_FRAME_WORDS - 1;
+  localparam integer FRAME_MAP_WORDS = SPY_FRAME_ENTRY_BYTES / (OFM_LINKS * 8);  // 16
+  localparam integer FRAME_WORD_W = $clog2(SPY_FRAME_STRIDE);  // RAM words of an entry
   localparam integer ROW_LAST = NUM_ROWS - 1;
   localparam integer ROW_WORD_LAST = SPY_IN_ROW_WORDS - 1;
   localparam integer REC_WORD_LAST = SPY_REC_WORDS - 1;
@@ -235,27 +237,27 @@ module amu_dbg_axi (
 
   // BEAT DECODE
   // Input spy beat address: entry 15:11, row 10:5, word 4:0.
-  // Frame spy beat address: zero 15:10, entry 9:5, word 4:2, link 1:0.
+  // Frame spy beat address: zero 15:11, entry 10:6, word 5:2, link 1:0.
   wire is_frame = beat_q[BEAT_W-1];
   wire [SPY_ENTRY_W-1:0] input_entry = beat_q[15:11];
   wire [5:0] input_row = beat_q[10:5];
   wire [4:0] input_word = beat_q[4:0];
-  wire [SPY_ENTRY_W-1:0] frame_entry = beat_q[9:5];
-  wire [2:0] frame_word = beat_q[4:2];
+  wire [SPY_ENTRY_W-1:0] frame_entry = beat_q[10:6];
+  wire [3:0] frame_word = beat_q[5:2];
   wire [1:0] frame_link = beat_q[1:0];
 
   wire row_in_map = (input_row <= ROW_LAST[5:0]) & (input_word <= ROW_WORD_LAST[4:0]);
   wire record_in_map = (input_row == RECORD_ROW[5:0]) & (input_word <= REC_WORD_LAST[4:0]);
   wire input_ok = (row_in_map | record_in_map) & input_readable_i & input_valid_i[input_entry];
   wire frame_word_in_map;
-  wire frame_ok = (beat_q[15:10] == 6'd0) & frame_word_in_map & frame_readable_i
+  wire frame_ok = (beat_q[15:11] == 5'd0) & frame_word_in_map & frame_readable_i
       & frame_valid_i[frame_entry];
 
-  // A frame as long as the entry stride has no word outside the map, and the
+  // A frame as long as the map's entry has no word outside the map, and the
   // compare is left out because it would be constant.
   generate
-    if (OFM_FRAME_WORDS < SPY_FRAME_STRIDE) begin : g_frame_gap
-      assign frame_word_in_map = frame_word <= FRAME_WORD_LAST[2:0];
+    if (OFM_FRAME_WORDS < FRAME_MAP_WORDS) begin : g_frame_gap
+      assign frame_word_in_map = frame_word <= FRAME_WORD_LAST[3:0];
     end else begin : g_frame_full
       assign frame_word_in_map = 1'b1;
     end
@@ -269,7 +271,7 @@ module amu_dbg_axi (
   assign input_row_read_o = issue & ~is_frame & row_in_map & input_ok;
   assign input_row_addr_o = row_addr;
   assign frame_read_o = issue & is_frame & frame_ok;
-  assign frame_addr_o = {frame_entry, frame_word};
+  assign frame_addr_o = {frame_entry, frame_word[FRAME_WORD_W-1:0]};
 
   // STAGE 1: RAM READ
   reg s1_valid_q;
