@@ -39,9 +39,9 @@ Benches
      - brute-force 80-neighbour seed finder, sums and strips
      - plateaus across the wrap and round the ring, ties, thresholds per bank, random grids
    * - srt
-     - amu_srt at 18 and 36 slots
+     - amu_srt at 18, 36 and LRJ_SRT_SLOTS slots
      - plain sort of all candidates
-     - ties, empty and full rows, ET 0 dropped, 14-cycle gaps, reset in an event
+     - ties, empty and full rows, ET 0 dropped, 14-cycle gaps, gaps between rows, events without a last row, reset in an event
    * - sum
      - amu_sum
      - sum functions of the reference model
@@ -56,8 +56,8 @@ Benches
      - both RAM mappings, both CRC widths
    * - spy
      - amu_dbg_spy_frame
-     - expected status from the stimulus
-     - a freeze in the cycle a frame closes, and the re-arm after it
+     - expected status from the stimulus, frames as sent
+     - a freeze in the cycle a frame closes, the re-arm after it, and every word of 25 held entries read back
 
 Tests
 -----
@@ -370,17 +370,22 @@ checks its status outputs.
    * - spy_freeze_at_close
      - both
      -
-     - A freeze as a frame closes stops on the frame before, then a re-arm.
+     - A freeze as a frame closes stops on the frame before, then a re-arm. Then 24 more frames and a freeze on the last, and every word of every held entry is read from the RAM and compared with the frame sent.
 
 srt
 ~~~
 
-Four tops run amu_srt against a plain sort of all candidates: tb_srt (the
-jet list), tb_srt_wide (the e/γ list), tb_srt_short (six entries from 18
-slots) and tb_srt_row (one slot per tower of a row). Each test except
+Five tops run amu_srt against a plain sort of all candidates: tb_srt (the
+jet list), tb_srt_wide (the e/γ list), tb_srt_lrj (the large-radius list,
+LRJ_SRT_SLOTS slots), tb_srt_short (six entries from 18 slots) and
+tb_srt_row (one slot per tower of a row). Each test except
 srt_jet_scramble first runs the directed cases (ties, empty and full lists,
 ET 0 dropped, resets). Tests with ``+mid_reset`` reset the unit in the
-middle of about one event in 32.
+middle of about one event in 32. With ``+row_gaps`` the rows of an event
+come every third cycle, in bursts of up to three, or after a random gap of
+up to four cycles. With ``+cut_events`` about one event in eight stops
+before its last row, as a resync upstream of the sorter leaves it, and the
+next event follows after the idle gap.
 
 .. list-table::
    :header-rows: 1
@@ -422,6 +427,10 @@ middle of about one event in 32.
      - both
      -
      - 600 random events with one slot per tower, with resets mid-event.
+   * - srt_lrj_gaps
+     - large, small (2 lines)
+     -
+     - 2000 events of the large-radius list of LRJ_BLOCK_ROWS rows, with gaps between rows, events cut before their last row and resets mid-event.
 
 sum
 ~~~

@@ -62,6 +62,7 @@ module amu_srt_chk #(
   logic                    idle_done;
   logic                    list_seen_q;
   logic                    list_settled;  // a list has been given and none is due now
+  logic                    event_open_q;  // first row seen, last row not yet
 
   assign in_reset     = !rst_ni;
   assign row_ends     = row_valid_i && row_last_i;
@@ -72,9 +73,13 @@ module amu_srt_chk #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      idle_q      <= IDLE_W'(IDLE_MIN);
-      list_seen_q <= 1'b0;
+      idle_q       <= IDLE_W'(IDLE_MIN);
+      list_seen_q  <= 1'b0;
+      event_open_q <= 1'b0;
     end else begin
+      if (row_valid_i) begin
+        event_open_q <= !row_last_i;
+      end
       if (row_valid_i) begin
         idle_q <= '0;
       end else if (!idle_done) begin
@@ -94,15 +99,13 @@ module amu_srt_chk #(
   assert property (@(posedge clk_i) disable iff (in_reset) row_valid_i |-> !$isunknown(row_fields))
   else $error("amu_srt: unknown row input");
 
-  a_rows_unbroken :
+  // Rows of an event may have idle cycles between them. An event may also
+  // end without its last row (a resync upstream), and the next first row,
+  // after the idle gap, starts over.
+  a_row_in_event :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      row_valid_i && !row_last_i |=> row_valid_i && !row_first_i)
-  else $error("amu_srt: event broken off before its last row");
-
-  a_first_opens :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      row_valid_i && idle_q != '0 |-> row_first_i)
-  else $error("amu_srt: row after idle cycles is not marked first");
+      row_valid_i && !row_first_i |-> event_open_q)
+  else $error("amu_srt: row outside an event is not marked first");
 
   a_idle_gap :
   assert property (@(posedge clk_i) disable iff (in_reset) row_opens |-> idle_done)

@@ -159,6 +159,8 @@ module srt_env #(
 
   int gap_mode = 0;  // 0 random, 1 always the minimum
   bit idle_zero = 1'b0;  // zero candidates between events instead of noise
+  bit row_gaps = 1'b0;  // idle cycles between the rows of an event
+  int burst_left = 0;  // rows still to come back to back
 
   task automatic idle(int cycles);
     repeat (cycles) begin
@@ -214,9 +216,31 @@ module srt_env #(
     endcase
   endfunction
 
+  // Idle cycles before a row that is not an event's first. Rows come every
+  // third cycle, in bursts of up to three on consecutive cycles, or after a
+  // random gap of up to four cycles.
+  task automatic row_gap();
+    int cycles;
+    if (!row_gaps) return;
+    if (burst_left > 0) begin
+      burst_left--;
+      return;
+    end
+    case ($urandom % 4)
+      0: begin
+        burst_left = 1 + $urandom % 2;
+        cycles = 2;
+      end
+      1: cycles = $urandom % 5;
+      default: cycles = 2;
+    endcase
+    idle(cycles);
+  endtask
+
   // Rows of one event, position fields as the jet finder makes them unless
   // scrambled, where every candidate takes a unique random position.
-  task automatic send_event(fill_t fill, int rows, bit scramble, output int candidates);
+  task automatic send_event(fill_t fill, int rows, bit scramble, output int candidates,
+                            input bit cut = 1'b0);
     int occupancy;
     bit used[int];
     candidates = 0;
@@ -269,10 +293,11 @@ module srt_env #(
           data[slot*CAND_W+:CAND_W] = '0;
         end
       end
+      if (row != 0) row_gap();
       @(posedge clk);
       row_valid <= 1'b1;
       row_first <= row == 0;
-      row_last  <= row == rows - 1;
+      row_last  <= row == rows - 1 && !cut;
       row_cand  <= data;
     end
   endtask
@@ -422,6 +447,8 @@ module srt_env #(
   int events = 1000;
   int scramble_share = 0;  // percent of events with scrambled positions
   int resets = 0;
+  int cuts = 0;  // events that end without their last row
+  int event_rows = NUM_ROWS;
   bit finished = 1'b0;
 
   initial begin
@@ -430,6 +457,8 @@ module srt_env #(
     void'($value$plusargs("scramble=%d", scramble_share));
     void'($value$plusargs("gap_mode=%d", gap_mode));
     idle_zero = $test$plusargs("idle_zero");
+    row_gaps = $test$plusargs("row_gaps");
+    void'($value$plusargs("rows=%d", event_rows));
 
     idle(3);
     rst_n <= 1'b1;
@@ -450,11 +479,17 @@ module srt_env #(
         8, 9: fill = FILL_WIDE;
         default: fill = FILL_RANDOM;
       endcase
-      rows = ($urandom % 64 == 0) ? 1 : NUM_ROWS;
+      rows = ($urandom % 64 == 0) ? 1 : event_rows;
       if ($test$plusargs("mid_reset") && $urandom % 32 == 0) begin
         send_event(FILL_RANDOM, 1 + $urandom % NUM_ROWS, 1'b0, count);
         reset_for(1 + $urandom % 4);
         resets++;
+        gap();
+      end
+      // an event dropped after some of its rows, as a resync upstream leaves it
+      if ($test$plusargs("cut_events") && $urandom % 8 == 0) begin
+        send_event(FILL_SATURATED, 1 + $urandom % event_rows, 1'b0, count, 1'b1);
+        cuts++;
         gap();
       end
       send_event(fill, rows, ($urandom % 100) < scramble_share, count);
@@ -464,8 +499,8 @@ module srt_env #(
     idle(SRT_DLY + 4);
     if (pending.size() != 0) report_error($sformatf("%0d lists never came", pending.size()));
     $display(
-        "srt SLOTS=%0d LIST_N=%0d: %0d lists checked (%0d full, %0d short, %0d empty), %0d resets",
-        SLOTS, LIST_N, lists_checked, lists_full, lists_short, lists_empty, resets);
+        "srt SLOTS=%0d LIST_N=%0d: %0d lists checked (%0d full, %0d short, %0d empty), %0d resets, %0d cut events",
+        SLOTS, LIST_N, lists_checked, lists_full, lists_short, lists_empty, resets, cuts);
     finished = 1'b1;
   end
 

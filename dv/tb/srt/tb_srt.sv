@@ -51,6 +51,20 @@ srt_env #(
   );
 endmodule
 
+// Large-radius list: LRJ_SRT_SLOTS slots, TOP_N entries
+module tb_srt_lrj;
+  `include "amu_defs.vh"
+  srt_env #(
+      .SLOTS (LRJ_SRT_SLOTS),
+      .LIST_N(TOP_N)
+  ) u_env ();
+  srt_finish u_finish (
+      .clk_i     (u_env.clk),
+      .finished_i(u_env.finished),
+      .errors_i  (u_env.errors)
+  );
+endmodule
+
 // Six entries from 18 slots in either build
 module tb_srt_short;
   srt_env #(
