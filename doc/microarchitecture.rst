@@ -1280,10 +1280,13 @@ The cross-trigger matrix, the trigger ports, the interrupt, both spy
 buffers and the AXI4 spy port. The input spy keeps its rows in one
 single-port RAM of 32 × NUM_ROWS words of ROW_RAW_W + 36 bits and its
 records in a two-port RAM of 32 words. The frame spy keeps one single-port
-RAM of 256 words of 4 × 64 bits, eight words per entry. A frame of the
-large build fills its entry, and a frame of the small build leaves the last
-two words of its entry unwritten. A spy RAM is read only while its spy is
-frozen, so reads never meet writes.
+RAM of 4 × 64-bit words, SPY_FRAME_STRIDE words per entry: 16 in the large
+build (512 words, two 256 × 256 macros) and 8 in the small one (256 words,
+one macro). A frame of 10 words leaves six words of its entry unwritten and
+a frame of 7 words leaves one. The RAM word of entry k and frame word w is
+k × SPY_FRAME_STRIDE + w, while the port's map gives every entry 16 words
+in both builds. A spy RAM is read only while its spy is frozen, so reads
+never meet writes.
 
 .. list-table::
    :header-rows: 1
