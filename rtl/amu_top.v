@@ -226,6 +226,8 @@ module amu_top (
   wire [2*TAU_SEED_THR_W-1:0] cfg_tau_seed_thr;
   wire [2*TAU_THR_W-1:0] cfg_tau_thr;
   wire [2*TAU_HAD_MIN_W-1:0] cfg_tau_had_min;
+  wire [2*LRJ_SEED_THR_W-1:0] cfg_lrj_seed_thr;
+  wire [2*LRJ_THR_W-1:0] cfg_lrj_thr;
 
   wire cfg_commit_pulse;
   wire dbg_cfgbus_valid;
@@ -328,6 +330,19 @@ module amu_top (
   wire [TAU_SLOTS*CAND_W-1:0] tau_row_cand;
   wire tau_list_valid;
   wire [LIST_W-1:0] tau_list;
+
+  // LARGE-RADIUS JETS
+  wire lrj_row_valid;
+  wire lrj_row_first;
+  wire lrj_row_last;
+  // The candidate words carry their own η, as for e/gamma.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ETA_W-1:0] lrj_row_eta;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LRJ_SLOTS*CAND_W-1:0] lrj_row_cand;
+  wire [LRJ_SRT_SLOTS*CAND_W-1:0] lrj_srt_cand;
+  wire lrj_list_valid;
+  wire [LIST_W-1:0] lrj_list;
 
   // SUMS
   wire sum_valid;
@@ -487,6 +502,8 @@ module amu_top (
       .cfg_tau_seed_thr_o  (cfg_tau_seed_thr),
       .cfg_tau_thr_o       (cfg_tau_thr),
       .cfg_tau_had_min_o   (cfg_tau_had_min),
+      .cfg_lrj_seed_thr_o  (cfg_lrj_seed_thr),
+      .cfg_lrj_thr_o       (cfg_lrj_thr),
       .ofm_retire_valid_i  (ofm_retire_valid),
       .ofm_retire_bank_i   (ofm_retire_bank),
       .ofm_retire_sent_i   (ofm_retire_sent),
@@ -743,6 +760,51 @@ module amu_top (
       .list_o      (jet_list)
   );
 
+  // LARGE-RADIUS FINDER
+  amu_lrj u_lrj (
+      .clk_i             (clk_i),
+      .rst_ni            (core_rst_n),
+      .cal_row_valid_i   (cal_row_valid),
+      .cal_row_first_i   (cal_row_first),
+      .cal_row_last_i    (cal_row_last),
+      .cal_row_eta_i     (cal_row_eta),
+      .cal_row_bank_i    (cal_row_bank),
+      .cal_row_data_i    (cal_row_data),
+      .tmg_resync_i      (tmg_resync),
+      .cfg_lrj_seed_thr_i(cfg_lrj_seed_thr),
+      .cfg_lrj_thr_i     (cfg_lrj_thr),
+      .lrj_row_valid_o   (lrj_row_valid),
+      .lrj_row_first_o   (lrj_row_first),
+      .lrj_row_last_o    (lrj_row_last),
+      .lrj_row_eta_o     (lrj_row_eta),
+      .lrj_row_cand_o    (lrj_row_cand)
+  );
+
+  // LARGE-RADIUS SORTER
+  // The row selection of the sorter takes TOP_N of its slots, so rows with
+  // fewer slots are padded with empty words.
+  generate
+    if (LRJ_SRT_SLOTS > LRJ_SLOTS) begin : g_lrj_pad
+      assign lrj_srt_cand = {{((LRJ_SRT_SLOTS - LRJ_SLOTS) * CAND_W) {1'b0}}, lrj_row_cand};
+    end else begin : g_lrj_full
+      assign lrj_srt_cand = lrj_row_cand;
+    end
+  endgenerate
+
+  amu_srt #(
+      .SLOTS (LRJ_SRT_SLOTS),
+      .LIST_N(TOP_N)
+  ) u_lrj_srt (
+      .clk_i       (clk_i),
+      .rst_ni      (core_rst_n),
+      .row_valid_i (lrj_row_valid),
+      .row_first_i (lrj_row_first),
+      .row_last_i  (lrj_row_last),
+      .row_cand_i  (lrj_srt_cand),
+      .list_valid_o(lrj_list_valid),
+      .list_o      (lrj_list)
+  );
+
   // ENERGY SUMS
   amu_sum u_sum (
       .clk_i          (clk_i),
@@ -788,6 +850,8 @@ module amu_top (
       .eg_list_i         (eg_list),
       .tau_list_valid_i  (tau_list_valid),
       .tau_list_i        (tau_list),
+      .lrj_list_valid_i  (lrj_list_valid),
+      .lrj_list_i        (lrj_list),
       .sum_valid_i       (sum_valid),
       .sum_words_i       (sum_words),
       .tmg_resync_i      (tmg_resync),
