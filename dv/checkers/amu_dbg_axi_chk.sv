@@ -1,37 +1,44 @@
 // Assertions on the AXI4 spy port of amu_dbg: handshakes, beat counts, rlast, IDs and reset
-module amu_dbg_axi_chk (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic [ 3:0] s_axi_awid_i,
-    input logic [ 7:0] s_axi_awlen_i,
-    input logic        s_axi_awvalid_i,
-    input logic        s_axi_awready_o,
-    input logic        s_axi_wvalid_i,
-    input logic        s_axi_wready_o,
-    input logic [ 3:0] s_axi_bid_o,
-    input logic [ 1:0] s_axi_bresp_o,
-    input logic        s_axi_bvalid_o,
-    input logic        s_axi_bready_i,
-    input logic [ 3:0] s_axi_arid_i,
-    input logic [ 7:0] s_axi_arlen_i,
-    input logic        s_axi_arvalid_i,
-    input logic        s_axi_arready_o,
-    input logic [ 3:0] s_axi_rid_o,
-    input logic [63:0] s_axi_rdata_o,
-    input logic [ 1:0] s_axi_rresp_o,
-    input logic        s_axi_rlast_o,
-    input logic        s_axi_rvalid_o,
-    input logic        s_axi_rready_i,
+module amu_dbg_axi_chk #(
+    parameter int BEAT_W       = 17,
+    parameter int FRAME_ADDR_W = 8
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input logic [             3:0] s_axi_awid_i,
+    input logic [             7:0] s_axi_awlen_i,
+    input logic                    s_axi_awvalid_i,
+    input logic                    s_axi_awready_o,
+    input logic                    s_axi_wvalid_i,
+    input logic                    s_axi_wready_o,
+    input logic [             3:0] s_axi_bid_o,
+    input logic [             1:0] s_axi_bresp_o,
+    input logic                    s_axi_bvalid_o,
+    input logic                    s_axi_bready_i,
+    input logic [             3:0] s_axi_arid_i,
+    input logic [             7:0] s_axi_arlen_i,
+    input logic                    s_axi_arvalid_i,
+    input logic                    s_axi_arready_o,
+    input logic [             3:0] s_axi_rid_o,
+    input logic [            63:0] s_axi_rdata_o,
+    input logic [             1:0] s_axi_rresp_o,
+    input logic                    s_axi_rlast_o,
+    input logic                    s_axi_rvalid_o,
+    input logic                    s_axi_rready_i,
     // internal
-    input logic [ 3:0] outstanding_q,
-    input logic [ 3:0] fifo_count_q,
-    input logic        s1_valid_q,
-    input logic        s2_valid_q,
-    input logic        s3_valid_q,
-    input logic        input_row_read_o,
-    input logic        input_rec_read_o,
-    input logic        frame_read_o
+    input logic [             3:0] outstanding_q,
+    input logic [             3:0] fifo_count_q,
+    input logic                    s1_valid_q,
+    input logic                    s2_valid_q,
+    input logic                    s3_valid_q,
+    input logic                    input_row_read_o,
+    input logic                    input_rec_read_o,
+    input logic                    frame_read_o,
+    input logic [      BEAT_W-1:0] issue_beat,        // beat address of the port's issue stage
+    input logic [FRAME_ADDR_W-1:0] frame_addr_o
 );
+
+  `include "amu_defs.vh"
 
   localparam int FIFO_DEPTH = 8;
   localparam int BURSTS = 16;
@@ -203,5 +210,27 @@ module amu_dbg_axi_chk (
       input_row_read_o || frame_read_o
   ))
   else $error("amu_dbg: one beat read the record RAM and another spy RAM");
+
+  // FRAME SPY ADDRESS
+  // Every entry takes SPY_FRAME_ENTRY_BYTES of the map in both builds and
+  // SPY_FRAME_STRIDE words of the RAM, and only the frame's own words are read.
+  int unsigned frame_offset;
+  int unsigned frame_entry;
+  int unsigned frame_word;
+
+  assign frame_offset = {issue_beat, 3'b000} - SPY_FRAME_BASE;
+  assign frame_entry  = frame_offset / SPY_FRAME_ENTRY_BYTES;
+  assign frame_word   = (frame_offset % SPY_FRAME_ENTRY_BYTES) / (OFM_LINKS * 8);
+
+  a_frame_read_in_map :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      frame_read_o |-> {issue_beat, 3'b000} >= SPY_FRAME_BASE && frame_entry < SPY_ENTRIES
+      && frame_word < OFM_FRAME_WORDS)
+  else $error("amu_dbg: frame spy RAM read for a beat outside the frames");
+
+  a_frame_addr :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      frame_read_o |-> frame_addr_o == FRAME_ADDR_W'(frame_entry * SPY_FRAME_STRIDE + frame_word))
+  else $error("amu_dbg: frame spy RAM address differs from the beat's entry and word");
 
 endmodule

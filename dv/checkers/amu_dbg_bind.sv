@@ -18,7 +18,10 @@ bind amu_dbg_regs amu_dbg_chk u_amu_dbg_chk (
     .irq_o(irq_o)
 );
 
-bind amu_dbg_axi amu_dbg_axi_chk u_amu_dbg_axi_chk (
+bind amu_dbg_axi amu_dbg_axi_chk #(
+    .BEAT_W      (BEAT_W),
+    .FRAME_ADDR_W(FRAME_ADDR_W)
+) u_amu_dbg_axi_chk (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .s_axi_awid_i    (s_axi_awid_i),
@@ -48,7 +51,9 @@ bind amu_dbg_axi amu_dbg_axi_chk u_amu_dbg_axi_chk (
     .s3_valid_q      (s3_valid_q),
     .input_row_read_o(input_row_read_o),
     .input_rec_read_o(input_rec_read_o),
-    .frame_read_o    (frame_read_o)
+    .frame_read_o    (frame_read_o),
+    .issue_beat      (beat_q),
+    .frame_addr_o    (frame_addr_o)
 );
 
 bind amu_dbg_port amu_dbg_port_chk u_amu_dbg_port_chk (

@@ -234,7 +234,7 @@ module amu_dbg_spy_formal (
       if (rearm) p_rearm_refuses : assert (!readable);
       if (s_rvalid && s_rresp == RESP_OKAY) p_read_complete_frozen : assert (s_rdata[0]);
       if (frame_read) begin
-        p_frame_read_mapped : assert (beat_issue && in_frame_spy && frame_in_map);
+        p_frame_read_in_map : assert (beat_issue && in_frame_spy && frame_in_map);
         p_frame_addr : assert (frame_addr == beat_entry * SPY_FRAME_STRIDE + frame_word);
       end
     end

@@ -59,7 +59,8 @@ module tb_spy;
   // field, and every word differs across events and words.
   function automatic logic [SPY_FRAME_W-1:0] frame_word(logic [EVT_NUM_W-1:0] number, int word);
     logic [SPY_FRAME_W-1:0] data;
-    for (int lane = 0; lane < SPY_FRAME_W / 32; lane++) data[lane*32+:32] = {number[15:0], 8'(lane), 8'(word)};
+    for (int lane = 0; lane < SPY_FRAME_W / 32; lane++)
+    data[lane*32+:32] = {number[15:0], 8'(lane), 8'(word)};
     if (word == 0) data[HDR0_EVT_LSB+:EVT_NUM_W] = number;
     return data;
   endfunction
@@ -146,12 +147,12 @@ module tb_spy;
     #1;
     expect_value("state after fill", 32'(status[1:0]), 32'(SPY_FROZEN));
     begin
-      bit seen[logic [EVT_NUM_W-1:0]];
+      bit seen [logic [EVT_NUM_W-1:0]];
       int held;
       held = 0;
       for (int entry = 0; entry < SPY_ENTRIES; entry++) begin
         logic [SPY_FRAME_W-1:0] data;
-        logic [EVT_NUM_W-1:0] number;
+        logic [  EVT_NUM_W-1:0] number;
         if (!entry_valid[entry]) continue;
         held++;
         read_word(entry, 0, data);
@@ -170,8 +171,8 @@ module tb_spy;
           read_word(entry, word, data);
           if (data !== frame_word(number, word)) begin
             errors++;
-            $error("entry %0d word %0d: got %h, expected %h", entry, word, data,
-                   frame_word(number, word));
+            $error("entry %0d word %0d: got %h, expected %h", entry, word, data, frame_word(number,
+                                                                                            word));
           end
         end
       end

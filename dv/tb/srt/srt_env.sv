@@ -457,7 +457,7 @@ module srt_env #(
     void'($value$plusargs("scramble=%d", scramble_share));
     void'($value$plusargs("gap_mode=%d", gap_mode));
     idle_zero = $test$plusargs("idle_zero");
-    row_gaps = $test$plusargs("row_gaps");
+    row_gaps  = $test$plusargs("row_gaps");
     void'($value$plusargs("rows=%d", event_rows));
 
     idle(3);
