@@ -1,11 +1,14 @@
 [tasks]
 ctl
+ctl_large
 reach
 
 [options]
 timeout 600
 ctl: mode prove
 ctl: depth 8
+ctl_large: mode prove
+ctl_large: depth 8
 reach: mode cover
 reach: depth 20
 
@@ -13,7 +16,8 @@ reach: depth 20
 smtbmc yices
 
 [script]
-read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_spy_formal amu_dbg_spy_formal.sv amu_dbg_spy_ctl.v amu_dbg_axi.v
+~ctl_large: read_slang -D AMU_BUILD_SMALL -I . --top amu_dbg_spy_formal amu_dbg_spy_formal.sv amu_dbg_spy_ctl.v amu_dbg_axi.v
+ctl_large: read_slang -D AMU_BUILD_LARGE -I . --top amu_dbg_spy_formal amu_dbg_spy_formal.sv amu_dbg_spy_ctl.v amu_dbg_axi.v
 prep -flatten -top amu_dbg_spy_formal
 memory_map
 opt -fast
@@ -24,3 +28,4 @@ amu_dbg_spy_formal.sv
 ../../rtl/units/amu_dbg_axi.v
 ../../rtl/include/amu_defs.vh
 ../../rtl/include/amu_build_small.vh
+../../rtl/include/amu_build_large.vh
