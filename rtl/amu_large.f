@@ -45,6 +45,7 @@ rtl/units/amu_ofm.v
 rtl/units/amu_pus.v
 rtl/units/amu_pus_jcal.v
 rtl/units/amu_pus_table.v
+rtl/units/amu_seed_row.v
 rtl/units/amu_srt.v
 rtl/units/amu_srt_cmp.v
 rtl/units/amu_srt_pick.v
