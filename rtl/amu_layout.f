@@ -41,6 +41,7 @@ rtl/units/amu_lnk.v
 rtl/units/amu_lnk_count.v
 rtl/units/amu_lnk_regs.v
 rtl/units/amu_lnk_rx.v
+rtl/units/amu_lrj.v
 rtl/units/amu_ofm.v
 rtl/units/amu_pus.v
 rtl/units/amu_pus_jcal.v
