@@ -731,53 +731,62 @@ amu_lrj
      - candidate words; slot k holds the jet of block columns 3k to 3k + 2,
        and a slot without a jet, or with rounded ET 0, is zero
 
-The unit works on block rows. Each calibrated row is reduced to
-LRJ_BLOCK_COLS three-tower sums with the saturation of each triple, and
-three rows are accumulated into a block row, with the accumulator cleared
-at the event's first row and at every third row after it. A block row
-closes at its third row, or at the event's last row when NUM_ROWS is not a
+The unit works on block rows. In the cycle a calibrated row is at the
+input, the three towers of each block column and the sum of the block row's
+earlier rows are added in one carry-save tree with one carry chain, and the
+saturated bits are ORed in the same way. The block row's first row ignores
+that sum, so the accumulator needs no clear. Rows are counted from the
+event's first row (``cal_row_eta_i`` is not read). A block row closes in the
+cycle of its third row, or of the event's last row when NUM_ROWS is not a
 multiple of three, in which case the missing rows count as zero. In the two
 cycles after the last block row closes, two zero block rows are closed, so
 the last two block rows reach the centre of the window at once and the
 unit's delay does not depend on the event.
 
 The last five closed block rows are held in registers, because every one of
-them is read at each step. At the event's first row the four rows behind it
-are cleared, so block row 0 never meets the previous event's rows nor, after
-a reset, an unknown one. A step runs in the cycle after a block row closes
-and takes block row r + 2 as the newest row, so it decides the seeds of
-centre row r. Each step passes through these stages, each with one carry
-chain at 400 MHz:
+them is read at each step. At the event's first row the window is cleared,
+so block row 0 never meets the previous event's rows nor, after a reset, an
+unknown one. A close shifts the window and starts a step, which takes the
+closed block row as row r + 2 and decides the seeds of centre row r. The
+first two closes of an event start no step. Each step passes through three
+stages, each with one carry chain at 400 MHz:
 
 #. Block-column sums over the five block rows (carry-save, then one
-   carry chain), the strict maximum of block rows r + 1 and r + 2 and the
-   non-strict maximum of block rows r − 1 and r − 2 per block column, the
-   centre row's pair compares, and the saturation OR of each block column.
-#. The sliding five-column sums with wrap, the maxima over the five block
-   columns, and the centre-row condition (``amu_seed_row``).
-#. The seed test with the bank's LRJ_SEED_THR, the threshold test of S
-   against LRJ_THR, and the saturation of the 5 × 5 blocks.
-#. Rounding and clamp, the candidate word and the compaction of each
+   carry chain), the maximum of block rows r + 1 and r + 2 and that of block
+   rows r − 1 and r − 2 per block column, the seed threshold test of the
+   centre with the bank's LRJ_SEED_THR, the centre row's pair compares
+   (``amu_seed_row``), and the saturation OR of each block column.
+#. The sliding five-column sums S with wrap, the compares of the centre with
+   the two maxima of each of the five block columns (strict above,
+   non-strict below, so no five-column maximum is formed), the centre-row
+   condition, the saturation of the 5 × 5 blocks, and the compaction of each
    block-column triple into its slot.
+#. The threshold test of S against LRJ_THR, rounding and clamp, and the
+   candidate word.
 
 Seeds of a block row are at least three block columns apart, so each
 triple holds at most one, and the row compacts into LRJ_SLOTS slots (8, and
-1 in the layout build, whose last block column has two towers). Both banks'
-thresholds are read, and each step uses the bank named by its centre row,
-so adjacent events may differ. The row of centre r leaves the unit
-LRJ_STEP_DLY cycles after block row r + 2 closes, and the last row of an
-event leaves LRJ_DLY cycles after the event's last row leaves amu_cal. At
-most one row leaves in a cycle, and never more than three in three cycles.
+1 in the layout build, whose last block column has two towers) with AND-OR
+and no priority. Both banks' thresholds are read, and each step uses the
+bank named by its centre row, so adjacent events may differ. The row of centre r
+leaves the unit LRJ_STEP_DLY (4) cycles after the cycle in which block row
+r + 2 closes, and the last row of an event leaves LRJ_DLY (6) cycles after
+the event's last row leaves amu_cal. At most one row leaves in a cycle. The
+rows leave three cycles apart, except that the last block row closes with
+the event's last row and the two zero block rows close in the next two
+cycles, so the last rows of an event can leave on consecutive cycles.
 
-A resync pulse clears the accumulator, the window and every step in flight,
-so no row of an event in progress leaves the unit after it. Those events
-are dropped by the resync, and the next event starts from its first row as
-after a reset.
+A resync pulse ends the event in progress. The unit takes no further row
+until the next first row, and it clears the window, the zero block rows
+still due and every step in flight, so no row of the event leaves the unit
+after the cycle of the resync. Those events are dropped by the resync, and
+the next event starts from its first row as after a reset.
 
 The centre-row condition of the seed rules of amu_eg (τ) and amu_lrj is
-formed by ``amu_seed_row``, with the column count and reach as parameters.
-It takes the row's values and gives for every column whether the condition
-holds, over the wrap of the row.
+formed by ``amu_seed_row``, with the column count, reach and value width as
+parameters. It takes the row's values and gives for every column whether the
+condition holds, over the wrap of the row. The pair compares and T and F are
+registered inside it, so the condition comes one cycle after the values.
 
 amu_srt
 ~~~~~~~
