@@ -22,6 +22,8 @@ dv/checkers/amu_sum_chk.sv
 dv/checkers/amu_sum_bind.sv
 dv/checkers/amu_tau_chk.sv
 dv/checkers/amu_tau_bind.sv
+dv/checkers/amu_lrj_chk.sv
+dv/checkers/amu_lrj_bind.sv
 dv/checkers/amu_dbg_access_chk.sv
 dv/checkers/amu_dbg_access_bind.sv
 dv/checkers/amu_dbg_chk.sv
