@@ -1418,8 +1418,9 @@ counts them as well.
        above the frame spy, and a write burst
      - ``beat.not_frozen``, ``beat.empty_entry``,
        ``beat.after_rearm``, ``beat.row_gap``, ``beat.beyond_rows``,
-       ``beat.record_gap``, ``beat.frame_gap``, ``beat.outside_map``,
-       ``beat.write_burst``
+       ``beat.record_gap``, ``beat.outside_map``, ``beat.write_burst``
+       (``beat.frame_gap`` is sampled but not listed, because a frame of the
+       large build fills its spy entry and coverage runs the large build)
      - the spy port's R and B channels, with the spy state from the latest
        status read
 
@@ -1427,7 +1428,7 @@ counts them as well.
 ``h`` field of Verilator's coverage data (covergroup, coverpoint or cross,
 and bin, joined by dots, such as ``cg_tap.selected.idcode``), then a short
 description. Blank lines and lines starting with ``#`` are skipped. The
-list holds 141 points, and the Points column of the table above gives each
+list holds 140 points, and the Points column of the table above gives each
 of them once, its name following the covergroup and a dot.
 ``dv/scripts/cover_points.py MERGED_DAT LIST`` reads a coverage file written
 by a Verilator model or merged by ``verilator_coverage``, takes its user and
