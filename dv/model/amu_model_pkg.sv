@@ -39,11 +39,25 @@ package amu_model_pkg;
   localparam integer EG_CLUSTER_HALF = 1;
   localparam integer EG_ISO_HALF = 3;
 
+  // Large-radius blocks of 3 x 3 towers, seeds dominating 5 x 5 blocks
+  localparam integer LRJ_SIDE = 3;
+  localparam integer LRJ_COLUMNS = NUM_PHI / LRJ_SIDE;
+  localparam integer LRJ_ROWS = (NUM_ROWS + LRJ_SIDE - 1) / LRJ_SIDE;
+  localparam integer LRJ_HALF = 2;
+
+  // Frame spy map, the same in both builds
+  localparam integer FSPY_BASE = 'h80000;
+  localparam integer FSPY_ENTRY = 'h200;
+  localparam integer FSPY_WORD = 32;
+  localparam integer FSPY_LINK = 8;
+  localparam integer FSPY_ENTRIES = 32;
+
   localparam [1:0] RESP_OKAY = 2'b00;
   localparam [1:0] RESP_SLVERR = 2'b10;
 
   localparam integer SCALAR_WORD_MASK[CFG_SCALAR_WORDS] = '{
-      'h7FFF, 'h1, 'h3FF, 'h3FF, 'h3FFF, 'h7, 'h3F3F, 'h3F3F, 'hFFFF, 'h3FF, 'h3FFF, 'h7
+      'h7FFF, 'h1, 'h3FF, 'h3FF, 'h3FFF, 'h7, 'h3F3F, 'h3F3F, 'hFFFF, 'h3FF, 'h3FFF, 'h7,
+      'h3FFF, 'hFFFF
   };
 
   typedef struct {
@@ -59,6 +73,28 @@ package amu_model_pkg;
     bit [31:0] difference;
     difference = a - b;
     return difference[31] == 1'b0;
+  endfunction
+
+  // FRAME SPY MAP
+
+  function automatic int unsigned frame_spy_address(int entry, int word, int link);
+    return FSPY_BASE + FSPY_ENTRY * entry + FSPY_WORD * word + FSPY_LINK * link;
+  endfunction
+
+  // Entry, frame word and output link of a frame spy beat. Returns 0 for an
+  // address outside the frame spy or in the gap after the frame words.
+  function automatic bit frame_spy_decode(int unsigned address, output int entry, output int word,
+                                          output int link);
+    int unsigned offset;
+    entry = -1;
+    word = -1;
+    link = -1;
+    if (address < FSPY_BASE || address >= FSPY_BASE + FSPY_ENTRIES * FSPY_ENTRY) return 1'b0;
+    offset = address - FSPY_BASE;
+    entry = offset / FSPY_ENTRY;
+    word = (offset % FSPY_ENTRY) / FSPY_WORD;
+    link = (offset % FSPY_WORD) / FSPY_LINK;
+    return word < OFM_FRAME_WORDS;
   endfunction
 
   // BANKED SPACE MAP
@@ -172,6 +208,8 @@ package amu_model_pkg;
     bit [13:0] tau_thr;
     bit [2:0] tau_had_min;
     bit [15:0] tau_iso[EG_ETA_BINS][EG_ET_BINS];
+    bit [13:0] lrj_seed_thr;
+    bit [15:0] lrj_thr;
 
     function new(amu_bank bank = null);
       bit [31:0] value;
@@ -192,6 +230,8 @@ package amu_model_pkg;
       tau_seed_thr = bank.get('h24) & 'h3FF;
       tau_thr = bank.get('h28) & 'h3FFF;
       tau_had_min = bank.get('h2C) & 'h7;
+      lrj_seed_thr = bank.get('h30) & 'h3FFF;
+      lrj_thr = bank.get('h34) & 'hFFFF;
       for (int b = 0; b < EG_ETA_BINS; b++)
         for (int k = 0; k < EG_ET_BINS; k++) begin
           eg_iso[b][k] = bank.get(EG_ISO_BASE + 4 * (16 * b + k));
@@ -423,6 +463,91 @@ package amu_model_pkg;
         end
       end
     endfunction
+
+    // LARGE-RADIUS JETS
+
+    // Block rows outside the grid read as zero blocks, and block columns wrap
+    function longint block(int row, int column);
+      if (row < 0 || row >= LRJ_ROWS) return 0;
+      column = (column % LRJ_COLUMNS + LRJ_COLUMNS) % LRJ_COLUMNS;
+      return box(LRJ_SIDE * row, LRJ_SIDE * row + LRJ_SIDE - 1, LRJ_SIDE * column,
+                 LRJ_SIDE * column + LRJ_SIDE - 1);
+    endfunction
+
+    function bit block_sat(int row, int column);
+      if (row < 0 || row >= LRJ_ROWS) return 0;
+      column = (column % LRJ_COLUMNS + LRJ_COLUMNS) % LRJ_COLUMNS;
+      return box_sat(LRJ_SIDE * row, LRJ_SIDE * row + LRJ_SIDE - 1, LRJ_SIDE * column,
+                     LRJ_SIDE * column + LRJ_SIDE - 1);
+    endfunction
+
+    // Centre-row condition over the block columns of one block row
+    function void block_row_condition(int row, output bit centre[LRJ_COLUMNS]);
+      bit t[LRJ_COLUMNS];
+      bit f[LRJ_COLUMNS];
+      bit any_clean;
+      int highest_t;
+      longint b;
+      any_clean = 0;
+      highest_t = -1;
+      for (int c = 0; c < LRJ_COLUMNS; c++) begin
+        b = block(row, c);
+        t[c] = 1;
+        f[c] = 0;
+        for (int k = 1; k <= LRJ_HALF; k++) begin
+          if (b < block(row, c + k) || b < block(row, c - k)) t[c] = 0;
+          if (b == block(row, c + k)) f[c] = 1;
+        end
+        if (t[c] && !f[c]) any_clean = 1;
+        if (t[c]) highest_t = c;
+      end
+      for (int c = 0; c < LRJ_COLUMNS; c++)
+        centre[c] = t[c] && (!f[c] || (!any_clean && c == highest_t));
+    endfunction
+
+    function bit is_block_seed(int row, int column, bit centre_ok, int unsigned thr);
+      longint b;
+      b = block(row, column);
+      if (b < longint'(thr) * 256) return 0;
+      if (!centre_ok) return 0;
+      for (int d = 1; d <= LRJ_HALF; d++)
+        for (int k = -LRJ_HALF; k <= LRJ_HALF; k++) begin
+          if (b <= block(row + d, column + k)) return 0;
+          if (b < block(row - d, column + k)) return 0;
+        end
+      return 1;
+    endfunction
+
+    // Large-radius jets of the event in raster order of the seed blocks, ET 0 included
+    function void find_lrj(amu_bank_cfg cfg, ref jet_t lrjs[$]);
+      bit centre[LRJ_COLUMNS];
+      longint sum;
+      longint et;
+      jet_t item;
+      lrjs.delete();
+      for (int row = 0; row < LRJ_ROWS; row++) begin
+        block_row_condition(row, centre);
+        for (int column = 0; column < LRJ_COLUMNS; column++) begin
+          if (!is_block_seed(row, column, centre[column], cfg.lrj_seed_thr)) continue;
+          sum = 0;
+          item.sat = 0;
+          for (int d = -LRJ_HALF; d <= LRJ_HALF; d++)
+            for (int k = -LRJ_HALF; k <= LRJ_HALF; k++) begin
+              sum += block(row + d, column + k);
+              if (block_sat(row + d, column + k)) item.sat = 1;
+            end
+          if (sum < longint'(cfg.lrj_thr) * 256 && !item.sat) continue;
+          et = (sum + 128) >>> 8;
+          if (et > 'hFFFF) et = 'hFFFF;
+          item.et = item.sat ? 'hFFFF : int'(et);
+          item.sat = (item.et == 'hFFFF);
+          item.iso = 0;
+          item.eta = LRJ_SIDE * row + 1;
+          item.phi = LRJ_SIDE * column + 1;
+          lrjs.push_back(item);
+        end
+      end
+    endfunction
   endclass
 
   function automatic bit jet_before(jet_t a, jet_t b);
@@ -490,9 +615,11 @@ package amu_model_pkg;
     bit [31:0] jet_words[TOP_N];
     bit [31:0] eg_words[TOP_N];
     bit [31:0] tau_words[TOP_N];
+    bit [31:0] lrj_words[TOP_N];
     bit [31:0] sum_words[OFM_SUM_SLOTS];
     bit sum_overflow;
     jet_t jets[$];                 // every jet found, for the sums and the accuracy dump
+    jet_t lrjs[$];                 // every large-radius jet found
     int unsigned tower_et[NUM_ROWS][NUM_PHI];
   endclass
 
@@ -504,6 +631,7 @@ package amu_model_pkg;
     for (int i = 0; i < TOP_N; i++) slot[OFM_JET_SLOT0+i] = ev.jet_words[i];
     for (int i = 0; i < TOP_N; i++) slot[OFM_EG_SLOT0+i] = ev.eg_words[i];
     for (int i = 0; i < TOP_N; i++) slot[OFM_TAU_SLOT0+i] = ev.tau_words[i];
+    for (int i = 0; i < TOP_N; i++) slot[OFM_LRJ_SLOT0+i] = ev.lrj_words[i];
     for (int i = 0; i < OFM_SUM_SLOTS; i++) slot[OFM_SUM_SLOT0+i] = ev.sum_words[i];
 
     header0 = '0;
@@ -665,7 +793,7 @@ package amu_model_pkg;
     ev.sum_overflow = overflow[0] || overflow[1] || overflow[2] || overflow[3];
   endfunction
 
-  // Towers, jets, clusters, τs, sums and frame of an event whose rows are in place
+  // Towers, the four lists, sums and frame of an event whose rows are in place
   function automatic void process_event(amu_event ev);
     amu_jet_finder finder = new();
     jet_t clusters[$];
@@ -693,6 +821,8 @@ package amu_model_pkg;
     jet_list(clusters, ev.eg_words);
     finder.find_tau(ev.cfg, taus);
     jet_list(taus, ev.tau_words);
+    finder.find_lrj(ev.cfg, ev.lrjs);
+    jet_list(ev.lrjs, ev.lrj_words);
     energy_sums(ev);
     ev.saturated = ev.tower_saturated || ev.sum_overflow;
     build_frame(ev);
@@ -712,7 +842,7 @@ package amu_model_pkg;
     bit first_marker;
     int strobes_since_marker;
     longint number_only_slot;      // start of a slot that uses up a number and starts no event
-    longint phase_move_slot;       // start of the slot that begins at a marker that moved the phase
+    longint window_limit_slot;     // start of the slot whose window opens at its marker
     int window;
 
     // Link history, one entry per cycle
@@ -778,7 +908,7 @@ package amu_model_pkg;
       anchored = 0;
       first_marker = 1;
       number_only_slot = -1;
-      phase_move_slot = -1;
+      window_limit_slot = -1;
       strobes_since_marker = 0;
       window = LNK_WINDOW_RESET;
       foreach (hist_cycle[i]) hist_cycle[i] = -1;
@@ -862,7 +992,10 @@ package amu_model_pkg;
         strobes_since_marker = 0;
         // The model has no phase before the first marker after the sweep, so
         // that marker never counts as a move and starts events in its slot 0.
+        // No slot precedes it either, so the window of that slot 0 opens at
+        // the marker as after a move.
         if (anchored && (cycle + 1 - anchor) % SLOT_CYCLES != 0) phase_move(cycle, resync);
+        else if (!anchored) window_limit_slot = cycle + 1;
         anchor = cycle + 1;
         anchored = 1;
         running = 1;
@@ -877,7 +1010,7 @@ package amu_model_pkg;
       foreach (flight[i]) cut(flight[i], m, resync);
       foreach (ghosts[i]) cut(ghosts[i], m, resync);
       number_only_slot = m + 1;
-      phase_move_slot = m + 1;
+      window_limit_slot = m + 1;
       if (verbose) $display("model: cycle %0d marker moves the phase", m);
     endfunction
 
@@ -938,7 +1071,7 @@ package amu_model_pkg;
         ev.window = window;
         // the window of the slot that begins at a marker opens no earlier
         // than the marker
-        ev.window_open = (cycle == phase_move_slot) ? cycle - 1 : -1;
+        ev.window_open = (cycle == window_limit_slot) ? cycle - 1 : -1;
         ev.bcid = ((cycle - anchor) / SLOT_CYCLES * SLOT_CROSSINGS) % ORBIT_CROSSINGS;
         ev.tag_cycle = cycle + window + LNK_DLY;
         ev.trailer_cycle = cycle + window + NUM_ROWS + 2;

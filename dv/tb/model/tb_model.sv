@@ -385,12 +385,13 @@ module tb_model;
   endfunction
 
   // Frames of one slot on every link, every tower at ET 1
-  function automatic void send_slot(longint start, bit [31:0] number, int slot);
+  function automatic void send_slot(longint start, bit [31:0] number, int slot,
+                                    int window = LNK_WINDOW_RESET);
     bit [31:0] word;
     bit [31:0] crc;
     longint sof;
     for (int l = 0; l < NUM_LINKS; l++) begin
-      sof = start + LNK_WINDOW_RESET - skew_of(l);
+      sof = start + window - skew_of(l);
       crc = 0;
       for (int w = 0; w < NUM_ROWS + 3; w++) begin
         if (w == 0) word = {LNK_SOF_CODE, 12'h0, 12'((slot * SLOT_CROSSINGS) % ORBIT_CROSSINGS)};
@@ -429,9 +430,9 @@ module tb_model;
 
   // Traffic from a marker in cycle 0, slots sent up to and including the one at or after last
   function automatic void send_slots(longint anchor, int first_slot, int slots,
-                                     bit [31:0] first_number);
+                                     bit [31:0] first_number, int window = LNK_WINDOW_RESET);
     for (int k = 0; k < slots; k++)
-      send_slot(anchor + 1 + k * SLOT_CYCLES, first_number + k, first_slot + k);
+      send_slot(anchor + 1 + k * SLOT_CYCLES, first_number + k, first_slot + k, window);
   endfunction
 
   function automatic amu_event sent_event(bit [31:0] number);
@@ -603,6 +604,57 @@ module tb_model;
                    1);
       expect_equal($sformatf("ROWS_CUT, phase moved %0d", moved == 1),
                    model.counter[CNT_ROWS_CUT], 0);
+    end
+  endtask
+
+  // Under WINDOW 12 the window of slot 0 of the first marker after the sweep
+  // opens at the marker, so links leading by 14 to 16 are seen from slot 1. A
+  // restart marker in phase after a resync leaves the window as it is.
+  task automatic test_first_window();
+    int window = 12;
+    for (int restart = 0; restart <= 1; restart++) begin
+      amu_model model = new();
+      longint markers[$];
+      longint resync;
+      longint m;
+      longint first = 37;
+      bit [NUM_LINKS-1:0] seen_links;
+      sent.delete();
+      tx_word.delete();
+      model.sweep_done = 1;
+      void'(model.host_write(0, 'h400, window, 4'hF));
+      markers.push_back(first);
+      if (restart == 0) begin
+        send_slots(first, 0, 4, 300, window);
+        run_cycles(model, 0, first + 4 * SLOT_CYCLES, markers);
+        if (sent.size() < 2) begin
+          $error("too few frames after the first marker");
+          errors++;
+          continue;
+        end
+        for (int l = 0; l < NUM_LINKS; l++) seen_links[l] = (skew_of(l) <= window + 1);
+        expect_equal("first marker, first number", sent[0].number, 300);
+        expect_equal("first marker, links seen in slot 0", sent[0].checked, seen_links);
+        expect_equal("first marker, links seen in slot 1", sent[1].checked, {NUM_LINKS{1'b1}});
+        continue;
+      end
+      // Every frame is placed ahead, because the restart frames lead the marker.
+      resync = first + 1 + 2 * SLOT_CYCLES + SLOT_CYCLES / 2;
+      m = first + 3 * SLOT_CYCLES;
+      send_slots(first, 0, 3, 300, window);
+      send_slots(m, 0, 4, 303, window);
+      markers.push_back(m);
+      run_cycles(model, 0, m - 1, markers, resync);
+      sent.delete();
+      run_cycles(model, m, m + 5 * SLOT_CYCLES, markers, resync);
+      if (sent.size() == 0) begin
+        $error("no frame after the restart");
+        errors++;
+        continue;
+      end
+      expect_equal("restart in phase, restart flag", sent[0].restart, 1);
+      expect_equal("restart in phase, number", sent[0].number, 303);
+      expect_equal("restart in phase, links seen", sent[0].checked, {NUM_LINKS{1'b1}});
     end
   endtask
 
@@ -782,6 +834,207 @@ module tb_model;
     expect_equal("equal ET, last", ev.tau_words[2], candidate(1, 0, 0, 20, 9));
   endtask
 
+  // LARGE-RADIUS JETS
+  function automatic int lrjs_in(amu_event ev);
+    int n = 0;
+    for (int i = 0; i < TOP_N; i++) if (ev.lrj_words[i] != 0) n++;
+    return n;
+  endfunction
+
+  task automatic test_lrj();
+    amu_bank bank = base_bank();
+    amu_bank_cfg cfg;
+    amu_event ev;
+    int last_row = (NUM_ROWS + 2) / 3 - 1;
+    int et;
+    for (int r = 0; r < NUM_ROWS; r++) bank.set('h800 + 4 * (8 * r), 256 << 9);
+    bank.set('h30, 'hFFFF_FFFF);
+    bank.set('h34, 'hFFFF_FFFF);
+    expect_equal("LRJ_SEED_THR read", bank.get('h30), 'h3FFF);
+    expect_equal("LRJ_THR read", bank.get('h34), 'hFFFF);
+    bank.set('h30, 2);
+    bank.set('h34, 5);
+    cfg = new(bank);
+    expect_equal("LRJ_SEED_THR decoded", cfg.lrj_seed_thr, 2);
+    expect_equal("LRJ_THR decoded", cfg.lrj_thr, 5);
+    expect_equal("block rows", LRJ_BLOCK_ROWS, (NUM_ROWS == 56) ? 19 : 8);
+    cfg.lrj_seed_thr = 0;
+    cfg.lrj_thr = 0;
+
+    // one tower gives the seed at the centre of its block
+    ev = blank_event(cfg);
+    put(ev, 8, 20, 10);
+    process_event(ev);
+    expect_equal("lone block", ev.lrj_words[0], candidate(0, 0, 19, 7, 10));
+    expect_equal("lone block, count", lrjs_in(ev), 1);
+
+    // equal blocks in columns 23 and 1 give one seed, in column 1
+    ev = blank_event(cfg);
+    put(ev, 10, 69, 7);
+    put(ev, 10, 5, 7);
+    process_event(ev);
+    expect_equal("wrap pair", ev.lrj_words[0], candidate(0, 0, 4, 10, 14));
+    expect_equal("wrap pair, count", lrjs_in(ev), 1);
+
+    // three columns apart, two seeds
+    ev = blank_event(cfg);
+    put(ev, 10, 30, 7);
+    put(ev, 10, 39, 7);
+    process_event(ev);
+    expect_equal("pair three apart, first", ev.lrj_words[0], candidate(0, 0, 31, 10, 7));
+    expect_equal("pair three apart, second", ev.lrj_words[1], candidate(0, 0, 40, 10, 7));
+
+    // a block row of equal blocks gives its seed in column 23
+    ev = blank_event(cfg);
+    for (int c = 0; c < 24; c++) put(ev, 4, 3 * c, 2);
+    process_event(ev);
+    expect_equal("ring of blocks", ev.lrj_words[0], candidate(0, 0, 70, 4, 10));
+    expect_equal("ring of blocks, count", lrjs_in(ev), 1);
+
+    // strict against block rows above, non-strict against block rows below
+    ev = blank_event(cfg);
+    put(ev, 3, 30, 9);
+    put(ev, 9, 33, 9);
+    process_event(ev);
+    expect_equal("equal block two rows up", ev.lrj_words[0], candidate(0, 0, 34, 10, 18));
+    expect_equal("equal block two rows up, count", lrjs_in(ev), 1);
+    put(ev, 18, 30, 9);
+    process_event(ev);
+    expect_equal("equal block three rows up", ev.lrj_words[1], candidate(0, 0, 31, 19, 9));
+
+    // S covers exactly the 15 x 15 towers around the seed block
+    ev = blank_event(cfg);
+    put(ev, 22, 37, 20);
+    put(ev, 15, 30, 1);
+    put(ev, 14, 30, 1);
+    put(ev, 15, 44, 1);
+    put(ev, 29, 30, 1);
+    put(ev, 29, 44, 1);
+    put(ev, 30, 44, 1);
+    put(ev, 22, 29, 1);
+    put(ev, 22, 45, 1);
+    put(ev, 22, 28, 1);
+    process_event(ev);
+    if (NUM_ROWS > 30)
+      expect_equal("15 x 15 edges", ev.lrj_words[0], candidate(0, 0, 37, 22, 24));
+
+    // thresholds on B and on S, both inclusive
+    ev = blank_event(cfg);
+    put(ev, 4, 50, 6);
+    put(ev, 4, 49, 3);
+    put(ev, 1, 56, 4);
+    cfg.lrj_seed_thr = 9;
+    cfg.lrj_thr = 13;
+    process_event(ev);
+    expect_equal("at both thresholds", ev.lrj_words[0], candidate(0, 0, 49, 4, 13));
+    cfg.lrj_seed_thr = 10;
+    process_event(ev);
+    expect_equal("under the seed threshold", lrjs_in(ev), 0);
+    cfg.lrj_seed_thr = 9;
+    cfg.lrj_thr = 14;
+    process_event(ev);
+    expect_equal("under the threshold", lrjs_in(ev), 0);
+    cfg.lrj_seed_thr = 0;
+    cfg.lrj_thr = 0;
+
+    // the short last block row, and block rows beyond the grid read as zero
+    ev = blank_event(cfg);
+    put(ev, NUM_ROWS - 1, 10, 12);
+    put(ev, NUM_ROWS - 3, 13, 5);
+    process_event(ev);
+    expect_equal("last block row", ev.lrj_words[0],
+                 candidate(0, 0, 10, 3 * last_row + 1,
+                           (NUM_ROWS % 3 == 2 || NUM_ROWS % 3 == 0) ? 17 : 12));
+
+    // rounding half up, and a rounded ET of 0 stays out
+    ev = blank_event(cfg);
+    cfg.cal_slope[3][0] = 320;
+    put(ev, 3, 3, 1);
+    put(ev, 3, 4, 1);
+    cfg.cal_slope[12][0] = 100;
+    put(ev, 12, 40, 1);
+    process_event(ev);
+    expect_equal("half rounded up", ev.lrj_words[0], candidate(0, 0, 4, 4, 3));
+    expect_equal("rounded ET 0", lrjs_in(ev), 1);
+    cfg.cal_slope[3][0] = 256;
+    cfg.cal_slope[12][0] = 256;
+
+    // a saturated tower in the 15 x 15 gives 0xFFFF over any threshold
+    ev = blank_event(cfg);
+    put(ev, 10, 22, 511);
+    cfg.lrj_thr = 'hFFFF;
+    process_event(ev);
+    expect_equal("saturated tower", ev.lrj_words[0], candidate(0, 1, 22, 10, 'hFFFF));
+    cfg.lrj_thr = 0;
+    cfg.tower_mask[10][22] = 1;
+    process_event(ev);
+    expect_equal("masked saturated tower", lrjs_in(ev), 0);
+    cfg.tower_mask[10][22] = 0;
+
+    // the clamp sets the flag without a saturated tower
+    ev = blank_event(cfg);
+    for (int e = 3; e <= 17; e++) for (int p = 3; p <= 17; p++) put(ev, e, p, 509);
+    put(ev, 10, 10, 510);
+    process_event(ev);
+    expect_equal("clamped", ev.lrj_words[0], candidate(0, 1, 10, 10, 'hFFFF));
+    expect_equal("clamped, no saturated tower", ev.tower_saturated, 0);
+
+    // a cleared bank gives only the jets around a saturated tower
+    cfg = new(base_bank());
+    ev = blank_event(cfg);
+    put(ev, 6, 60, 300);
+    put(ev, 20, 30, 511);
+    process_event(ev);
+    expect_equal("cleared bank", ev.lrj_words[0], candidate(0, 1, 31, 19, 'hFFFF));
+    expect_equal("cleared bank, count", lrjs_in(ev), 1);
+
+    // list order: ET, then lower eta, then lower phi, best TOP_N only
+    cfg = new(bank);
+    cfg.lrj_seed_thr = 0;
+    cfg.lrj_thr = 0;
+    ev = blank_event(cfg);
+    et = 20;
+    for (int r = 0; r < NUM_ROWS / 3; r += 3)
+      for (int c = 0; c < 24; c += 3) begin
+        put(ev, 3 * r, 3 * c, et);
+        et++;
+      end
+    process_event(ev);
+    for (int i = 0; i < TOP_N; i++)
+      expect_equal($sformatf("large-radius list entry %0d", i), ev.lrj_words[i][15:0], et - 1 - i);
+    ev = blank_event(cfg);
+    put(ev, 12, 40, 9);
+    put(ev, 3, 60, 9);
+    put(ev, 3, 10, 9);
+    process_event(ev);
+    expect_equal("equal ET, lower eta first", ev.lrj_words[0], candidate(0, 0, 10, 4, 9));
+    expect_equal("equal ET, then lower phi", ev.lrj_words[1], candidate(0, 0, 61, 4, 9));
+    expect_equal("equal ET, last", ev.lrj_words[2], candidate(0, 0, 40, 13, 9));
+
+    // random events: every listed S against the 15 x 15 towers summed directly
+    for (int trial = 0; trial < 100; trial++) begin
+      amu_jet_finder finder = new();
+      int eta;
+      int phi;
+      longint sum;
+      ev = blank_event(cfg);
+      repeat ($urandom_range(5, 60))
+        put(ev, $urandom_range(NUM_ROWS - 1), $urandom_range(NUM_PHI - 1), $urandom_range(1, 510));
+      process_event(ev);
+      for (int r = 0; r < NUM_ROWS; r++)
+        for (int p = 0; p < NUM_PHI; p++) finder.et[r][p] = ev.tower_et[r][p];
+      for (int i = 0; i < TOP_N && ev.lrj_words[i] != 0; i++) begin
+        eta = ev.lrj_words[i][21:16];
+        phi = ev.lrj_words[i][28:22];
+        sum = (finder.box(eta - 7, eta + 7, phi - 7, phi + 7) + 128) >> 8;
+        expect_equal($sformatf("random event %0d, large-radius %0d", trial, i),
+                     ev.lrj_words[i][15:0], (sum > 'hFFFF) ? 'hFFFF : sum);
+        expect_equal($sformatf("random event %0d, large-radius %0d eta", trial, i), eta % 3, 1);
+        expect_equal($sformatf("random event %0d, large-radius %0d phi", trial, i), phi % 3, 1);
+      end
+    end
+  endtask
+
   // SLOT LAYOUT AND BANK SPACE
   function automatic bit [31:0] frame_slot(amu_event ev, int i);
     return ev.frame[(i%8)/2][2+i/8] >> (32 * (i % 2));
@@ -791,23 +1044,26 @@ module tb_model;
     amu_bank_cfg cfg = flat_cfg(256, 1024);
     amu_event ev = blank_event(cfg);
     int slots = 8 * OFM_PAYLOAD_WORDS;
-    expect_equal("payload words", OFM_PAYLOAD_WORDS, (NUM_ROWS == 56) ? 5 : 3);
-    expect_equal("frame words", OFM_FRAME_WORDS, (NUM_ROWS == 56) ? 8 : 6);
+    expect_equal("payload words", OFM_PAYLOAD_WORDS, (NUM_ROWS == 56) ? 7 : 4);
+    expect_equal("frame words", OFM_FRAME_WORDS, (NUM_ROWS == 56) ? 10 : 7);
     cfg.sum_last = 63;
     cfg.ht_last = 63;
     for (int i = 0; i < TOP_N + 2; i++) put(ev, 3 + 7 * (i % 3), 5 * i, 30 + i);
     process_event(ev);
     expect_equal("full τ list", ev.tau_words[TOP_N-1] != 0, 1);
+    expect_equal("large-radius list", ev.lrj_words[0] != 0, 1);
     for (int i = 0; i < TOP_N; i++) begin
       expect_equal($sformatf("jet slot %0d", i), frame_slot(ev, i), ev.jet_words[i]);
       expect_equal($sformatf("e/γ slot %0d", i), frame_slot(ev, TOP_N + i), ev.eg_words[i]);
       expect_equal($sformatf("τ slot %0d", i), frame_slot(ev, 2 * TOP_N + i), ev.tau_words[i]);
+      expect_equal($sformatf("large-radius slot %0d", i), frame_slot(ev, 3 * TOP_N + i),
+                   ev.lrj_words[i]);
     end
     for (int i = 0; i < 4; i++)
-      expect_equal($sformatf("sum slot %0d", i), frame_slot(ev, 3 * TOP_N + i), ev.sum_words[i]);
-    for (int i = 3 * TOP_N + 4; i < slots; i++)
+      expect_equal($sformatf("sum slot %0d", i), frame_slot(ev, 4 * TOP_N + i), ev.sum_words[i]);
+    for (int i = 4 * TOP_N + 4; i < slots; i++)
       expect_equal($sformatf("spare slot %0d", i), frame_slot(ev, i), 0);
-    expect_equal("spare slots", slots - 3 * TOP_N - 4, (NUM_ROWS == 56) ? 0 : 2);
+    expect_equal("spare slots", slots - 4 * TOP_N - 4, 4);
   endtask
 
   task automatic test_bank_space();
@@ -816,8 +1072,8 @@ module tb_model;
     amu_bank bank = new();
     bank_crc_order(order);
     expect_equal("CRC words", order.size(), CFG_CRC_WORDS);
-    expect_equal("CRC words, figure", CFG_CRC_WORDS, (NUM_ROWS == 56) ? 1972 : 852);
-    expect_equal("check cycles, figure", CFG_CHECK_CYCLES, (NUM_ROWS == 56) ? 1980 : 860);
+    expect_equal("CRC words, figure", CFG_CRC_WORDS, (NUM_ROWS == 56) ? 1974 : 854);
+    expect_equal("check cycles, figure", CFG_CHECK_CYCLES, (NUM_ROWS == 56) ? 1982 : 862);
     for (int i = 1; i < order.size(); i++)
       if (order[i] <= order[i-1]) begin
         $error("CRC order not ascending at %0d: 0x%04h after 0x%04h", i, order[i], order[i-1]);
@@ -830,7 +1086,13 @@ module tb_model;
     expect_equal("TAU_THR mask", implemented, 'h3FFF);
     expect_equal("TAU_HAD_MIN bits", bank_word_info('h2C, implemented), 1);
     expect_equal("TAU_HAD_MIN mask", implemented, 'h7);
-    expect_equal("after the scalars", bank_word_info('h30, implemented), 0);
+    expect_equal("LRJ_SEED_THR bits", bank_word_info('h30, implemented), 1);
+    expect_equal("LRJ_SEED_THR mask", implemented, 'h3FFF);
+    expect_equal("LRJ_THR bits", bank_word_info('h34, implemented), 1);
+    expect_equal("LRJ_THR mask", implemented, 'hFFFF);
+    expect_equal("LRJ_THR in CRC order", order[13], 'h34);
+    expect_equal("CAL_SEG after the scalars", order[14], 'h800);
+    expect_equal("after the scalars", bank_word_info('h38, implemented), 0);
     expect_equal("first TAU_ISO", bank_word_info('h3800, implemented), 1);
     expect_equal("TAU_ISO mask", implemented, 'hFFFF);
     expect_equal("last TAU_ISO", bank_word_info('h3800 + 4 * (16 * EG_ETA_BINS - 1), implemented), 1);
@@ -841,6 +1103,28 @@ module tb_model;
     expect_equal("TAU_THR written", bank.get('h28), 'h3FFF);
     bank.clear();
     expect_equal("cleared bank TAU_ISO", bank.get('h3804), 0);
+    expect_equal("cleared bank LRJ_THR", bank.get('h34), 0);
+  endtask
+
+  task automatic test_frame_spy_map();
+    int entry;
+    int word;
+    int link;
+    expect_equal("entry 0", frame_spy_address(0, 0, 0), 'h80000);
+    expect_equal("entry 1", frame_spy_address(1, 0, 0), 'h80200);
+    expect_equal("last word of entry 31", frame_spy_address(31, OFM_FRAME_WORDS - 1, 3),
+                 'h80000 + 'h200 * 31 + 32 * (OFM_FRAME_WORDS - 1) + 24);
+    expect_equal("last in map", frame_spy_decode('h83E00 + 32 * (OFM_FRAME_WORDS - 1) + 24, entry,
+                                                 word, link), 1);
+    expect_equal("last in map, entry", entry, 31);
+    expect_equal("last in map, word", word, OFM_FRAME_WORDS - 1);
+    expect_equal("last in map, link", link, 3);
+    expect_equal("first gap word", frame_spy_decode('h80000 + 32 * OFM_FRAME_WORDS, entry, word,
+                                                    link), 0);
+    expect_equal("last gap word", frame_spy_decode('h801F8, entry, word, link), 0);
+    expect_equal("word 15 is a gap", word, 15);
+    expect_equal("past entry 31", frame_spy_decode('h84000, entry, word, link), 0);
+    expect_equal("input spy", frame_spy_decode('h7FFF8, entry, word, link), 0);
   endtask
 
   // ENERGY SUMS
@@ -922,8 +1206,11 @@ module tb_model;
     test_marker_exemption();
     test_eg();
     test_tau();
+    test_first_window();
+    test_lrj();
     test_slots();
     test_bank_space();
+    test_frame_spy_map();
     test_sums();
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);

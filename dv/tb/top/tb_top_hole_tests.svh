@@ -225,7 +225,9 @@
   // WINDOW 12 with links 0 to 8 leading by 16 and links 9 to 17 by 14, so
   // that their start-of-frame words of the first slot come before the
   // marker. Links 18 to 35 send nothing in that slot. Two first markers
-  // after the sweep, at random phases of the slot counter. With
+  // after the sweep, at random phases of the slot counter. No link is seen
+  // in slot 0 of such a marker, so its event is predicted, and every link
+  // locks in slot 1 and is unmasked from the 17th frame after it. With
   // +restart=in_phase or +restart=moving, one first marker with every link
   // silent, then a resync and a restart marker on the slot boundary of the
   // old phase or moving the phase. Links 0 to 17 are silent from the resync
@@ -277,6 +279,17 @@
       if (first_header0.size() == 0) fail("no frame after the first marker");
       else $display("round %0d: first event 0x%08h, predicted %0d", round, first_header0[0][31:0],
                     first_header0[0][HDR0_PREDICTED_BIT]);
+      if (!after_resync && first_header0.size() >= 2) begin
+        bit [31:0] loaded = first_header0[1][31:0];
+        expect_value("number of the first event", first_header0[0][31:0], 0);
+        expect_value("predicted flag of the first event", first_header0[0][HDR0_PREDICTED_BIT], 1);
+        expect_value("predicted flag of the second event", first_header0[1][HDR0_PREDICTED_BIT],
+                     0);
+        void'(header0_for(loaded + 16));
+        expect_value("masked links in frame 16 of slot 1", header1_for(loaded + 15)[35:0],
+                     {NUM_LINKS{1'b1}});
+        expect_value("masked links in frame 17 of slot 1", header1_for(loaded + 16)[35:0], 0);
+      end
     end
 
     if (after_resync) begin
