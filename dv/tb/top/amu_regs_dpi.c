@@ -42,6 +42,8 @@ unsigned amu_regs_offset(const char *name, int index, int sub)
         {"B_TAU_SEED_THR", AMU_B_TAU_SEED_THR},
         {"B_TAU_THR", AMU_B_TAU_THR},
         {"B_TAU_HAD_MIN", AMU_B_TAU_HAD_MIN},
+        {"B_LRJ_SEED_THR", AMU_B_LRJ_SEED_THR},
+        {"B_LRJ_THR", AMU_B_LRJ_THR},
     };
     static const struct {
         const char *name;
@@ -98,6 +100,9 @@ unsigned amu_regs_offset(const char *name, int index, int sub)
         return AMU_B_EG_ISO(index, sub);
     if (strcmp(name, "B_TAU_ISO") == 0)
         return AMU_B_TAU_ISO(index, sub);
+    // frame spy: index is the entry, sub is 4 w + l
+    if (strcmp(name, "SPY_FRAME") == 0)
+        return AMU_SPY_FRAME(index, sub / 4, sub % 4);
     return 0xFFFFFFFFu;
 }
 

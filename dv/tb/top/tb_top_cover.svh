@@ -558,6 +558,8 @@
   // The bin of a beat outside the map, or COV_SPY_IN_MAP
   function automatic int spy_map_gap(bit [19:0] address, output int which, output int entry);
     int offset;
+    int word;
+    int link;
     if (address < SPY_FRAME_BASE) begin
       which  = 0;
       entry  = address / SPY_IN_ENTRY_BYTES;
@@ -569,12 +571,9 @@
       return ((offset % SPY_IN_ROW_BYTES) / 8 < SPY_IN_ROW_WORDS) ? COV_SPY_IN_MAP
                                                                   : COV_SPY_ROW_GAP;
     end
-    which  = 1;
-    offset = address - SPY_FRAME_BASE;
-    entry  = offset / SPY_FRAME_ENTRY_BYTES;
-    if (entry >= SPY_ENTRIES) return COV_SPY_OUTSIDE_MAP;
-    return ((offset % SPY_FRAME_ENTRY_BYTES) / 32 < OFM_FRAME_WORDS) ? COV_SPY_IN_MAP
-                                                                      : COV_SPY_FRAME_GAP;
+    which = 1;
+    if (frame_spy_decode(address, entry, word, link)) return COV_SPY_IN_MAP;
+    return (entry < 0) ? COV_SPY_OUTSIDE_MAP : COV_SPY_FRAME_GAP;
   endfunction
 
   function automatic void cover_spy_beat(int index, bit [1:0] resp);

@@ -315,10 +315,10 @@
     end
     expected = spy_frames[number];
     spy_entries_checked++;
-    spy_read(20'(SPY_FRAME_BASE + SPY_FRAME_ENTRY_BYTES * k), OFM_FRAME_WORDS * 4, burst);
+    spy_read(20'(frame_spy_address(k, 0, 0)), OFM_FRAME_WORDS * 4, burst);
     for (int w = 0; w < OFM_FRAME_WORDS; w++)
       for (int l = 0; l < OFM_LINKS; l++) begin
-        int beat = 4 * w + l;
+        int beat = (frame_spy_address(k, w, l) - frame_spy_address(k, 0, 0)) / 8;
         if (beat < burst.data.size() &&
             (burst.resp[beat] !== AXI_OKAY || burst.data[beat] !== expected.words[l][w]))
           fail($sformatf("frame spy entry %0d event 0x%08h link %0d word %0d: 0x%016h resp %0d, sent 0x%016h",
@@ -477,6 +477,12 @@
     bit [63:0] data[$];
     bit [19:0] address;
     watchdog_cycles = 1500000;
+    for (int k = 0; k < SPY_ENTRIES; k++)
+      for (int w = 0; w < 16; w++)
+        for (int l = 0; l < OFM_LINKS; l++)
+          if (amu_regs_offset("SPY_FRAME", k, 4 * w + l) != frame_spy_address(k, w, l))
+            fail($sformatf("header frame spy address of entry %0d word %0d link %0d: 0x%05h",
+                           k, w, l, amu_regs_offset("SPY_FRAME", k, 4 * w + l)));
     bring_up(random_bank());
     spy_master.rready_per_mille = 500;
 
@@ -517,11 +523,24 @@
     foreach (burst.resp[b])
       expect_value($sformatf("record beat %0d", b), burst.resp[b],
                    (b < SPY_REC_WORDS) ? AXI_OKAY : AXI_SLVERR);
-    // a frame entry and the words past the frame
-    spy_read(20'(SPY_FRAME_BASE), SPY_FRAME_ENTRY_BYTES / 8, burst);
-    foreach (burst.resp[b])
-      expect_value($sformatf("frame beat %0d", b), burst.resp[b],
-                   (b < 4 * OFM_FRAME_WORDS) ? AXI_OKAY : AXI_SLVERR);
+    // a frame entry and the gap words past the frame, up to the next entry
+    spy_read(20'(frame_spy_address(0, 0, 0)),
+             (frame_spy_address(1, 0, 0) - frame_spy_address(0, 0, 0)) / 8, burst);
+    foreach (burst.resp[b]) begin
+      int entry;
+      int word;
+      int link;
+      bit in_map = frame_spy_decode(frame_spy_address(0, 0, 0) + 8 * b, entry, word, link);
+      expect_value($sformatf("frame beat %0d", b), burst.resp[b], in_map ? AXI_OKAY : AXI_SLVERR);
+    end
+    // the last word of the last entry and the space after the frame spy
+    spy_read(20'(frame_spy_address(SPY_ENTRIES - 1, OFM_FRAME_WORDS - 1, OFM_LINKS - 1)), 2, burst);
+    if (burst.resp.size() == 2) begin
+      expect_value("last beat of the frame spy", burst.resp[0], AXI_OKAY);
+      expect_value("gap after the last frame", burst.resp[1], AXI_SLVERR);
+    end
+    spy_read(20'(frame_spy_address(SPY_ENTRIES, 0, 0)), 2, burst);
+    foreach (burst.resp[b]) expect_value("beat past the frame spy", burst.resp[b], AXI_SLVERR);
     // between the spies, and a burst that wraps at the top of the space
     spy_read(20'h7FFF8, 2, burst);
     expect_value("beat at the end of the input spy space", burst.resp[0], AXI_SLVERR);

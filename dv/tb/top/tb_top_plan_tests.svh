@@ -267,15 +267,14 @@
     read_dbg("FSPY_EVENT", number);
     if (held >= SPY_ENTRIES) fail("frame spy full, no empty entry");
     else begin
-      spy_read(20'(SPY_FRAME_BASE + SPY_FRAME_ENTRY_BYTES * ((entry + 1) % SPY_ENTRIES)), 4, burst);
+      spy_read(20'(frame_spy_address((entry + 1) % SPY_ENTRIES, 0, 0)), 4, burst);
       foreach (burst.resp[b]) expect_value("beat of an empty entry", burst.resp[b], AXI_SLVERR);
     end
     check_frame_entry(entry, number);
 
     // a slow burst over the entry stopped on, re-armed after a few beats
     spy_master.rready_per_mille = 150;
-    burst = spy_master.read_start(4'h9, 20'(SPY_FRAME_BASE + SPY_FRAME_ENTRY_BYTES * entry),
-                                  4 * OFM_FRAME_WORDS);
+    burst = spy_master.read_start(4'h9, 20'(frame_spy_address(entry, 0, 0)), 4 * OFM_FRAME_WORDS);
     while (burst.data.size() < 3 && !burst.done) @(posedge clk);
     write_reg_at("SPY_CTRL", 1 << SPY_CTRL_REARM_FRAME);
     spy_master.wait_done(burst);
