@@ -20,6 +20,9 @@ MAGNITUDE_LSB = 2.0
 MAGNITUDE_FRACTION = 0.005
 PHASE_FLOOR = 4.0
 ZERO = 1e-9
+BLOCK = 3
+BLOCK_COLUMNS = NUM_PHI // BLOCK
+BLOCK_REACH = 2
 
 
 class DumpError(Exception):
@@ -91,11 +94,19 @@ def read_dump(path):
                 else:
                     raw[row] = numbers(words[2:], NUM_PHI, where)
             index += 4
-        if index + 3 >= len(lines) or lines[index][1][0] != "jets" or \
-                lines[index + 1][1][0] != "sums" or lines[index + 2][1][0] != "sum_words" or \
-                lines[index + 3][1] != ["end"]:
-            raise DumpError(f"event at line {event['line']}: jet list, sums or end missing")
+        if index + 5 >= len(lines) or lines[index][1][0] != "jets" or \
+                lines[index + 1][1][0] != "lrj" or lines[index + 2][1][0] != "lrjs" or \
+                lines[index + 3][1][0] != "sums" or lines[index + 4][1][0] != "sum_words" or \
+                lines[index + 5][1] != ["end"]:
+            raise DumpError(f"event at line {event['line']}: jet lists, sums or end missing")
         event["jets"] = numbers(lines[index][1][1:], top_n, f"line {lines[index][0]}", 16)
+        index += 1
+        number, words = lines[index]
+        if len(words) != 5 or words[1::2] != ["seed_thr", "thr"]:
+            raise DumpError(f"line {number}: bad large-radius threshold line")
+        event["lrj_seed_thr"], event["lrj_thr"] = numbers(words[2::2], 2, f"line {number}")
+        event["lrjs"] = numbers(lines[index + 1][1][1:], top_n, f"line {lines[index + 1][0]}", 16)
+        index += 1
         number, words = lines[index + 1]
         if len(words) != 9 or words[1::3] != ["sum_eta", "ht_eta", "ht_thr"]:
             raise DumpError(f"line {number}: bad sums line")
@@ -314,6 +325,114 @@ def check_sums(event, et, jets, figures, misses):
     figures[1].check(where, words[3], magnitude, phase, misses)
 
 
+def blocks(values):
+    """Sums over 3 x 3 towers, the missing rows of a short last block row as zero."""
+    rows = values.shape[0]
+    block_rows = -(-rows // BLOCK)
+    padded = np.zeros((block_rows * BLOCK, NUM_PHI), dtype=float)
+    padded[:rows] = values
+    return padded.reshape(block_rows, BLOCK, BLOCK_COLUMNS, BLOCK).sum(axis=(1, 3))
+
+
+def find_lrjs(event, et, saturated):
+    """Every large-radius jet as (eta, phi, integer ET, S in ET units or None if saturated)."""
+    block_et = blocks(et)
+    block_sat = blocks(saturated.astype(float)) > 0
+    block_rows = block_et.shape[0]
+    padded = np.zeros((block_rows + 2 * BLOCK_REACH, BLOCK_COLUMNS))
+    padded[BLOCK_REACH:BLOCK_REACH + block_rows] = block_et
+    flagged = np.zeros(padded.shape, dtype=bool)
+    flagged[BLOCK_REACH:BLOCK_REACH + block_rows] = block_sat
+
+    def shifted_blocks(source, row_shift, column_shift):
+        start = BLOCK_REACH + row_shift
+        return np.roll(source[start:start + block_rows], -column_shift, axis=1)
+
+    seed = block_et >= event["lrj_seed_thr"]
+    for row_shift in range(1, BLOCK_REACH + 1):
+        for column_shift in range(-BLOCK_REACH, BLOCK_REACH + 1):
+            seed &= block_et > shifted_blocks(padded, row_shift, column_shift)
+            seed &= block_et >= shifted_blocks(padded, -row_shift, column_shift)
+    top = np.ones(block_et.shape, dtype=bool)
+    flat = np.zeros(block_et.shape, dtype=bool)
+    for k in range(1, BLOCK_REACH + 1):
+        top &= (block_et >= np.roll(block_et, -k, axis=1)) & \
+            (block_et >= np.roll(block_et, k, axis=1))
+        flat |= block_et == np.roll(block_et, -k, axis=1)
+    clean = top & ~flat
+    last_top = BLOCK_COLUMNS - 1 - np.argmax(top[:, ::-1], axis=1)
+    fallback = ~clean.any(axis=1)[:, None] & \
+        (np.arange(BLOCK_COLUMNS)[None, :] == last_top[:, None])
+    seed &= top & (~flat | fallback)
+
+    total = np.zeros(block_et.shape)
+    window_sat = np.zeros(block_et.shape, dtype=bool)
+    for row_shift in range(-BLOCK_REACH, BLOCK_REACH + 1):
+        for column_shift in range(-BLOCK_REACH, BLOCK_REACH + 1):
+            total += shifted_blocks(padded, row_shift, column_shift)
+            window_sat |= shifted_blocks(flagged, row_shift, column_shift)
+
+    lrjs = []
+    for row, column in zip(*np.nonzero(seed)):
+        value = float(total[row, column])
+        if window_sat[row, column]:
+            lrjs.append((BLOCK * int(row) + 1, BLOCK * int(column) + 1, JET_MAX, None))
+        elif value >= event["lrj_thr"]:
+            integer = min(JET_MAX, int(np.floor(value + 0.5)))
+            lrjs.append((BLOCK * int(row) + 1, BLOCK * int(column) + 1, integer, value))
+    return lrjs
+
+
+class LrjFigures:
+    """Large-radius ET against S in double precision."""
+
+    def __init__(self):
+        self.checked = 0
+        self.saturated = 0
+        self.clamped = 0
+        self.worst_error = 0.0
+
+    def check(self, event, rows, lrjs, misses):
+        listed = [((word >> 16) & 0x3F, (word >> 22) & 0x7F) for word in event["lrjs"] if word]
+        if listed != listed_order(lrjs, len(event["lrjs"])):
+            misses.append(f"event {event['number']}: large-radius list positions {listed}, "
+                          f"double model {listed_order(lrjs, len(event['lrjs']))}")
+        found = {(eta, phi): value for eta, phi, _, value in lrjs}
+        for word in event["lrjs"]:
+            if word == 0:
+                continue
+            rtl_et = word & 0xFFFF
+            eta = (word >> 16) & 0x3F
+            phi = (word >> 22) & 0x7F
+            flag = (word >> 29) & 1
+            where = f"event {event['number']} large-radius 0x{word:08x} (eta {eta}, phi {phi})"
+            if eta >= rows or phi >= NUM_PHI or word >> 30:
+                misses.append(f"{where}: not a large-radius word")
+                continue
+            if (eta, phi) not in found:
+                misses.append(f"{where}: no seed of the double model there")
+                continue
+            value = found[(eta, phi)]
+            if value is None:
+                self.saturated += 1
+                if rtl_et != JET_MAX or not flag:
+                    misses.append(f"{where}: saturated tower, expected ET 0xffff with the flag")
+                continue
+            self.checked += 1
+            if value > JET_MAX:
+                self.clamped += 1
+            error = abs(rtl_et - min(value, float(JET_MAX)))
+            self.worst_error = max(self.worst_error, error)
+            if error > LIMIT:
+                misses.append(f"{where}: ET {rtl_et}, double model {value:.4f}")
+            elif rtl_et == 0 or flag != (rtl_et == JET_MAX):
+                misses.append(f"{where}: ET {rtl_et} with saturated flag {flag}")
+
+    def figure(self):
+        return (f"FIGURE accuracy lrjs={self.checked} max_error={self.worst_error:.4f} LSB "
+                f"clamped={self.clamped} saturated={self.saturated}")
+
+
 def listed_order(jets, top_n):
     ordered = sorted((jet for jet in jets if jet[2] > 0), key=lambda jet: (-jet[2], jet[0], jet[1]))
     return [(eta, phi) for eta, phi, _, _ in ordered[:top_n]]
@@ -335,10 +454,12 @@ def main():
     worst = 0.0
     misses = []
     figures = [SumFigures("missing_et"), SumFigures("missing_ht")]
+    lrj_figures = LrjFigures()
     for event in events:
         et, saturated = calibrate_towers(event)
         jets = find_jets(event, et, saturated)
         check_sums(event, et, jets, figures, misses)
+        lrj_figures.check(event, rows, find_lrjs(event, et, saturated), misses)
         listed = [((word >> 16) & 0x3F, (word >> 22) & 0x7F) for word in event["jets"] if word]
         if listed != listed_order(jets, len(event["jets"])):
             misses.append(f"event {event['number']}: jet list positions {listed}, "
@@ -373,10 +494,14 @@ def main():
     print(f"accuracy: {path}: {len(events)} events, {checked} jets checked, "
           f"{saturated_windows} saturated windows, {len(misses)} misses")
     print(f"FIGURE accuracy jets={checked} max_error={worst:.4f} LSB")
+    print(lrj_figures.figure())
     for figure in figures:
         print(figure.figure())
     if checked == 0:
         print("accuracy: no jet checked")
+        return 2
+    if lrj_figures.checked == 0:
+        print("accuracy: no large-radius jet checked")
         return 2
     for figure in figures:
         if figure.checked == 0 or figure.phase_checked == 0:

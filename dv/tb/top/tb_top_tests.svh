@@ -731,6 +731,11 @@
     line = "jets";
     foreach (last_jets[i]) line = $sformatf("%s %08h", line, last_jets[i]);
     $fdisplay(dump_file, "%s", line);
+    $fdisplay(dump_file, "lrj seed_thr %0d thr %0d", ev.cfg.lrj_seed_thr, ev.cfg.lrj_thr);
+    line = "lrjs";
+    for (int i = 0; i < TOP_N; i++)
+      line = $sformatf("%s %08h", line, frame_slot(frame_words, OFM_LRJ_SLOT0 + i));
+    $fdisplay(dump_file, "%s", line);
     dump_sums(ev);
     $fdisplay(dump_file, "end");
     dumped_events++;
