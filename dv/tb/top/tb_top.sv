@@ -430,6 +430,7 @@ module tb_top;
   bit [63:0] frame_words[OFM_LINKS][OFM_FRAME_WORDS];
   int frames_checked = 0;
   int taus_checked = 0;         // non-zero τ list words compared
+  int lrjs_checked = 0;         // non-zero large-radius list words compared
   int shifted_frames = 0;
   int latency_fixed = -1;
   int latency_actual = -1;
@@ -509,6 +510,7 @@ module tb_top;
     if (first_header0.size() < 8) first_header0.push_back(frame_words[0][0]);
     frames_checked++;
     foreach (expected.tau_words[i]) if (expected.tau_words[i] != 0) taus_checked++;
+    foreach (expected.lrj_words[i]) if (expected.lrj_words[i] != 0) lrjs_checked++;
   endfunction
 
   function automatic void sink(longint c);
@@ -769,6 +771,8 @@ module tb_top;
     bank.set(reg_address("B_CONFIG_ID"), config_id);
     bank.set(reg_address("B_JET_SEED_THR"), jet_thr);
     bank.set(reg_address("B_PUS_MODE"), pus_mode);
+    bank.set(reg_address("B_LRJ_SEED_THR"), 0);
+    bank.set(reg_address("B_LRJ_THR"), 0);
     for (int r = 0; r < NUM_ROWS; r++) begin
       // the highest segment wins, so segment 7 alone covers every ET
       bank.set(reg_address("B_CAL_SEG", r, 7), amu_regs_cal_seg(0, 256, 0));
@@ -809,6 +813,7 @@ module tb_top;
     bank.set(reg_address("B_HT_ETA"), $urandom);
     bank.set(reg_address("B_HT_THR"), $urandom);
     random_eg_sum(bank);
+    random_lrj_thresholds(bank);
   endfunction
 
   // zlib over the image in check order, apart from the model's own sum
@@ -952,7 +957,8 @@ module tb_top;
       fail($sformatf("%0d frames checked, at least %0d expected", frames_checked, min_frames));
     // Some simulators run on past $finish to the end of the time step.
     if (errors == 0) begin
-      $display("frames checked %0d, τs listed %0d", frames_checked, taus_checked);
+      $display("frames checked %0d, τs listed %0d, large-radius jets listed %0d", frames_checked,
+               taus_checked, lrjs_checked);
       $display("TEST PASSED");
       $finish;
     end else begin

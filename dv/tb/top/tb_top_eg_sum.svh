@@ -49,6 +49,24 @@
     end
   endfunction
 
+  // Half the banks list most large-radius seeds, the rest cut harder
+  function automatic void random_lrj_thresholds(amu_bank bank);
+    case ($urandom_range(7))
+      0, 1, 2, 3: begin
+        bank.set(reg_address("B_LRJ_SEED_THR"), $urandom_range(0, 6));
+        bank.set(reg_address("B_LRJ_THR"), $urandom_range(0, 40));
+      end
+      4, 5, 6: begin
+        bank.set(reg_address("B_LRJ_SEED_THR"), $urandom_range(4, 120));
+        bank.set(reg_address("B_LRJ_THR"), $urandom_range(20, 600));
+      end
+      default: begin
+        bank.set(reg_address("B_LRJ_SEED_THR"), $urandom);
+        bank.set(reg_address("B_LRJ_THR"), $urandom);
+      end
+    endcase
+  endfunction
+
   // A limit of 0 is drawn often, because a lone τ has I = 0 and sits right
   // on it.
   function automatic bit [31:0] random_tau_iso(int k);

@@ -54,10 +54,16 @@
     accept_per_mille = rate;
   endtask
 
-  // A new image from the shadow, with fresh scalars and a few rings
+  // A new image from the shadow, with fresh scalars and a few rings. Its
+  // large-radius thresholds differ from those of the active bank, so that the
+  // events on either side of a switch run under different ones.
   function automatic amu_bank next_image(int rings);
     amu_bank image = model.bank[!model.active].copy();
+    amu_bank active = model.bank[model.active];
     random_scalars(image);
+    while (image.get(reg_address("B_LRJ_SEED_THR")) == active.get(reg_address("B_LRJ_SEED_THR"))
+           && image.get(reg_address("B_LRJ_THR")) == active.get(reg_address("B_LRJ_THR")))
+      random_lrj_thresholds(image);
     repeat (rings) random_ring(image, $urandom_range(NUM_ROWS - 1));
     return image;
   endfunction
@@ -99,6 +105,9 @@
     expect_value("config ID", header[58:44], 15'h0123);
     expect_value("bank", header[59], 1);
     expect_value("predicted", header[60], 0);
+    expect_value("header offset of LRJ_SEED_THR", reg_address("B_LRJ_SEED_THR"), 'h30);
+    expect_value("header offset of LRJ_THR", reg_address("B_LRJ_THR"), 'h34);
+    if (lrjs_checked == 0) fail("no large-radius jet listed");
     read_registers();
     finish_test(20);
   endtask
@@ -186,8 +195,8 @@
     end
     wait_slots(4);
     read_registers();
-    $display("FIGURE reconfig commits=%0d switched=%0d frames=%0d taus=%0d", commits, switched,
-             frames_checked, taus_checked);
+    $display("FIGURE reconfig commits=%0d switched=%0d frames=%0d taus=%0d lrjs=%0d", commits,
+             switched, frames_checked, taus_checked, lrjs_checked);
     finish_test(20);
   endtask
 
