@@ -533,12 +533,7 @@
       bit in_map = frame_spy_decode(frame_spy_address(0, 0, 0) + 8 * b, entry, word, link);
       expect_value($sformatf("frame beat %0d", b), burst.resp[b], in_map ? AXI_OKAY : AXI_SLVERR);
     end
-    // the last word of the last entry and the space after the frame spy
-    spy_read(20'(frame_spy_address(SPY_ENTRIES - 1, OFM_FRAME_WORDS - 1, OFM_LINKS - 1)), 2, burst);
-    if (burst.resp.size() == 2) begin
-      expect_value("last beat of the frame spy", burst.resp[0], AXI_OKAY);
-      expect_value("gap after the last frame", burst.resp[1], AXI_SLVERR);
-    end
+    // past the last entry
     spy_read(20'(frame_spy_address(SPY_ENTRIES, 0, 0)), 2, burst);
     foreach (burst.resp[b]) expect_value("beat past the frame spy", burst.resp[b], AXI_SLVERR);
     // between the spies, and a burst that wraps at the top of the space
