@@ -42,6 +42,8 @@ unsigned amu_regs_offset(const char *name, int index, int sub)
         {"B_TAU_SEED_THR", AMU_B_TAU_SEED_THR},
         {"B_TAU_THR", AMU_B_TAU_THR},
         {"B_TAU_HAD_MIN", AMU_B_TAU_HAD_MIN},
+        {"B_LRJ_SEED_THR", AMU_B_LRJ_SEED_THR},
+        {"B_LRJ_THR", AMU_B_LRJ_THR},
     };
     static const struct {
         const char *name;

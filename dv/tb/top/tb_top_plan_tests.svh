@@ -204,7 +204,7 @@
     expect_value("read between the debug block and the banked space", resp, RESP_SLVERR);
     axil_read(16'h1058, data, resp);
     expect_value("read of a debug block gap", resp, RESP_SLVERR);
-    axil_read(shadow + 16'h0030, data, resp);
+    axil_read(shadow + 16'h0038, data, resp);
     expect_value("read of a banked gap", resp, RESP_SLVERR);
     axil_write(16'h0024, 32'h1, resp);
     expect_value("write to a configuration block gap", resp, RESP_SLVERR);
@@ -212,7 +212,7 @@
     expect_value("write below the banked space", resp, RESP_SLVERR);
     axil_write(16'h1058, 32'h1, resp);
     expect_value("write to a debug block gap", resp, RESP_SLVERR);
-    axil_write(shadow + 16'h0030, 32'h1, resp);
+    axil_write(shadow + 16'h0038, 32'h1, resp);
     expect_value("write to a banked gap", resp, RESP_SLVERR);
 
     // strobes, read-only registers and the active view

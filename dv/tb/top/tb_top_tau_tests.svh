@@ -81,7 +81,7 @@
   // Bank CRC over the implemented words in ascending address, scalars to TAU_ISO
   function automatic bit [31:0] tau_spec_crc(amu_bank image);
     int unsigned order[$];
-    for (int i = 0; i < 12; i++) order.push_back(4 * i);
+    for (int i = 0; i < 14; i++) order.push_back(4 * i);
     for (int i = 0; i < NUM_ROWS * 8; i++) order.push_back('h800 + 4 * i);
     for (int r = 0; r < NUM_ROWS; r++)
       for (int w = 0; w < 3; w++) order.push_back('h1000 + 4 * (4 * r + w));
