@@ -974,6 +974,7 @@ module tb_top;
 `include "tb_top_cover.svh"
 `include "tb_top_dbg_wait_tests.svh"
 `include "tb_top_tau_tests.svh"
+`include "tb_top_lrj_tests.svh"
 `include "tb_top_hole_tests.svh"
 
   initial begin
@@ -1001,6 +1002,7 @@ module tb_top;
     else if (plan_test(test_name)) run_plan_test(test_name);
     else if (dbg_wait_test(test_name)) run_dbg_wait_test(test_name);
     else if (tau_test(test_name)) run_tau_test(test_name);
+    else if (lrj_test(test_name)) run_lrj_test(test_name);
     else if (hole_test(test_name)) run_hole_test(test_name);
     else run_test(test_name);
   end
