@@ -27,6 +27,14 @@
   localparam integer COV_TAU_HADRONIC_CUT = 5;
   localparam integer COV_TAU_TABLE_SWITCH = 6;
 
+  localparam integer COV_LRJ_FIRST_ROW = 0;
+  localparam integer COV_LRJ_LAST_ROW = 1;
+  localparam integer COV_LRJ_PLATEAU_WRAP = 2;
+  localparam integer COV_LRJ_CLAMP = 3;
+  localparam integer COV_LRJ_SATURATED = 4;
+  localparam integer COV_LRJ_FULL_LIST = 5;
+  localparam integer COV_LRJ_THRESHOLD_SWITCH = 6;
+
   localparam integer COV_STRIP_NORTH = 0;
   localparam integer COV_STRIP_SOUTH = 1;
   localparam integer COV_STRIP_EAST = 2;
@@ -104,6 +112,18 @@
       bins across_wrap = {COV_TAU_ACROSS_WRAP};
       bins hadronic_cut = {COV_TAU_HADRONIC_CUT};
       bins table_switch = {COV_TAU_TABLE_SWITCH};
+    }
+  endgroup
+
+  covergroup cg_lrj with function sample (int point);
+    lrj: coverpoint point {
+      bins first_block_row = {COV_LRJ_FIRST_ROW};
+      bins last_block_row = {COV_LRJ_LAST_ROW};
+      bins plateau_wrap = {COV_LRJ_PLATEAU_WRAP};
+      bins clamp = {COV_LRJ_CLAMP};
+      bins saturated = {COV_LRJ_SATURATED};
+      bins full_list = {COV_LRJ_FULL_LIST};
+      bins threshold_switch = {COV_LRJ_THRESHOLD_SWITCH};
     }
   endgroup
 
@@ -188,6 +208,7 @@
   cg_eg eg_cov = new();
   cg_tau tau_cov = new();
   cg_tau_strip tau_strip_cov = new();
+  cg_lrj lrj_cov = new();
   cg_sum_overflow sum_overflow_cov = new();
   cg_xtrig_route route_cov = new();
   cg_xtrig_port port_cov = new();
@@ -212,6 +233,11 @@
   bit [31:0] tau_last_number;
   bit tau_last_bank;
   amu_bank_cfg tau_last_cfg;
+  bit [31:0] lrj_thresholds_at_tag[bit [31:0]];  // LRJ_THR and LRJ_SEED_THR of the event's bank
+  bit lrj_frame_seen = 0;
+  bit [31:0] lrj_last_number;
+  bit lrj_last_bank;
+  bit [31:0] lrj_last_thresholds;
   bit bridge_open = 0;
   bit cover_rst_last = 0;
   bit dbg_disable_last = 0;
@@ -234,6 +260,8 @@
     link_drops.delete();
     cover_frame_seen = 0;
     tau_frame_seen = 0;
+    lrj_thresholds_at_tag.delete();
+    lrj_frame_seen = 0;
     frames_since_restart = 0;
     foreach (masked_run[l]) begin
       masked_run[l] = 0;
@@ -384,6 +412,7 @@
     end
 
     cover_tau(ev);
+    cover_lrj(ev);
 
     for (int i = 0; i < OFM_SUM_SLOTS; i++) begin
       slot = OFM_SUM_SLOT0 + i;
@@ -500,15 +529,91 @@
     tau_last_cfg = ev.cfg;
   endfunction
 
+  // LARGE-RADIUS JETS
+  function automatic longint lrj_block_et(amu_event ev, int r, int c);
+    longint total = 0;
+    if (r < 0 || r >= LRJ_BLOCK_ROWS) return 0;
+    c = (c % LRJ_BLOCK_COLS + LRJ_BLOCK_COLS) % LRJ_BLOCK_COLS;
+    for (int eta = 3 * r; eta < 3 * r + 3 && eta < NUM_ROWS; eta++)
+      for (int phi = 3 * c; phi < 3 * c + 3; phi++) total += ev.tower_et[eta][phi];
+    return total;
+  endfunction
+
+  // A saturated tower in the 15 x 15 towers around a jet's centre tower
+  function automatic bit lrj_window_saturated(amu_event ev, int eta, int phi);
+    for (int e = eta - 7; e <= eta + 7; e++) begin
+      if (e < 0 || e >= NUM_ROWS) continue;
+      for (int p = phi - 7; p <= phi + 7; p++)
+        if (ev.tower_et[e][(p%NUM_PHI+NUM_PHI)%NUM_PHI] == CAL_ET_MAX) return 1;
+    end
+    return 0;
+  endfunction
+
+  // The listed large-radius jets of the checked frame, the model's towers
+  // behind them, and the bank thresholds against the event before
+  function automatic void cover_lrj(amu_event ev);
+    bit [31:0] words[TOP_N];
+    bit [31:0] thresholds = '0;
+    int slot;
+    int eta;
+    int column;
+    for (int i = 0; i < TOP_N; i++) begin
+      slot = OFM_LRJ_SLOT0 + i;
+      words[i] = frame_words[(slot%8)/2][OFM_HDR_WORDS+slot/8] >> (32 * (slot % 2));
+    end
+    foreach (words[i]) begin
+      if (words[i][CAND_ET_W-1:0] == 0) continue;
+      eta = words[i][CAND_ETA_LSB+:ETA_W];
+      if (eta == 1) lrj_cov.sample(COV_LRJ_FIRST_ROW);
+      if (eta == 3 * (LRJ_BLOCK_ROWS - 1) + 1) lrj_cov.sample(COV_LRJ_LAST_ROW);
+      if (lrj_window_saturated(ev, eta, words[i][CAND_PHI_LSB+:PHI_W])) begin
+        if (words[i][CAND_SAT_BIT]) lrj_cov.sample(COV_LRJ_SATURATED);
+      end else if (words[i][CAND_ET_W-1:0] == 'hFFFF) lrj_cov.sample(COV_LRJ_CLAMP);
+    end
+    if (words[TOP_N-1] != 0) lrj_cov.sample(COV_LRJ_FULL_LIST);
+    for (int r = 0; r < LRJ_BLOCK_ROWS; r++) begin
+      if (lrj_block_et(ev, r, LRJ_BLOCK_COLS - 1) == 0 ||
+          lrj_block_et(ev, r, LRJ_BLOCK_COLS - 1) != lrj_block_et(ev, r, 0))
+        continue;
+      foreach (words[i]) begin
+        column = words[i][CAND_PHI_LSB+:PHI_W] / 3;
+        if (words[i][CAND_ET_W-1:0] != 0 && words[i][CAND_ETA_LSB+:ETA_W] == 3 * r + 1 &&
+            (column <= 2 || column >= LRJ_BLOCK_COLS - 3))
+          lrj_cov.sample(COV_LRJ_PLATEAU_WRAP);
+      end
+    end
+
+    if (lrj_thresholds_at_tag.exists(ev.number)) begin
+      thresholds = lrj_thresholds_at_tag[ev.number];
+      lrj_thresholds_at_tag.delete(ev.number);
+    end
+    if (lrj_frame_seen && ev.number == lrj_last_number + 1 && ev.bank != lrj_last_bank &&
+        thresholds != lrj_last_thresholds)
+      lrj_cov.sample(COV_LRJ_THRESHOLD_SWITCH);
+    lrj_frame_seen = 1;
+    lrj_last_number = ev.number;
+    lrj_last_bank = ev.bank;
+    lrj_last_thresholds = thresholds;
+  endfunction
+
   // CYCLE STEP
   function automatic void cover_before_tick();
     commit_state_before = model.commit_state;
   endfunction
 
   function automatic void cover_after_tick(longint c);
+    bit [31:0] seed_thr;
+    bit [31:0] lrj_thr;
     foreach (model.flight[i])
     if (model.flight[i].tag_cycle == c && !model.flight[i].predicted)
       commit_at_tag[model.flight[i].number] = (commit_state_before != COMMIT_IDLE);
+    // thresholds of the event's bank, taken at its tag
+    foreach (model.flight[i])
+    if (model.flight[i].tag_cycle == c) begin
+      seed_thr = model.bank[model.flight[i].bank].get('h30);
+      lrj_thr = model.bank[model.flight[i].bank].get('h34);
+      lrj_thresholds_at_tag[model.flight[i].number] = {lrj_thr[15:0], 2'b00, seed_thr[13:0]};
+    end
   endfunction
 
   function automatic void cover_timing();
