@@ -982,6 +982,82 @@ candidates worked from the specification by hand and put in list order.
      -
      - Writes to TAU_ISO and TAU_THR of a shadow locked by a check answered SLVERR, a BANK_CRC that differs only in the last TAU_ISO word refused with CRC_MISMATCH, then the same bank committed with the CRC formed in the specification's word order.
 
+Large-radius jets
+^^^^^^^^^^^^^^^^^
+
+The large-radius tests are written like the τ tests. Each places a few
+cases in one grid, at least three block columns or block rows apart where
+they must not meet in a seed comparison and five apart where they must not
+share a 5 × 5, and runs them under an identity tower calibration. Each test
+checks every large-radius slot of a chosen frame against the jets worked
+from the specification by hand and put in list order. The block of a case
+is named (block row, block column), and its jet lies at η 3r + 1, φ 3c + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - lrj_one_deposit
+     - both
+     -
+     - Four equal towers over the corner of blocks (1, 2) to (2, 3) give one jet of 40 at (2, 3), and a lone tower at the edge of its block gives the jet at the block's centre tower.
+   * - lrj_tie_columns
+     - both
+     -
+     - Equal blocks two block columns apart, in a row and in block columns 23 and 1, each give one jet at the higher column, and equal blocks three apart give two.
+   * - lrj_plateau_wrap
+     - both
+     -
+     - Two and three equal blocks across block column 23/0 seed at the last of them (columns 0 and 1), and equal blocks round a whole block row seed at column 23.
+   * - lrj_eta_edges
+     - both
+     -
+     - Seeds in block rows 0, 1, LRJ_BLOCK_ROWS − 2 and LRJ_BLOCK_ROWS − 1 with smaller blocks in their 5 × 5 and windows reaching outside the grid. The last seed block is filled from the last two tower rows (54 and 55 in the large build).
+   * - lrj_first_event
+     - both
+     -
+     - A jet at η 1 in the first event after a core reset, with blocks of 100 and 90 in the last two block rows of every event, then a core reset in traffic and the same check on its first event.
+   * - lrj_thresholds
+     - both
+     -
+     - B of LRJ_SEED_THR × 256 seeds and one fraction LSB less does not, S of LRJ_THR × 256 lists and one LSB less does not (whose rounded ET would still reach LRJ_THR). A ring slope of 255 gives the LSB.
+   * - lrj_saturation
+     - both
+     -
+     - S of 67,590 with no saturated tower, clamped to 0xFFFF with the saturated bit and header bit 61 clear, then a saturated tower in a seed block and one beside a larger seed block, both listed at 0xFFFF with S below LRJ_THR.
+   * - lrj_masked_cut
+     - both
+     -
+     - A masked tower in a seed block, a link lost for one event through a jet's window (the seed moves one block column), and a marker that moves the phase cutting an event from the middle tower row of a seed block.
+   * - lrj_top_n
+     - both
+     -
+     - TOP_N + 3 single-block jets, five of equal ET across the end of the list, placed out of raster order.
+   * - lrj_cleared_bank
+     - both
+     -
+     - Raw 511 towers before the first commit give saturated jets at their blocks, and raw towers of 100 and 200 give nothing.
+   * - lrj_bank_switch
+     - both
+     -
+     - Adjacent events under three banks whose LRJ_SEED_THR and LRJ_THR let through one, three and another one of three seeds.
+   * - lrj_scalar_views
+     - both
+     -
+     - LRJ_SEED_THR and LRJ_THR read at 0x8030, 0x8034, 0xC030 and 0xC034, all ones and reserved bits alone written to the shadow, a write to the active view and a read of offset 0x38 answered SLVERR.
+   * - lrj_commit_crc
+     - both
+     -
+     - Writes to the large-radius scalars of a shadow locked by a check answered SLVERR, BANK_CRC values that differ only in LRJ_SEED_THR and then only in LRJ_THR refused with CRC_MISMATCH (CFG_CRC_WORDS of 1,974 and 854), then the bank committed with the CRC of the specification's word order.
+   * - lrj_frame_spy
+     - both
+     -
+     - A frozen frame spy entry read as one burst at 0x80000 + 0x200k, every word of every link against the frame the sink checked, then words OFM_FRAME_WORDS to 15 of the entry answered SLVERR with zero data, and the entry before it.
+
 Acceptance figures
 ------------------
 
@@ -1360,6 +1436,19 @@ counts them as well.
      - sink frames, from the reference model's τ list and towers; the cut by
        the model's seed rule over the event's towers, searched until its
        first hit
+   * - ``cg_lrj``
+     - a listed large-radius jet seeded in block row 0 and in the last block
+       row, equal blocks in block columns 23 and 0 with a listed jet within
+       three block columns of the wrap, a jet at 0xFFFF with no saturated
+       tower in its 15 × 15, a saturated jet with a saturated tower there, a
+       list of TOP_N jets, and consecutive frames on different banks whose
+       LRJ_SEED_THR or LRJ_THR differ
+     - ``lrj.first_block_row``, ``lrj.last_block_row``,
+       ``lrj.plateau_wrap``, ``lrj.clamp``, ``lrj.saturated``,
+       ``lrj.full_list``, ``lrj.threshold_switch``
+     - sink frames, the blocks and windows summed from the model's
+       calibrated towers; the thresholds read from the model's bank at the
+       event's tag
    * - ``cg_tau_strip``
      - a listed τ whose N, S, E or W strip is larger than the other three
      - ``largest.north``, ``largest.south``, ``largest.east``,
@@ -1409,9 +1498,8 @@ counts them as well.
        above the frame spy, and a write burst
      - ``beat.not_frozen``, ``beat.empty_entry``,
        ``beat.after_rearm``, ``beat.row_gap``, ``beat.beyond_rows``,
-       ``beat.record_gap``, ``beat.outside_map``, ``beat.write_burst``
-       (``beat.frame_gap`` is sampled but not listed, because a frame of the
-       large build fills its spy entry and coverage runs the large build)
+       ``beat.record_gap``, ``beat.frame_gap``, ``beat.outside_map``,
+       ``beat.write_burst``
      - the spy port's R and B channels, with the spy state from the latest
        status read
 
@@ -1419,7 +1507,7 @@ counts them as well.
 ``h`` field of Verilator's coverage data (covergroup, coverpoint or cross,
 and bin, joined by dots, such as ``cg_tap.selected.idcode``), then a short
 description. Blank lines and lines starting with ``#`` are skipped. The
-list holds 140 points, and the Points column of the table above gives each
+list holds 148 points, and the Points column of the table above gives each
 of them once, its name following the covergroup and a dot.
 ``dv/scripts/cover_points.py MERGED_DAT LIST`` reads a coverage file written
 by a Verilator model or merged by ``verilator_coverage``, takes its user and
@@ -1437,6 +1525,10 @@ none of them rests on random traffic: top/tau_strips (each strip side, and
 isolated τs), top/tau_tie_wrap (strips across the wrap), top/tau_top_n (a full
 list), top/tau_cleared_bank (saturated τs) and top/tau_bank_switch (a
 non-isolated τ, the hadronic cut and a TAU_ISO table switch).
+
+The large-radius points are reached in the same way by top/lrj_eta_edges
+(both edge block rows), top/lrj_plateau_wrap, top/lrj_saturation (the clamp
+and saturated jets), top/lrj_top_n and top/lrj_bank_switch.
 
 Some points are narrower than their names suggest.
 
@@ -1458,6 +1550,11 @@ Some points are narrower than their names suggest.
   strips count no side.
 * ``tau.table_switch`` looks at the TAU_ISO table alone. A switch that
   changes only the τ scalars is not counted.
+* ``lrj.clamp`` and ``lrj.saturated`` tell the two apart by the model's
+  calibrated towers in the 15 × 15 around the listed jet. A jet at 0xFFFF
+  from rounding alone counts as a clamp.
+* ``lrj.threshold_switch`` compares the two scalars only, as the model's
+  bank held them at each event's tag.
 
 Gate level
 ----------
