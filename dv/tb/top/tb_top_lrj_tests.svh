@@ -178,9 +178,31 @@
     finish_test(20);
   endtask
 
-  // A jet at η 1 in the first event after a core reset, with larger blocks
-  // in the last two block rows of every event, which must not reach block
-  // row 0 of the next event. Then a core reset in traffic and the same check.
+  // Every link is masked in the first 16 events after a core reset, so the
+  // first event must list nothing whatever the unit held before the reset,
+  // and the first event with towers must give the jet at η 1. Blocks in the
+  // last two block rows of every event must not reach block row 0 of the
+  // next. Checked after the reset of the bring-up and after one in traffic.
+  function automatic void expect_first_events(bit [14:0] config_id, lrj_expect_t expected[$]);
+    lrj_expect_t none[$];
+    bit [31:0] first;
+    bit [31:0] number;
+    if (first_header0.size() == 0) begin
+      fail("no frame after the reset");
+      return;
+    end
+    first = first_header0[0][31:0];
+    expect_value("config of the first event", first_header0[0][58:44], config_id);
+    expect_value("masked links of the first event", header1_for(first)[35:0], {NUM_LINKS{1'b1}});
+    check_lrjs(first, none);
+    number = first;
+    while (number - first < 2 * LNK_RECOVER_FRAMES && frame_of.exists(number) &&
+           frame_of[number][0][1][35:0] != 0)
+      number++;
+    expect_value("first event with every link unmasked", number - first, LNK_RECOVER_FRAMES);
+    check_lrjs(number, expected);
+  endfunction
+
   task automatic test_lrj_first_event();
     lrj_expect_t expected[$];
     int last = LRJ_LAST_ROW;
@@ -192,11 +214,7 @@
     expected.push_back(lrj(190, last, 10));
     bring_up(lrj_bank(15'h5010, 1, 0));
     wait_slots(22);
-    if (first_header0.size() == 0) fail("no frame after the reset");
-    else begin
-      expect_value("config of the first event", first_header0[0][58:44], 15'h5010);
-      check_lrjs(first_header0[0][31:0], expected);
-    end
+    expect_first_events(15'h5010, expected);
     check_lrjs(latest(), expected);
 
     repeat ($urandom_range(SLOT_CYCLES)) @(posedge clk);
@@ -207,12 +225,7 @@
     wait_armed();
     start_orbit();
     wait_slots(22);
-    if (first_header0.size() == 0) fail("no frame after the second reset");
-    else begin
-      expect_value("config of the first event after the second reset", first_header0[0][58:44],
-                   15'h5011);
-      check_lrjs(first_header0[0][31:0], expected);
-    end
+    expect_first_events(15'h5011, expected);
     check_lrjs(latest(), expected);
     finish_test(20);
   endtask
@@ -561,7 +574,7 @@
     int beat;
     lrj_bank_grid();
     bring_up(lrj_bank(15'h5090, 5, 0));
-    wait_slots(6);
+    wait_slots(22);
     write_reg_at("SPY_CTRL", 1 << SPY_CTRL_FREEZE_FRAME);
     wait_spy_frozen("FSPY_STATUS", status);
     entry = status[12:8];
