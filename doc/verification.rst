@@ -1020,7 +1020,7 @@ is named (block row, block column), and its jet lies at η 3r + 1, φ 3c + 1.
    * - lrj_first_event
      - both
      -
-     - A jet at η 1 in the first event after a core reset, with blocks of 100 and 90 in the last two block rows of every event, then a core reset in traffic and the same check on its first event.
+     - After a core reset every link is masked for 16 events, so the first event must list nothing, whatever the unit held before, and the first event with every link unmasked (the 17th) the jet at η 1. Blocks of 100 and 90 in the last two block rows of every event must not reach block row 0 of the next. The same checks follow a core reset in traffic.
    * - lrj_thresholds
      - both
      -
