@@ -30,11 +30,9 @@ package lrj_ref_pkg;
     return NUM_ROWS - 1 + block_row - (ROWS - 1);
   endfunction
 
-  // Cycles from the event's first input row to the output row of a centre.
-  // The last centre waits for the second zero block row, so LRJ_DLY holds
-  // the two closes of the zero rows on top of the delay of every other step.
+  // Cycles from the event's first input row to the output row of a centre
   function automatic int out_offset(int centre);
-    return close_row(centre + LRJ_REACH) + LRJ_DLY - LRJ_REACH;
+    return close_row(centre + LRJ_REACH) + LRJ_STEP_DLY;
   endfunction
 
   function automatic int wrap_column(int column);

@@ -780,6 +780,14 @@ module tb_lrj;
       end
     join_none
 
+    // The step delay places every row, and the last row must then meet LRJ_DLY.
+    if (out_offset(ROWS - 1) != NUM_ROWS - 1 + LRJ_DLY) begin
+      $fatal(
+          1,
+          "bench: LRJ_STEP_DLY %0d puts the last row %0d cycles after the last input row, LRJ_DLY is %0d",
+          LRJ_STEP_DLY, out_offset(ROWS - 1) - NUM_ROWS + 1, LRJ_DLY);
+    end
+
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
 
