@@ -715,6 +715,25 @@ module tb_lrj;
     send_event(grid, 1'b1, 0, 0, GAP_MIN);
   endtask
 
+  // RESYNC CASES
+  // Pulses with a middle row, right after an event's last row, with an
+  // event's last output row and last input row, just before a first row and
+  // with row 1, and a reset inside an event. Each is followed by an event
+  // that must come out whole.
+  task automatic resync_directed();
+    lrj_grid grid;
+    grid = new();
+    fill_dense(grid, 16384, 1'b1);
+    send_event(grid, 1'b0, 0, 0, GAP_MIN);
+    send_event(grid, 1'b1, 0, 0, GAP_MIN, 0, NUM_ROWS / 2);
+    send_event(grid, 1'b1, 0, 0, GAP_MIN);
+    send_event(grid, 1'b0, 0, 0, GAP_MIN, LRJ_DLY - 1, NUM_ROWS - 1);
+    send_event(grid, 1'b0, 0, 0, GAP_MIN, GAP_MIN - 1);
+    send_event(grid, 1'b1, 0, 0, GAP_MIN, -1, 1);
+    send_event(grid, 1'b0, 0, 0, GAP_MIN, -1, -1, NUM_ROWS / 3);
+    send_event(grid, 1'b0, 0, 0, GAP_MIN);
+  endtask
+
   // RANDOM EVENTS
   task automatic random_event(string mode);
     lrj_grid grid;
@@ -792,6 +811,7 @@ module tb_lrj;
     rst_n <= 1'b1;
 
     if (mode == "directed") directed();
+    if (mode == "resync") resync_directed();
     for (int index = 0; index < events; index++) random_event(mode);
 
     repeat (GAP_MIN + LRJ_DLY) idle_cycle(1'b0);
