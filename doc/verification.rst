@@ -38,6 +38,10 @@ Benches
      - amu_jet
      - brute-force 80-neighbour seed finder, sums and strips
      - plateaus across the wrap and round the ring, ties, thresholds per bank, random grids
+   * - lrj
+     - amu_lrj
+     - block sums, seed rule and candidate words of the specification
+     - single deposits, equal blocks two and three block columns apart, plateaus across the wrap and round the ring, η edges and the short last block row, thresholds at their limits per bank, clamp, rounding and saturation, events at 14-cycle gaps, resync in and between events
    * - srt
      - amu_srt at 18 and 36 slots
      - plain sort of all candidates
@@ -336,6 +340,54 @@ configuration bus.
      - both
      -
      - Every link under WINDOW at the last cycle of the slot for 40 events.
+
+lrj
+~~~
+
+Calibrated rows are driven into amu_lrj with gaps of 14 cycles, of the real
+schedule and longer, and every output row is compared with the bench's
+block-level reference: the candidate word of every slot, first, last and η,
+and its cycle, which is LRJ_STEP_DLY after its block row r + 2 closes, so
+the last row leaves LRJ_DLY after the event's last row. A test fails when no
+jet was checked. Lines with ``+churn`` change the thresholds of the bank not
+in use every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - lrj_directed
+     - both
+     -
+     - The first event after reset with a jet at η 1, seeds in block rows 0, 1 and the last two, equal blocks one, two and three block columns apart, plateaus across block column 23/0 and round the ring, thresholds at their limits and one below, clamp, rounding to 0xFFFF and to 0, saturated towers, small seeds after a full event, and banks alternating at 14-cycle gaps.
+   * - lrj_dense
+     - both
+     -
+     - 200 events of random towers at six scales, with thresholds next to a block and a jet sum of the event.
+   * - lrj_sparse
+     - both
+     -
+     - 300 events of 3 to 122 scattered towers, with noise throughout the gaps.
+   * - lrj_ties
+     - both
+     -
+     - 300 events of blocks at a few levels, so that equal blocks meet often.
+   * - lrj_gap14
+     - both
+     -
+     - 300 events of every kind, all at 14-cycle gaps, with noise throughout the gaps.
+   * - lrj_resync
+     - both
+     -
+     - Resync pulses with a middle row, an event's last input and output rows, right after and right before an event and with row 1, a reset inside an event, then 300 events with such pulses and resets at random. No row of a cut event may leave after the pulse, and the next event must be whole.
+   * - lrj_mixed
+     - both
+     -
+     - 400 events of every kind, with zero inputs between events.
 
 model
 ~~~~~
@@ -1036,6 +1088,9 @@ and ``make test-random`` runs every random-start line.
    * - lnk
      - 20 (40 runs)
      - errors_random, startup_solo, reset_midtraffic
+   * - lrj
+     - 7 (14 runs)
+     - lrj_directed, lrj_resync
    * - model
      - none
      - none
