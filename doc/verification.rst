@@ -1147,7 +1147,7 @@ Coverage
 ``--coverage-line --coverage-user`` and runs the fixed-start tests listed in
 ``dv/coverage/runs``, each writing its own data file to
 ``build/coverage/data/``. The list holds top-level tests and short tests of
-the cfg, lnk, sum and common_tb benches, all on the large build. A test is
+the cfg, lnk, lrj, sum and common_tb benches, all on the large build. A test is
 in it where it hits points that the others leave. A run of the small build
 added no point to those of the large build, so the figures are those of the
 large build. A coverage run takes up to six times the simulator's CPU time
