@@ -407,19 +407,55 @@ module tb_lrj;
     end
   endfunction
 
-  // A seed threshold at or next to a block of the event, and a jet threshold
-  // at or next to the sum of one of its seeds, so both limits are met often
+  // Raise one tower of a seed block so that value, the block's ET or its
+  // window sum, ends in the given fraction. A seed stays a seed when it
+  // grows, and no other seed's window holds its block.
+  function automatic bit bump_seed(lrj_grid grid, int row, int column, int unsigned value,
+                                   int unsigned fraction);
+    int unsigned delta;
+    delta = (fraction + 256 - value % 256) % 256;
+    for (
+        int eta = LRJ_BLOCK * row; eta < LRJ_BLOCK * row + LRJ_BLOCK && eta < NUM_ROWS; eta++
+    ) begin
+      for (
+          int phi = LRJ_BLOCK * column; phi < LRJ_BLOCK * column + LRJ_BLOCK && phi < NUM_PHI; phi++
+      ) begin
+        if (grid.et(eta, phi) + delta <= TOWER_TOP) begin
+          grid.set_et(eta, phi, grid.et(eta, phi) + delta);
+          grid.make_blocks();
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic int pick_seed(lrj_grid grid);
+    int picks[$];
+    foreach (grid.seed[row, column]) if (grid.seed[row][column]) picks.push_back(at(row, column));
+    return picks.size() == 0 ? -1 : picks[$urandom%picks.size()];
+  endfunction
+
+  // Thresholds at zero, at random, or on the limit of a seed of the event:
+  // the seed threshold exactly at a seed's block ET or one above it, and
+  // the jet threshold exactly at a seed's sum S or one above it
   function automatic void pick_thresholds(lrj_grid grid, output int seed_thr, output int thr);
-    int row;
-    int column;
+    int pick;
+    bit below;
+    seed_thr = 0;
     case ($urandom % 4)
       0: seed_thr = 0;
       1: seed_thr = $urandom % (SEED_THR_MAX + 1);
       default: begin
-        row = $urandom % ROWS;
-        column = $urandom % COLUMNS;
-        seed_thr = (grid.block(row, column) + 255 * ($urandom % 2)) / 256;
-        if (seed_thr > SEED_THR_MAX) seed_thr = SEED_THR_MAX;
+        grid.find_seeds(0);
+        pick  = pick_seed(grid);
+        below = $urandom % 2;
+        if (pick >= 0 && bump_seed(
+                grid, pick / 32, pick % 32, grid.block(pick / 32, pick % 32), below ? 255 : 0
+            )) begin
+          seed_thr = (grid.block(pick / 32, pick % 32) + 1) / 256;
+          if (seed_thr > SEED_THR_MAX) seed_thr = SEED_THR_MAX;
+        end
       end
     endcase
     grid.find_seeds(seed_thr);
@@ -428,14 +464,12 @@ module tb_lrj;
       0: thr = 0;
       1: thr = $urandom % (THR_MAX + 1);
       default: begin
-        int picks[$];
-        foreach (grid.seed[r, c]) if (grid.seed[r][c]) picks.push_back(r * 32 + c);
-        if (picks.size() != 0) begin
-          int pick;
-          int unsigned total;
-          pick  = picks[$urandom%picks.size()];
-          total = grid.window_sum(pick / 32, pick % 32);
-          thr   = int'((total + 255 * ($urandom % 2)) / 256);
+        pick  = pick_seed(grid);
+        below = $urandom % 2;
+        if (pick >= 0 && bump_seed(
+                grid, pick / 32, pick % 32, grid.window_sum(pick / 32, pick % 32), below ? 255 : 0
+            )) begin
+          thr = int'((grid.window_sum(pick / 32, pick % 32) + 1) / 256);
           if (thr > THR_MAX) thr = THR_MAX;
         end
       end
