@@ -70,15 +70,37 @@ module amu_ram_sp #(
     if (ARRAY_BITS <= FLOP_MAX_BITS) begin : g_flops
 
       // FLOP ARRAY
-      reg [WIDTH-1:0] mem_q[0:DEPTH-1];
-      reg [WIDTH-1:0] rdata_q;
+      reg  [WIDTH-1:0] mem_q     [0:DEPTH-1];
+      reg  [WIDTH-1:0] rdata_q;
+      wire [WIDTH-1:0] read_word;
+
+      // READ SELECT
+      // Where DEPTH is not a power of two, the read selects from the entries
+      // padded with zero words up to the address range, so an address past
+      // the last entry reads zero and never x.
+      localparam integer SLOTS = 1 << ADDR_W;
+
+      if (SLOTS > DEPTH) begin : g_padded
+        wire [SLOTS*WIDTH-1:0] slot_words;
+        genvar slot;
+        for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
+          if (slot < DEPTH) begin : g_entry
+            assign slot_words[slot*WIDTH+:WIDTH] = mem_q[slot];
+          end else begin : g_pad
+            assign slot_words[slot*WIDTH+:WIDTH] = {WIDTH{1'b0}};
+          end
+        end
+        assign read_word = slot_words[addr_i*WIDTH+:WIDTH];
+      end else begin : g_direct
+        assign read_word = mem_q[addr_i];
+      end
 
       always @(posedge clk_i) begin
         if (en_i && we_i) begin
           mem_q[addr_i] <= wdata_i;
         end
         if (en_i && !we_i) begin
-          rdata_q <= mem_q[addr_i];
+          rdata_q <= read_word;
         end
       end
 
