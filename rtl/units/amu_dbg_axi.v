@@ -51,7 +51,7 @@ module amu_dbg_axi (
   localparam integer FIFO_PTR_W = 3;
   localparam integer FIFO_CNT_W = 4;
   localparam integer FIFO_W = ID_W + DATA_W + 2 + 1;
-  localparam integer ROW_WORDS_W = SPY_IN_ROW_WORDS * DATA_W;
+  localparam integer ROW_WORDS_W = (1 << SEL_W) * DATA_W;  // row words padded to the select range
   localparam integer FLAG_PAD_W = DATA_W - NUM_LINKS;
   localparam integer FRAME_WORD_LAST = OFM_FRAME_WORDS - 1;
   localparam integer ROW_LAST = NUM_ROWS - 1;
@@ -335,8 +335,13 @@ module amu_dbg_axi (
     end
   end
 
+  // Every select value has a word, so that the read never passes the end.
+  // Only words up to the flag word can be sent, because row_in_map stops
+  // the rest.
   wire [ROW_WORDS_W-1:0] row_words = {
-    {FLAG_PAD_W{1'b0}}, input_row_rdata_i[SPY_IN_W-1:ROW_RAW_W], input_row_rdata_i[ROW_RAW_W-1:0]
+    {(ROW_WORDS_W - SPY_IN_W) {1'b0}},
+    input_row_rdata_i[SPY_IN_W-1:ROW_RAW_W],
+    input_row_rdata_i[ROW_RAW_W-1:0]
   };
 
   // Record RAM word: cut, errored, masked, restart, predicted, bank, cfgid, bcid, number
