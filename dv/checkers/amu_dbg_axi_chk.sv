@@ -28,12 +28,18 @@ module amu_dbg_axi_chk (
     input logic        s1_valid_q,
     input logic        s2_valid_q,
     input logic        s3_valid_q,
+    input logic        s2_ok_q,
+    input logic [ 1:0] s2_kind_q,
+    input logic [ 4:0] s2_sel_q,
     input logic        input_row_read_o,
     input logic        input_rec_read_o,
     input logic        frame_read_o
 );
 
+  `include "amu_defs.vh"
+
   localparam int FIFO_DEPTH = 8;
+  localparam logic [1:0] KIND_ROW = 2'd0;
   localparam int BURSTS = 16;
   localparam logic [1:0] RESP_OKAY = 2'b00;
   localparam logic [1:0] RESP_SLVERR = 2'b10;
@@ -203,5 +209,11 @@ module amu_dbg_axi_chk (
       input_row_read_o || frame_read_o
   ))
   else $error("amu_dbg: one beat read the record RAM and another spy RAM");
+
+  // ROW WORD INSIDE THE ROW
+  a_row_word_inside :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      s2_ok_q && s2_kind_q == KIND_ROW |-> int'(s2_sel_q) < SPY_IN_ROW_WORDS)
+  else $error("amu_dbg: row beat selects word %0d of %0d", s2_sel_q, SPY_IN_ROW_WORDS);
 
 endmodule

@@ -46,6 +46,9 @@ bind amu_dbg_axi amu_dbg_axi_chk u_amu_dbg_axi_chk (
     .s1_valid_q      (s1_valid_q),
     .s2_valid_q      (s2_valid_q),
     .s3_valid_q      (s3_valid_q),
+    .s2_ok_q         (s2_ok_q),
+    .s2_kind_q       (s2_kind_q),
+    .s2_sel_q        (s2_sel_q),
     .input_row_read_o(input_row_read_o),
     .input_rec_read_o(input_rec_read_o),
     .frame_read_o    (frame_read_o)

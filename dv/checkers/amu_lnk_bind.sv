@@ -20,5 +20,8 @@ bind amu_lnk amu_lnk_chk u_amu_lnk_chk (
     .link_masked_i   (link_masked),
     .link_good_i     (link_good),
     .phase_jump_i    (phase_jump),
-    .row_cut_i       (tail_row)
+    .row_cut_i       (tail_row),
+    .deskew_wptr_i   (wptr_q),
+    .deskew_rd_base_i(rd_base_q),
+    .link_skew_i     (link_skew)
 );

@@ -19,13 +19,18 @@ module amu_lnk_chk (
     link_masked_i,
     link_good_i,
     phase_jump_i,
-    row_cut_i
+    row_cut_i,
+    deskew_wptr_i,
+    deskew_rd_base_i,
+    link_skew_i
 );
 
   `include "amu_defs.vh"
 
   localparam int GOOD_W = $clog2(LNK_RECOVER_FRAMES + 1);
   localparam int ROW_GAP = 14;  // empty cycles at least between the rows of two events
+  localparam int POS_W = $clog2(LNK_SKEW_MAX + 1);
+  localparam int DESKEW_ADDR_W = $clog2(LNK_DESKEW_DEPTH);
 
   input logic clk_i;
   input logic rst_ni;
@@ -47,6 +52,9 @@ module amu_lnk_chk (
   input logic [NUM_LINKS*GOOD_W-1:0] link_good_i;  // good frames in a row
   input logic phase_jump_i;  // a marker moved the slot phase
   input logic row_cut_i;  // the row leaving the deskew buffer is cut
+  input logic [DESKEW_ADDR_W-1:0] deskew_wptr_i;
+  input logic [DESKEW_ADDR_W-1:0] deskew_rd_base_i;
+  input logic [NUM_LINKS*POS_W-1:0] link_skew_i;  // LNK_SKEW_MAX less the lock position
 
   logic in_reset;
   assign in_reset = !rst_ni;
@@ -154,6 +162,29 @@ module amu_lnk_chk (
     assert property (@(posedge clk_i) disable iff (in_reset)
         lnk_evt_valid_o && !lnk_evt_masked_o[link] |-> !link_masked_i[link])
     else $error("amu_lnk: record unmasks link %0d while its mask is set", link);
+  end
+
+  // DESKEW BUFFER INSIDE ITS DEPTH
+  // Every link writes and reads its buffer in every cycle. The read address
+  // is formed again here from the read base and the lock position, which the
+  // skew gives back exactly.
+  a_deskew_write_inside :
+  assert property (@(posedge clk_i) disable iff (in_reset) int'(deskew_wptr_i) < LNK_DESKEW_DEPTH)
+  else $error("amu_lnk: deskew write address %0d of %0d", deskew_wptr_i, LNK_DESKEW_DEPTH);
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_deskew
+    logic [POS_W-1:0] lock_pos;
+    int read_sum;
+    int read_addr;
+
+    assign lock_pos  = POS_W'(LNK_SKEW_MAX) - link_skew_i[link*POS_W+:POS_W];
+    assign read_sum  = int'(deskew_rd_base_i) + int'(lock_pos);
+    assign read_addr = read_sum >= LNK_DESKEW_DEPTH ? read_sum - LNK_DESKEW_DEPTH : read_sum;
+
+    a_deskew_read_inside :
+    assert property (@(posedge clk_i) disable iff (in_reset) read_addr < LNK_DESKEW_DEPTH)
+    else $error("amu_lnk: link %0d reads deskew entry %0d of %0d", link, read_addr,
+                LNK_DESKEW_DEPTH);
   end
 
   // ERROR RECORD

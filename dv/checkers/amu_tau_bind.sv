@@ -29,5 +29,7 @@ bind amu_tau amu_tau_chk u_amu_tau_chk (
     .table_read        (u_table.read_i),
     .table_read_bank   (u_table.read_bank_i),
     .table_read_bin    (u_table.read_bin_i),
+    .table_host_read   (u_table.host_read),
+    .table_host_bin    (u_table.req_eta),
     .limits            (limits)
 );

@@ -29,6 +29,8 @@ module amu_tau_chk (
     table_read,
     table_read_bank,
     table_read_bin,
+    table_host_read,
+    table_host_bin,
     limits
 );
 
@@ -70,6 +72,8 @@ module amu_tau_chk (
   input logic table_read;
   input logic table_read_bank;
   input logic [BIN_ADDR_W-1:0] table_read_bin;
+  input logic table_host_read;  // host read of one limit, enabled at its RAM
+  input logic [BIN_ADDR_W-1:0] table_host_bin;
   input logic [EG_ET_BINS*EG_ISO_W-1:0] limits;
 
   logic in_reset;
@@ -193,6 +197,18 @@ module amu_tau_chk (
   assert property (@(posedge clk_i) disable iff (in_reset)
       cfgbus_rvalid_o |-> cfgbus_rdata_o[CFGBUS_DATA_W-1:EG_ISO_W] == '0)
   else $error("amu_tau: reserved bits of TAU_ISO read as set");
+
+  // TABLE READS INSIDE THE RAMS
+  // Each RAM holds EG_ETA_BINS entries, fewer than its address reaches.
+  a_table_read_bin :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      table_read |-> int'(table_read_bin) < EG_ETA_BINS)
+  else $error("amu_tau: pipeline reads eta bin %0d of %0d", table_read_bin, EG_ETA_BINS);
+
+  a_table_host_bin :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      table_host_read |-> int'(table_host_bin) < EG_ETA_BINS)
+  else $error("amu_tau: host reads eta bin %0d of %0d", table_host_bin, EG_ETA_BINS);
 
   // TABLE CONTENT
   // A shadow of both banks, cleared with the RAMs, predicts every host read
