@@ -11,6 +11,7 @@ work=${5:?work dir}
 threads=${EQ_THREADS:-2}
 budget=${EQ_BUDGET_S:-3600}
 stages=${EQ_STAGES:-}
+golden_x_choice=${EQ_GOLDEN_X:-auto}
 
 fail() {
   echo "eqcheck.sh: $*" >&2
@@ -22,6 +23,10 @@ fail() {
 for tool in gatesyn eqcheck python3; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
+case $golden_x_choice in
+  auto | free) ;;
+  *) fail "EQ_GOLDEN_X must be auto or free, not $golden_x_choice" ;;
+esac
 
 # Arguments are taken from the caller's folder. The RTL, the macro list and
 # the unit constraints come from this repository or from EQ_RTL_ROOT.
@@ -210,9 +215,10 @@ run_check() {
 # Where the findings name an x of the RTL (a case without default, a read past
 # the end of an array, an undriven net), synthesis may have given it any value,
 # so such an x is a free choice (dont_care). Elsewhere the netlist has to agree
-# for every value an x could hold (free).
+# for every value an x could hold (free). EQ_GOLDEN_X=free asks for free in
+# any case, which is the stronger claim, so it can fail but never pass wrongly.
 golden_x=free
-if grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/findings.txt"; then
+if [ "$golden_x_choice" = auto ] && grep -qE '^(x|undriven|full_case|parallel_case) ' "$work/in/findings.txt"; then
   golden_x=dont_care
 fi
 start=$(date +%s)
