@@ -11,8 +11,6 @@ module amu_jet_seed (
 
   localparam integer REACH = WIN_HALF;
   localparam integer CENTRE_ROW = WIN_HALF;
-  localparam integer GROUP = 8;  // highest-T search group
-  localparam integer GROUPS = NUM_PHI / GROUP;
   localparam integer THR_LSB = CAL_FRAC_W;
 
   input wire clk_i;
@@ -66,28 +64,8 @@ module amu_jet_seed (
 
   genvar phi;
   genvar k;
-  genvar g;
 
-  // CENTRE ROW PAIRS
-  // Pair (phi, phi+k) is compared once and serves T and F of both towers.
-  wire [NUM_PHI*REACH-1:0] pair_gt;  // bit phi*REACH+k-1: e(phi) > e(phi+k)
-  wire [NUM_PHI*REACH-1:0] pair_eq;  // bit phi*REACH+k-1: e(phi) == e(phi+k)
-
-  generate
-    for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin : g_pair
-      for (k = 1; k <= REACH; k = k + 1) begin : g_k
-        localparam integer NEXT = (phi + k) % NUM_PHI;
-        wire [CAL_ET_W-1:0] here = tower(full_et_i, CENTRE_ROW, phi);
-        wire [CAL_ET_W-1:0] there = tower(full_et_i, CENTRE_ROW, NEXT);
-        assign pair_gt[phi*REACH+k-1] = here > there;
-        assign pair_eq[phi*REACH+k-1] = here == there;
-      end
-    end
-  endgenerate
-
-  // STAGE 1: ROW TESTS AND VERTICAL MAXIMA
-  wire [NUM_PHI-1:0] row_top;  // T
-  wire [NUM_PHI-1:0] row_tie;  // F
+  // STAGE 1: THRESHOLD AND VERTICAL MAXIMA
   wire [NUM_PHI-1:0] above_thr;
   wire [NUM_PHI*CAL_ET_W-1:0] centre_et;
   wire [NUM_PHI*CAL_ET_W-1:0] upper_max;  // rows eta+1 to eta+4
@@ -95,16 +73,6 @@ module amu_jet_seed (
 
   generate
     for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin : g_stage1
-      wire [REACH-1:0] not_below_next;
-      wire [REACH-1:0] not_below_prev;
-      for (k = 1; k <= REACH; k = k + 1) begin : g_k
-        localparam integer PREV = (phi + NUM_PHI - k) % NUM_PHI;
-        assign not_below_next[k-1] = pair_gt[phi*REACH+k-1] | pair_eq[phi*REACH+k-1];
-        assign not_below_prev[k-1] = ~pair_gt[PREV*REACH+k-1];
-      end
-      assign row_top[phi] = &not_below_next & &not_below_prev;
-      assign row_tie[phi] = |pair_eq[phi*REACH+:REACH];
-
       wire [CAL_ET_W-1:0] e = tower(full_et_i, CENTRE_ROW, phi);
       assign centre_et[phi*CAL_ET_W+:CAL_ET_W] = e;
       assign above_thr[phi] = e[CAL_ET_W-1:THR_LSB] >= seed_thr_i;
@@ -122,53 +90,30 @@ module amu_jet_seed (
     end
   endgenerate
 
-  reg [NUM_PHI-1:0] top1_q;
-  reg [NUM_PHI-1:0] tie1_q;
   reg [NUM_PHI-1:0] thr1_q;
   reg [NUM_PHI*CAL_ET_W-1:0] centre1_q;
   reg [NUM_PHI*CAL_ET_W-1:0] upper1_q;
   reg [NUM_PHI*CAL_ET_W-1:0] lower1_q;
 
   always @(posedge clk_i) begin
-    top1_q    <= row_top;
-    tie1_q    <= row_tie;
     thr1_q    <= above_thr;
     centre1_q <= centre_et;
     upper1_q  <= upper_max;
     lower1_q  <= lower_max;
   end
 
-  // STAGE 2: CENTRE-ROW CONDITION
-  // When no tower of the row has T without F, the seed goes to the highest
-  // phi with T, so a plateau round the whole ring still gives one seed.
-  wire [NUM_PHI-1:0] clear_top = top1_q & ~tie1_q;
-  wire               any_clear_top = |clear_top;
-  wire [ GROUPS-1:0] group_top_any;
-  wire [ GROUPS-1:0] group_highest;
-  wire [NUM_PHI-1:0] highest_top;
+  // STAGES 1 AND 2: CENTRE-ROW CONDITION
+  wire [NUM_PHI-1:0] centre_ok;
 
-  generate
-    for (g = 0; g < GROUPS; g = g + 1) begin : g_group
-      assign group_top_any[g] = |top1_q[g*GROUP+:GROUP];
-      if (g == GROUPS - 1) begin : g_last
-        assign group_highest[g] = group_top_any[g];
-      end else begin : g_inner
-        assign group_highest[g] = group_top_any[g] & ~|group_top_any[GROUPS-1:g+1];
-      end
-    end
-
-    for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin : g_highest
-      localparam integer GROUP_END = (phi / GROUP) * GROUP + GROUP - 1;
-      if (phi == GROUP_END) begin : g_end
-        assign highest_top[phi] = top1_q[phi] & group_highest[phi/GROUP];
-      end else begin : g_inside
-        assign highest_top[phi] = top1_q[phi] & ~|top1_q[GROUP_END:phi+1]
-            & group_highest[phi/GROUP];
-      end
-    end
-  endgenerate
-
-  wire [NUM_PHI-1:0] centre_ok = clear_top | (highest_top & {NUM_PHI{~any_clear_top}});
+  amu_seed_row #(
+      .COLUMNS(NUM_PHI),
+      .REACH  (REACH),
+      .WIDTH  (CAL_ET_W)
+  ) u_seed_row (
+      .clk_i      (clk_i),
+      .values_i   (centre_et),
+      .centre_ok_o(centre_ok)
+  );
 
   // STAGE 2: THREE-COLUMN MAXIMA
   wire [NUM_PHI*CAL_ET_W-1:0] upper_pair;  // columns phi and phi+1
