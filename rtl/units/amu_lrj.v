@@ -25,6 +25,10 @@ module amu_lrj (
   localparam integer CENTRE = LRJ_REACH;
   localparam integer TRIPLE = 3;
   localparam integer SIDE_W = ETA_W + 4;  // valid, first, last, eta, bank
+  localparam integer PLACE_W = 2;
+  localparam integer PLACE_LAST_INT = LRJ_BLOCK - 1;
+  localparam [PLACE_W-1:0] PLACE_FIRST = 0;
+  localparam [PLACE_W-1:0] PLACE_LAST = PLACE_LAST_INT[PLACE_W-1:0];
   localparam integer FLUSH_W = 2;
   localparam integer FLUSH_ROWS_INT = LRJ_REACH;  // zero block rows after the last
   localparam [FLUSH_W-1:0] FLUSH_ROWS = FLUSH_ROWS_INT[FLUSH_W-1:0];
@@ -90,20 +94,20 @@ module amu_lrj (
   // Rows count from the event's first row. After a resync the rest of the
   // event is ignored until the next first row.
   reg in_event_q;
-  reg [1:0] phase_q;  // row of the next row inside its block row
+  reg [PLACE_W-1:0] place_q;  // place of the next row inside its block row
   reg bank_q;
 
   wire row_first = cal_row_valid_i & cal_row_first_i & ~tmg_resync_i;
   wire row_taken = cal_row_valid_i & ~tmg_resync_i & (cal_row_first_i | in_event_q);
   wire row_last = row_taken & cal_row_last_i;
-  wire [1:0] phase = cal_row_first_i ? 2'd0 : phase_q;
-  wire block_open = phase == 2'd0;
-  wire close = row_taken & (phase == 2'd2 | cal_row_last_i);
+  wire [PLACE_W-1:0] place = cal_row_first_i ? PLACE_FIRST : place_q;
+  wire block_open = place == PLACE_FIRST;
+  wire close = row_taken & (place == PLACE_LAST | cal_row_last_i);
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_event_q <= 1'b0;
-      phase_q    <= 2'd0;
+      place_q    <= PLACE_FIRST;
       bank_q     <= 1'b0;
     end else begin
       if (tmg_resync_i) begin
@@ -112,7 +116,7 @@ module amu_lrj (
         in_event_q <= ~cal_row_last_i;
       end
       if (row_taken) begin
-        phase_q <= (phase == 2'd2) ? 2'd0 : phase + 2'd1;
+        place_q <= (place == PLACE_LAST) ? PLACE_FIRST : place + 1'b1;
       end
       if (row_first) begin
         bank_q <= cal_row_bank_i;
