@@ -768,13 +768,14 @@ Seeds of a block row are at least three block columns apart, so each
 triple holds at most one, and the row compacts into LRJ_SLOTS slots (8, and
 1 in the layout build, whose last block column has two towers) with AND-OR
 and no priority. Both banks' thresholds are read, and each step uses the
-bank named by its centre row, so adjacent events may differ. The row of centre r
-leaves the unit LRJ_STEP_DLY (4) cycles after the cycle in which block row
-r + 2 closes, and the last row of an event leaves LRJ_DLY (6) cycles after
-the event's last row leaves amu_cal. At most one row leaves in a cycle. The
-rows leave three cycles apart, except that the last block row closes with
-the event's last row and the two zero block rows close in the next two
-cycles, so the last rows of an event can leave on consecutive cycles.
+bank named by its centre row, so adjacent events may differ. The row of
+centre r leaves the unit LRJ_STEP_DLY (4) cycles after the cycle in which
+block row r + 2 closes, and the last row of an event leaves LRJ_DLY (6)
+cycles after the event's last row leaves amu_cal. At most one row leaves in
+a cycle. The rows leave three cycles apart, except that the last block row
+closes with the event's last row and the two zero block rows close in the
+next two cycles, so the last rows of an event can leave on consecutive
+cycles.
 
 A resync pulse ends the event in progress. The unit takes no further row
 until the next first row, and it clears the window, the zero block rows
@@ -782,11 +783,12 @@ still due and every step in flight, so no row of the event leaves the unit
 after the cycle of the resync. Those events are dropped by the resync, and
 the next event starts from its first row as after a reset.
 
-The centre-row condition of the seed rules of amu_eg (τ) and amu_lrj is
-formed by ``amu_seed_row``, with the column count, reach and value width as
-parameters. It takes the row's values and gives for every column whether the
-condition holds, over the wrap of the row. The pair compares and T and F are
-registered inside it, so the condition comes one cycle after the values.
+The centre-row condition of the seed rules of amu_jet, amu_eg (τ) and
+amu_lrj is formed by ``amu_seed_row``, with the column count, reach and
+value width as parameters. It takes the row's values and gives for every
+column whether the condition holds, over the wrap of the row. The pair
+compares and T and F are registered inside it, so the condition comes one
+cycle after the values.
 
 amu_srt
 ~~~~~~~
