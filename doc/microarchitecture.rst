@@ -1499,7 +1499,10 @@ Resync inside the pipeline
 
 A resync does not clear the datapath. The event whose rows are passing
 through amu_lnk finishes its rows, and every unit rebuilds its per-event
-state from the next first row. amu_ofm drops every queued event whose frame
+state from the next first row. amu_lrj is the exception: it clears its
+block accumulation, window and steps at the resync, because its steps lag
+the rows by up to LRJ_DLY cycles. The events it loses are dropped by the
+resync anyway, and the fourth sorter starts afresh at the next first row. amu_ofm drops every queued event whose frame
 has not started by the cycle of ``tmg_resync``, and still retires each of
 them at the cycle its CRC word would have left, so that the drain count in
 amu_cfg falls at a fixed time. The frame on the links completes with the

@@ -253,11 +253,14 @@ module amu_lrj_chk (
   assert property (@(posedge clk_i) disable iff (in_reset) !out_bad_count)
   else $error("amu_lrj: event of %0d rows, not %0d", out_rows_q + 1, LRJ_BLOCK_ROWS);
 
-  // Inside an event the next row follows within three cycles. A single valid
-  // also bounds the rows to one a cycle and three in three cycles.
+  // Inside an event the next row follows within three cycles unless a resync
+  // clears the unit first. A single valid also bounds the rows to one a cycle
+  // and three in three cycles. The resync is named in the property rather
+  // than in disable iff, which samples it too late for a pulse of one cycle.
   a_row_spacing :
-  assert property (@(posedge clk_i) disable iff (in_reset || tmg_resync_i)
-      lrj_row_valid_o && !lrj_row_last_o |-> ##[1:LRJ_BLOCK] lrj_row_valid_o)
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lrj_row_valid_o && !lrj_row_last_o && !tmg_resync_i
+      |-> ##[1:LRJ_BLOCK] (lrj_row_valid_o || tmg_resync_i))
   else $error("amu_lrj: no row within %0d cycles of a row that was not the last", LRJ_BLOCK);
 
   a_resync_silence :
