@@ -1,7 +1,7 @@
 Design review
 =============
 
-:Release: 1.1
+:Release: 1.2
 
 The architecture was reviewed before and during the RTL work, and the frame
 and orbit change again before its RTL. Each fault below was shown on a
@@ -193,3 +193,31 @@ ordinary operation, at limits and mode changes, and against the budgets.
      - minor
      - amu_eg compacts the τ local maxima into 24 slots of 143 bits before the port.
      - ``make synth-unit UNIT=amu_tau`` and the area of amu_eg and amu_tau in the README, ``make pnr RUN=tau``
+
+Review of the large-radius jet finder
+-------------------------------------
+
+The large-radius finder was reviewed from its plan before any RTL, across
+the design in ordinary operation, at limits and mode changes, and against
+the budgets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - The plan kept 4 large-radius jets in the large build and 2 in the small one, against lists of 12 and 6. A large-build event with five or more large-radius jets lost those ranked 5 to 12.
+     - serious
+     - The list keeps TOP_N entries. P is 7 (10-word frame) in the large build and 4 (7-word frame) in the small one, OFM_SUM_WAIT drops by two and one, and the latency stays 47 and 63. The 8-slot rows are padded to TOP_N for the sorter, and the frame spy entry grows to 16 words.
+     - top/lrj_top_n (more jets than TOP_N, both builds), top/latency, top/throughput, top/lrj_frame_spy (a 10-word and a 7-word frame read over the spy port)
+   * - The plan clamped ET at 0xFFFF but set the saturated flag only for a saturated tower. 225 towers of calibrated ET 300 gave 0xFFFF with the flag set under the jet rule and clear under the plan.
+     - minor
+     - The flag is set whenever ET is 0xFFFF, as for jets.
+     - top/lrj_saturation (ET past 0xFFFF without and with a saturated tower)
+   * - After a core reset no earlier event had shifted zero block rows into the window, so the first event's centres 0 and 1 were compared with stale or unknown block rows, and a single tower at η 1 could lose its jet.
+     - minor
+     - The window rows behind the event's first block row are cleared at its first row.
+     - lrj/lrj_directed and its random-start twin (a jet at η 1 in the first event after a reset, at the unit's port), top/lrj_first_event and its random-start twin (the first frames after a core reset, whose links are still masked, list nothing, and the first event with every link unmasked lists its η 1 jet)
