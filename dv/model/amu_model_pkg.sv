@@ -1,8 +1,24 @@
 package amu_model_pkg;
 
-  import amu_dpi_pkg::*;
-
 `include "amu_defs.vh"
+
+  // CRC-32 AS ZLIB COMPUTES IT
+  // Kept in SystemVerilog, so that a bench with the model needs no foreign
+  // code. The model bench checks it against zlib.
+  localparam bit [31:0] CRC32_NIBBLE[16] = '{
+    32'h0000_0000, 32'h1DB7_1064, 32'h3B6E_20C8, 32'h26D9_30AC,
+    32'h76DC_4190, 32'h6B6B_51F4, 32'h4DB2_6158, 32'h5005_713C,
+    32'hEDB8_8320, 32'hF00F_9344, 32'hD6D6_A3E8, 32'hCB61_B38C,
+    32'h9B64_C2B0, 32'h86D3_D2D4, 32'hA00A_E278, 32'hBDBD_F21C
+  };
+
+  // zlib crc32() continued over the nbytes low bytes of data, byte 0 first
+  function automatic bit [31:0] crc32_word(bit [31:0] crc, bit [63:0] data, int nbytes);
+    bit [31:0] value = ~crc;
+    for (int i = 0; i < 2 * nbytes; i++)
+      value = (value >> 4) ^ CRC32_NIBBLE[value[3:0] ^ data[4*i+:4]];
+    return ~value;
+  endfunction
 
   localparam integer HIST_DEPTH = 256;
   localparam integer CNT_EVENTS = 0;
@@ -142,7 +158,7 @@ package amu_model_pkg;
       bit [31:0] value;
       value = 32'h0;
       bank_crc_order(order);
-      foreach (order[i]) value = amu_dpi_crc32_word(value, {32'h0, get(order[i])}, 4);
+      foreach (order[i]) value = crc32_word(value, {32'h0, get(order[i])}, 4);
       return value;
     endfunction
   endclass
@@ -526,7 +542,7 @@ package amu_model_pkg;
         ev.frame[k][2+p] = {slot[8*p+2*k+1], slot[8*p+2*k]};
       crc = 32'h0;
       for (int w = 0; w < 2 + OFM_PAYLOAD_WORDS; w++)
-        crc = amu_dpi_crc32_word(crc, ev.frame[k][w], 8);
+        crc = crc32_word(crc, ev.frame[k][w], 8);
       ev.frame[k][2+OFM_PAYLOAD_WORDS] = {31'h0, ev.saturated, crc};
     end
   endfunction
@@ -1193,7 +1209,7 @@ package amu_model_pkg;
         for (int w = 0; w < NUM_ROWS + 2; w++) begin
           if (!word_kept(ev, w)) break;
           ctrl = word_at(sof + w, l, data);
-          crc = amu_dpi_crc32_word(crc, {32'h0, data}, 4);
+          crc = crc32_word(crc, {32'h0, data}, 4);
           if (w >= 2) begin
             if (ctrl) missing = 1;
             else if (!ev.mask[l]) ev.raw_rows[w-2][l] = data;

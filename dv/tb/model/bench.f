@@ -1,3 +1,4 @@
+dv/common/amu_dpi.c
 +incdir+dv/model
 dv/model/amu_model_pkg.sv
 dv/tb/model/tb_model.sv

@@ -199,6 +199,42 @@ module tb_model;
       end
   endtask
 
+  // CRC AGAINST ZLIB
+  // The model's CRC runs in SystemVerilog for the other benches, so it is
+  // checked here against zlib word by word and over whole bank images.
+  task automatic test_crc();
+    bit [31:0] crc;
+    bit [31:0] zlib_crc;
+    bit [63:0] data;
+    amu_bank bank;
+    int unsigned order[$];
+    int nbytes;
+
+    expect_equal("crc check value", crc32_word(crc32_word(32'h0, 64'h3837_3635_3433_3231, 8),
+                                               64'h39, 1), 32'hCBF4_3926);
+    crc = 32'h0;
+    zlib_crc = 32'h0;
+    for (int i = 0; i < 2000; i++) begin
+      data = {$urandom, $urandom};
+      nbytes = (i % 3 == 0) ? 8 : (i % 3 == 1) ? 4 : $urandom_range(8);
+      crc = crc32_word(crc, data, nbytes);
+      zlib_crc = amu_dpi_crc32_word(zlib_crc, data, nbytes);
+      if (crc !== zlib_crc) begin
+        expect_equal($sformatf("crc word %0d of %0d bytes", i, nbytes), crc, zlib_crc);
+        break;
+      end
+    end
+
+    bank_crc_order(order);
+    for (int image = 0; image < 4; image++) begin
+      bank = new();
+      foreach (order[i]) if ($urandom_range(3) == 0) bank.set(order[i], $urandom);
+      amu_dpi_buffer_clear(1);
+      foreach (order[i]) void'(amu_dpi_buffer_push_word(1, {32'h0, bank.get(order[i])}, 4));
+      expect_equal("bank image crc", bank.crc(), amu_dpi_buffer_crc32(1));
+    end
+  endtask
+
   // FRAME LAYOUT AND CRC
   task automatic test_frame();
     amu_bank_cfg cfg = flat_cfg(256, 1024);
@@ -914,6 +950,7 @@ module tb_model;
     test_plateaus();
     test_saturation();
     test_pileup_and_order();
+    test_crc();
     test_frame();
     test_link_layer();
     test_count_reload();
