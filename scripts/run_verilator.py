@@ -39,7 +39,7 @@ BUILD_TIMEOUT = 3600
 def bench_files(bench):
     """Sources of bench.f for Verilator, and its C files apart."""
     sources = []
-    c_files = ["dv/common/amu_dpi.c"]
+    c_files = []
     for line in open(f"dv/tb/{bench}/bench.f"):
         line = line.split("//", 1)[0].strip()
         if not line:

@@ -1,3 +1,4 @@
+dv/common/amu_dpi.c
 dv/checkers/amu_cfg_chk.sv
 dv/checkers/amu_cfg_bind.sv
 dv/checkers/amu_cover_cfg.sv

@@ -1,3 +1,4 @@
+dv/common/amu_dpi.c
 dv/tb/common_tb/amu_ram_checks.sv
 dv/tb/common_tb/ram_sp_harness.sv
 dv/tb/common_tb/ram_1r1w_harness.sv

@@ -1,7 +1,7 @@
 +incdir+dv/tb/top
 +incdir+dv/model
 dv/model/amu_model_pkg.sv
-dv/tb/top/amu_regs_dpi.c
+dv/tb/top/amu_regs_pkg.sv
 dv/tb/top/amu_dbg_if.sv
 dv/tb/top/amu_dbg_tb_pkg.sv
 dv/tb/top/tb_dbg_models.sv

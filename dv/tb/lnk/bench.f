@@ -1,3 +1,4 @@
+dv/common/amu_dpi.c
 dv/checkers/amu_lnk_chk.sv
 dv/checkers/amu_lnk_bind.sv
 dv/checkers/amu_cfg_port_chk.sv

@@ -34,7 +34,7 @@ dv/checkers/amu_cfg_port_bind.sv
 +incdir+dv/tb/top
 +incdir+dv/model
 dv/model/amu_model_pkg.sv
-dv/tb/top/amu_regs_dpi.c
+dv/tb/top/amu_regs_pkg.sv
 dv/tb/top/amu_dbg_if.sv
 dv/tb/top/amu_dbg_tb_pkg.sv
 dv/checkers/amu_table_mon.sv

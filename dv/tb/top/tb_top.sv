@@ -1,22 +1,7 @@
 module tb_top;
 
-  import amu_dpi_pkg::*;
   import amu_model_pkg::*;
-
-  import "DPI-C" function int unsigned amu_regs_offset(
-    input string name,
-    input int index,
-    input int sub
-  );
-  import "DPI-C" function int unsigned amu_regs_cal_seg(
-    input int unsigned bp,
-    input int unsigned slope,
-    input int unsigned offset
-  );
-  import "DPI-C" function int unsigned amu_regs_jcal_seg0(
-    input int unsigned bp,
-    input int unsigned slope
-  );
+  import amu_regs_pkg::*;
 
   localparam integer FRAME_WORDS = NUM_ROWS + 3;
   localparam integer ORBIT_CYCLES = ORBIT_CROSSINGS * CYCLES_PER_CROSSING;
@@ -318,7 +303,7 @@ module tb_top;
       if (kind == F_NUMBER) word[1] = number ^ arg;
       for (int r = 0; r < NUM_ROWS; r++) word[2+r] = {grid[r][2*l+1], grid[r][2*l]};
       crc = 32'h0;
-      for (int w = 0; w < NUM_ROWS + 2; w++) crc = amu_dpi_crc32_word(crc, {32'h0, word[w]}, 4);
+      for (int w = 0; w < NUM_ROWS + 2; w++) crc = crc32_word(crc, {32'h0, word[w]}, 4);
       word[NUM_ROWS+2] = (kind == F_CRC) ? crc ^ 32'h0000_0100 : crc;
       foreach (ctrl[w]) ctrl[w] = (w == 0);
       if (kind == F_NO_SOF) begin
@@ -453,17 +438,15 @@ module tb_top;
     int actual;
 
     for (int k = 0; k < OFM_LINKS; k++) begin
-      amu_dpi_buffer_clear(2);
-      for (int w = 0; w < 2 + OFM_PAYLOAD_WORDS; w++)
-        void'(amu_dpi_buffer_push_word(2, frame_words[k][w], 8));
-      crc = amu_dpi_buffer_crc32(2);
+      crc = 32'h0;
+      for (int w = 0; w < 2 + OFM_PAYLOAD_WORDS; w++) crc = crc32_word(crc, frame_words[k][w], 8);
       if (model.verbose && k == 0)
         $display("sink: cycle %0d frame 0x%016h 0x%016h 0x%016h 0x%016h", c, frame_words[0][0],
                  frame_words[0][1], frame_words[0][2], frame_words[1][2]);
       // bit 32 is the saturation state and lies outside the CRC
       if (frame_words[k][OFM_FRAME_WORDS-1][31:0] !== crc ||
           frame_words[k][OFM_FRAME_WORDS-1][63:33] !== '0)
-        fail($sformatf("output link %0d CRC word 0x%016h, zlib gives 0x%08h", k,
+        fail($sformatf("output link %0d CRC word 0x%016h, expected 0x%08h", k,
                        frame_words[k][OFM_FRAME_WORDS-1], crc));
     end
 
@@ -811,13 +794,13 @@ module tb_top;
     random_eg_sum(bank);
   endfunction
 
-  // zlib over the image in check order, apart from the model's own sum
+  // CRC of the image in check order
   function automatic bit [31:0] image_crc(amu_bank image);
     int unsigned order[$];
+    bit [31:0] crc = 32'h0;
     bank_crc_order(order);
-    amu_dpi_buffer_clear(3);
-    foreach (order[i]) void'(amu_dpi_buffer_push_word(3, {32'h0, image.get(order[i])}, 4));
-    return amu_dpi_buffer_crc32(3);
+    foreach (order[i]) crc = crc32_word(crc, {32'h0, image.get(order[i])}, 4);
+    return crc;
   endfunction
 
   // Writes the words of the image that differ from the shadow, then BANK_CRC

@@ -21,11 +21,9 @@
                    frame_of[number][k][0][HDR0_SAT_BIT], 0);
       expect_value($sformatf("event 0x%08h link %0d CRC-word bits 63:32", number, k),
                    crc_word_of(number, k)[63:32], 1);
-      amu_dpi_buffer_clear(2);
-      for (int w = 0; w < 2 + OFM_PAYLOAD_WORDS; w++)
-        void'(amu_dpi_buffer_push_word(2, frame_of[number][k][w], 8));
-      crc = amu_dpi_buffer_crc32(2);
-      expect_value($sformatf("event 0x%08h link %0d CRC against zlib", number, k),
+      crc = 32'h0;
+      for (int w = 0; w < 2 + OFM_PAYLOAD_WORDS; w++) crc = crc32_word(crc, frame_of[number][k][w], 8);
+      expect_value($sformatf("event 0x%08h link %0d CRC", number, k),
                    crc_word_of(number, k)[31:0], crc);
     end
   endfunction
