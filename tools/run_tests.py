@@ -15,7 +15,8 @@ from concurrent.futures import ThreadPoolExecutor
 
 # The reader of the tests lists is shared with the other runners.
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
-from testlist import BUILDS, RANDOM_START_CHOICES, read_tests, select, wait_with_cpu  # noqa: E402
+from testlist import (BUILDS, RANDOM_START_CHOICES, left_to_full, read_tests, select,  # noqa: E402
+                      wait_with_cpu)
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 
@@ -34,9 +35,9 @@ FIGURE_LINE = re.compile(r"^\s*(LATENCY|FIGURE)\b.*$", re.MULTILINE)
 MODULE_LINE = re.compile(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_$]*)", re.MULTILINE)
 
 
-def defined_modules(command):
-    """Names of the modules defined in the source files of a command."""
-    files = []
+def command_words(command):
+    """Words of a command with its option files read in place."""
+    words = []
     pending = list(command)
     while pending:
         word = pending.pop(0)
@@ -44,8 +45,14 @@ def defined_modules(command):
             with open(pending.pop(0)) as listing:
                 pending[:0] = [line.split("//", 1)[0].strip() for line in listing
                                if line.split("//", 1)[0].strip()]
-        elif word.endswith((".v", ".sv")):
-            files.append(word)
+        else:
+            words.append(word)
+    return words
+
+
+def defined_modules(command):
+    """Names of the modules defined in the source files of a command."""
+    files = [word for word in command_words(command) if word.endswith((".v", ".sv"))]
     names = set()
     for path in files:
         if os.path.isfile(path):
@@ -64,8 +71,12 @@ def run(test, zlib, timeout, out, rtl_dir):
         "-f", "dv/models/macros.f",
         "dv/common/amu_dpi_pkg.sv",
         "-f", f"dv/tb/{test['bench']}/bench.f",
-        "dv/common/amu_dpi.c",
-        "-sv_lib", zlib,
+    ]
+    # Poppy keeps no compiled design for a run with foreign code, so a bench
+    # gets C files and zlib only when its own list names a C file.
+    if any(word.endswith(".c") for word in command_words(command)):
+        command += ["-sv_lib", zlib]
+    command += [
         "--timescale", "1ns/1ps",
         "--cache", os.path.join(folder, "cache"),
         "--top", test["top"],
@@ -147,7 +158,7 @@ def main():
     tests = select(listed, options.only, options.builds, options.random_start, options.full)
     left = len(select(listed, "", options.builds, "only")) - sum(
         bool(test["random_start"]) for test in tests) if not options.only else 0
-    left_full = sum(test["full"] for test in select(listed, "", options.builds, "sample")) \
+    left_full = sum(left_to_full(test) for test in select(listed, "", options.builds, "sample")) \
         if not options.only and not options.full and options.random_start != "only" else 0
     for problem in problems:
         print(f"FAIL   {problem}")
@@ -169,7 +180,7 @@ def main():
     if left:
         print(f"{left} random-start runs not in the sample, left to make test-random")
     if left_full:
-        print(f"{left_full} fixed-start runs marked full, left to make test-full")
+        print(f"{left_full} fixed-start runs marked full or ci=, left to make test-full")
     if xfailed:
         print(f"{xfailed} expected failures (known issues)")
     print(f"{passed} passed, {failed} failed")
