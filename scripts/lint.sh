@@ -77,13 +77,17 @@ for build in "${builds[@]}"; do
   done
 
   # WRAPPER SHAPES
-  for shape in $shapes; do
-    IFS=: read -r top depth width <<<"$shape"
-    add fast "verilator $build $top ${depth}x$width" verilator --lint-only -Wall -f "$list" \
-      -f dv/models/macros.f --top-module "$top" -GDEPTH="$depth" -GWIDTH="$width"
-    add fast "slang $build $top ${depth}x$width" slang --quiet -Werror -f "$list" -f dv/models/macros.f \
-      --top "$top" -GDEPTH="$depth" -GWIDTH="$width"
-  done
+  # The wrappers read no build define, so their shapes are read with the
+  # first build's list alone.
+  if [ "$build" = "${builds[0]}" ]; then
+    for shape in $shapes; do
+      IFS=: read -r top depth width <<<"$shape"
+      add fast "verilator $build $top ${depth}x$width" verilator --lint-only -Wall -f "$list" \
+        -f dv/models/macros.f --top-module "$top" -GDEPTH="$depth" -GWIDTH="$width"
+      add fast "slang $build $top ${depth}x$width" slang --quiet -Werror -f "$list" -f dv/models/macros.f \
+        --top "$top" -GDEPTH="$depth" -GWIDTH="$width"
+    done
+  fi
 
   # TESTBENCHES
   # Verilator runs the benches later for coverage, so it must accept them now.
