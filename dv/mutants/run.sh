@@ -77,7 +77,7 @@ PY
     bench=${bench%%/*}
   fi
   while read -r name _; do
-    result=$(tools/run_tests.py -j 1 --timeout 600 --rtl-dir "$folder" --out "$folder/test" \
+    result=$(tools/run_tests.py -j 1 --timeout 600 --first-error --rtl-dir "$folder" --out "$folder/test" \
       --only "$name" --builds large "$bench" || true)
     result=$(head -n 1 <<<"$result")
     case $result in

@@ -140,11 +140,14 @@ module tb_top;
 
   int printed = 0;
 
+  bit first_error = 0;          // +first_error ends the run at its first error
+
   function automatic void fail(string message);
     errors++;
     printed++;
     if (printed <= MAX_PRINTED) $display("ERROR: cycle %0d: %s", cycle, message);
     if (printed == MAX_PRINTED) $display("ERROR: further errors are counted only");
+    if (first_error) $fatal(1, "stopped at the first error");
   endfunction
 
   amu_model model = new();
@@ -965,6 +968,7 @@ module tb_top;
     all_links(1, 0);
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     model.verbose = $test$plusargs("verbose");
+    first_error = $test$plusargs("first_error");
     random_start = $test$plusargs("random_start");
     spy_master.random_start = random_start;
     debugger.random_start = random_start;
