@@ -61,7 +61,7 @@ def defined_modules(command):
     return names
 
 
-def run(test, zlib, timeout, out, rtl_dir):
+def run(test, zlib, timeout, out, rtl_dir, first_error=False):
     folder = os.path.join(out, test["bench"], test["build"])
     os.makedirs(os.path.join(folder, "cache"), exist_ok=True)
     log_path = os.path.join(folder, test["name"] + ".log")
@@ -87,6 +87,8 @@ def run(test, zlib, timeout, out, rtl_dir):
         for module in test["random_start"]:
             command += ["--two-state-module", module]
     command += test["plusargs"]
+    if first_error:
+        command += ["--stop-after-errors", "1", "+first_error"]
     # The simulator runs an unknown module name in four states without a word.
     missing = [module for module in test["random_start"]
                if module not in defined_modules(command)]
@@ -138,6 +140,8 @@ def main():
     parser.add_argument("--random-start", default="sample", choices=RANDOM_START_CHOICES,
                         help="random-start lines to run: those marked sample (default), all, "
                              "or only random-start lines (all of them)")
+    parser.add_argument("--first-error", action="store_true",
+                        help="end each test at its first error (the planted-fault runs)")
     parser.add_argument("--full", action="store_true",
                         help="also run the fixed-start lines marked full")
     parser.add_argument("benches", nargs="*")
@@ -169,7 +173,8 @@ def main():
 
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         verdicts = list(pool.map(
-            lambda test: run(test, zlib, options.timeout, options.out, options.rtl_dir), tests))
+            lambda test: run(test, zlib, options.timeout, options.out, options.rtl_dir,
+                             options.first_error), tests))
 
     passed = sum(verdict in ("PASS", "XPASS") for verdict in verdicts)
     xfailed = verdicts.count("XFAIL")
