@@ -24,7 +24,7 @@ Benches
      - What it covers
    * - top
      - amu_top
-     - reference model, zlib through DPI-C
+     - reference model, with its CRC-32 in SystemVerilog
      - link transmitters with skew, faults and drop-outs, timing receiver, orbit markers that move the phase (cuts, two markers in one frame, a resync in the marker's cycle, the window of slot 0 under WINDOW 12 with transmitters that lead by up to 16 cycles), AXI4-Lite host, global-trigger sink, latency, throughput, commits (with writes in the cycle the drain ends), resync, reset, e/γ edges (wrap, hadronic code, thresholds, isolation, ET bins, η edges, saturation, bank switch), τ edges (ties across the wrap, strip sides, hadronic code, isolation, ET bins, a masked strip tower, η edges, the list limit, the cleared bank, bank switch, the commit check), sum limits (saturation, overflow, ranges, HT threshold, bank switch, an overflow without a saturated tower across a bank switch), and the debug plane (below)
    * - lnk
      - amu_lnk
@@ -48,12 +48,16 @@ Benches
      - both sides of every phase-bin edge, axes, tiny and full-scale vectors, each overflow flag and its boundary, all towers and jets at the maximum, ring ranges and HT threshold at their limits, bank switch at 14-cycle gaps, random events
    * - model
      - the reference model alone
-     - worked examples from the specification
-     - calibration, the 1.25-slope jet example, the six-tower plateau, recovery and reload, the e/γ plateau across the wrap, trig table entries, cancelling vectors, missing ET against real arithmetic, the saturation bit of the CRC word, an event cut by a marker that moves the phase (marker in the tag cycle, the last-row cycle and the trailer cycle), slot 0 after such a marker, the first marker after the sweep and the restart marker after a resync
+     - worked examples from the specification, zlib through DPI-C
+     - the model's CRC-32 against zlib (words of 1 to 8 bytes, bank images), calibration, the 1.25-slope jet example, the six-tower plateau, recovery and reload, the e/γ plateau across the wrap, trig table entries, cancelling vectors, missing ET against real arithmetic, the saturation bit of the CRC word, an event cut by a marker that moves the phase (marker in the tag cycle, the last-row cycle and the trailer cycle), slot 0 after such a marker, the first marker after the sweep and the restart marker after a resync
    * - common_tb
      - CRC and RAM wrappers, synchronizers
      - zlib and plain arrays
      - both RAM mappings, both CRC widths
+   * - regs
+     - the register map package of the top-level bench
+     - ``sw/amu_regs.h`` through DPI-C
+     - every register name the bench uses, every counter and link field of both copies, the banked tables at rows 0 to 63 and columns 0 to 15, an unknown name, and the segment word packing
    * - spy
      - amu_dbg_spy_frame
      - expected status from the stimulus
@@ -353,6 +357,28 @@ model
      -
      - Every worked example of the specification through the reference model alone.
 
+regs
+~~~~
+
+The top-level bench takes its register addresses from the SystemVerilog
+package ``dv/tb/top/amu_regs_pkg.sv``, so that it needs no C file and the
+simulator can keep its compiled design between tests. tb_regs compares
+that package with the macros of ``sw/amu_regs.h``, called through
+``dv/tb/regs/amu_regs_dpi.c``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - register_map
+     - large
+     -
+     - Every name of the package at every index it takes, and 2000 segment words with the corners of each field, against the header.
+
 spy
 ~~~
 
@@ -479,6 +505,17 @@ write a unit takes, from the cycle after the take. The same monitor counts
 the reads that wait at a unit while the rows read the same ring word, within
 one row, for top/bank_read_meet. It is not bound to the netlist, where the
 model does not predict WRITE_PENDING.
+
+The Builds column below gives the lines of ``dv/tb/top/tests``, and
+``make test-full`` runs them all. In ``make test`` and CI a directed test of
+both builds runs in one of them when its line carries ``ci=large`` or
+``ci=small``, and the tests list is the record of which build that is. The
+tests that measure a target (smoke, latency, throughput, reconfig, accuracy,
+sum_accuracy), the reset tests and the tests of a figure that differs
+between the builds (frame length, payload slots, spy entry, CRC words)
+carry no such field and run in both, as do the two expected failures. The
+other 70 directed tests are shared, 36 in the large build and 34 in the
+small one, with about half of their CPU time on each side.
 
 Data path and acceptance
 ^^^^^^^^^^^^^^^^^^^^^^^^
