@@ -61,9 +61,38 @@ def defined_modules(command):
     return names
 
 
+def private_cache(folder, name):
+    """A cache folder of the test's own, seeded with the compiled designs of
+    the shared one.
+
+    Poppy rewrites a cached image while it runs from it, and tests that ran
+    from one shared image at once were seen to restart at a slow level
+    behind an internal fault. Each test therefore runs from a copy.
+    """
+    shared = os.path.join(folder, "cache")
+    own = os.path.join(folder, "cache." + name)
+    os.makedirs(shared, exist_ok=True)
+    shutil.rmtree(own, ignore_errors=True)
+    os.makedirs(own)
+    for entry in os.listdir(shared):
+        if not entry.startswith("."):
+            shutil.copyfile(os.path.join(shared, entry), os.path.join(own, entry))
+    return shared, own
+
+
+def keep_cache(shared, own, ended):
+    """Moves the designs that a test compiled into the shared cache, if the
+    test ended by itself, then removes the test's copy. A rename never
+    changes a file that another test is copying."""
+    for entry in os.listdir(own) if ended else []:
+        if not entry.startswith(".") and not os.path.exists(os.path.join(shared, entry)):
+            os.replace(os.path.join(own, entry), os.path.join(shared, entry))
+    shutil.rmtree(own, ignore_errors=True)
+
+
 def run(test, zlib, timeout, out, rtl_dir, first_error=False):
     folder = os.path.join(out, test["bench"], test["build"])
-    os.makedirs(os.path.join(folder, "cache"), exist_ok=True)
+    shared_cache, own_cache = private_cache(folder, test["name"])
     log_path = os.path.join(folder, test["name"] + ".log")
     command = [
         "poppy", "sim",
@@ -78,7 +107,7 @@ def run(test, zlib, timeout, out, rtl_dir, first_error=False):
         command += ["-sv_lib", zlib]
     command += [
         "--timescale", "1ns/1ps",
-        "--cache", os.path.join(folder, "cache"),
+        "--cache", own_cache,
         "--top", test["top"],
         "--seed", test["seed"],
     ]
@@ -107,6 +136,7 @@ def run(test, zlib, timeout, out, rtl_dir, first_error=False):
             if code is None:
                 log.write(f"\nrun_tests: timed out after {timeout} s\n")
     seconds = time.monotonic() - start
+    keep_cache(shared_cache, own_cache, code is not None)
     with open(log_path) as log:
         text = log.read()
         passed = code == 0 and PASS_LINE.search(text) is not None
