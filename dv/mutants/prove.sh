@@ -100,7 +100,7 @@ tee -o $folder/prove.txt sat -verify -tempinduct -prove trigger 0 -set-init-zero
 esac
 
 cat >"$folder/prove.ys" <<YS
-read_verilog $options $macros $gold
+read_verilog -defer $options $macros $gold
 hierarchy -top $module
 proc
 flatten
@@ -109,7 +109,7 @@ memory
 opt_clean
 rename $module gold
 design -stash gold
-read_verilog $options $macros $gate
+read_verilog -defer $options $macros $gate
 hierarchy -top $module
 proc
 flatten
