@@ -546,7 +546,7 @@ Commits and banks
    * - reconfig
      - both
      -
-     - Three commits at random times, some late, busy or with a bad CRC, under faults.
+     - Three commits at random times, some late, busy or with a bad CRC, under faults. Every committed image has large-radius thresholds that differ from those of the active bank.
    * - reconfig_dbg
      - both
      -
@@ -701,8 +701,8 @@ Links and orbit
      - The same three cycles apart.
    * - first_marker_lead
      - both
-     - Both builds: start-of-frame words before the first marker after the sweep are not seen
-     - WINDOW 12, links leading by 14 and 16 alone in the slot of the first marker after the sweep.
+     -
+     - WINDOW 12, links leading by 14 and 16 alone in the slot of the first marker after the sweep. None is seen in slot 0, so the first event is predicted and the links are unmasked from the 17th frame after it.
    * - first_marker_lead_in_phase
      - both
      - Both builds: start-of-frame words before a restart marker in phase are not seen
@@ -990,7 +990,13 @@ Acceptance figures
   arrival, from the actual last input word.
 * Reconfiguration is measured by top/reconfig, with 3 commits in CI and 500
   in ``make reconfig-long``. Faults are injected on the links throughout, and
-  the sink reports any frame lost, duplicated or shifted.
+  the sink reports any frame lost, duplicated or shifted. Each image draws
+  new large-radius thresholds, different from the active bank's, so the
+  events on either side of a switch run under different ones. The result
+  line counts the listed τs and large-radius jets.
+* Every random bank of the top bench programs LRJ_SEED_THR and LRJ_THR, low
+  in half the banks so that most seeds are listed. top/smoke fails when no
+  large-radius jet is listed.
 * Jet and sum accuracy are measured by ``make accuracy``, which reads the
   dumps of top/accuracy and top/sum_accuracy into a NumPy model in double
   precision. The model calibrates the towers, finds every jet by the seed
@@ -999,7 +1005,12 @@ Acceptance figures
   1 LSB), ET and HT exactly, and missing ET and missing HT against the
   acceptance figures (magnitude within 2 LSB or 0.5 %, phase within one of
   144 bins where the double-precision magnitude is at least 4 LSB, and
-  magnitude 0 with bin 0 for a vector that cancels exactly).
+  magnitude 0 with bin 0 for a vector that cancels exactly). For large-radius
+  jets it sums 3 × 3 blocks, finds the seeds by the block rule and compares
+  the listed positions, and checks every listed ET within 1 LSB of S in
+  double precision (limited to 0xFFFF), 0xFFFF with the flag where a tower
+  of the 15 × 15 is saturated. It reports the count and the largest error,
+  and fails when no large-radius jet was checked.
 * top/sum_accuracy places directed events among random ones: a single
   column on every odd bin edge, equal neighbours on every even edge and on
   the four axes, neighbours one LSB apart, small and cancelling vectors, and
