@@ -48,6 +48,8 @@ module tb_regs;
       for (int row = 0; row < 64; row++)
         for (int column = 0; column < 16; column++)
           compare_offset(amu_regs_pkg::TABLE_NAME[i], row, column);
+    for (int entry = 0; entry < 32; entry++)
+      for (int word = 0; word < 64; word++) compare_offset("SPY_FRAME", entry, word);
     compare_offset("NOT_A_REGISTER", 0, 0);
 
     // SEGMENT WORDS

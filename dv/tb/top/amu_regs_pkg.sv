@@ -1,14 +1,15 @@
 package amu_regs_pkg;
 
   // PLAIN REGISTERS
-  localparam int PLAIN_COUNT = 31;
+  localparam int PLAIN_COUNT = 33;
   localparam string PLAIN_NAME[PLAIN_COUNT] = '{
     "ID", "ID_VALUE", "BUILD", "STATUS", "COMMIT_STATUS", "COMMIT", "BANK_CRC",
     "COMPUTED_CRC", "INFLIGHT", "SNAPSHOT", "LNK_WINDOW", "LNK_LOCKED_LO",
     "LNK_LOCKED_HI", "LNK_MASKED_LO", "LNK_MASKED_HI", "LNK_COUNT_STATUS",
     "LNK_LAST_EVENT", "BANK_SHADOW", "BANK_ACTIVE", "B_CONFIG_ID", "B_PUS_MODE",
     "B_JET_SEED_THR", "B_EG_SEED_THR", "B_EG_CLUSTER_THR", "B_EG_HAD_MAX",
-    "B_SUM_ETA", "B_HT_ETA", "B_HT_THR", "B_TAU_SEED_THR", "B_TAU_THR", "B_TAU_HAD_MIN"
+    "B_SUM_ETA", "B_HT_ETA", "B_HT_THR", "B_TAU_SEED_THR", "B_TAU_THR", "B_TAU_HAD_MIN",
+    "B_LRJ_SEED_THR", "B_LRJ_THR"
   };
   localparam bit [31:0] PLAIN_OFFSET[PLAIN_COUNT] = '{
     32'h0000, 32'h414D_5543, 32'h0004, 32'h0008, 32'h000C, 32'h0010, 32'h0014,
@@ -16,7 +17,8 @@ package amu_regs_pkg;
     32'h0408, 32'h040C, 32'h0410, 32'h0414,
     32'h0418, 32'h8000, 32'hC000, 32'h0000, 32'h0004,
     32'h0008, 32'h000C, 32'h0010, 32'h0014,
-    32'h0018, 32'h001C, 32'h0020, 32'h0024, 32'h0028, 32'h002C
+    32'h0018, 32'h001C, 32'h0020, 32'h0024, 32'h0028, 32'h002C,
+    32'h0030, 32'h0034
   };
 
   // COUNTERS
@@ -64,6 +66,7 @@ package amu_regs_pkg;
       "B_JCAL_SEG1": return 32'h2004 + 4 * (16 * row + 2 * column);
       "B_EG_ISO": return 32'h3000 + 4 * (16 * row + column);
       "B_TAU_ISO": return 32'h3800 + 4 * (16 * row + column);
+      "SPY_FRAME": return 32'h8_0000 + 32'h200 * row + 32 * (column / 4) + 8 * (column % 4);
       default: return 32'hFFFF_FFFF;
     endcase
   endfunction

@@ -71,6 +71,7 @@
   // Bank CRC over the implemented words in ascending address, scalars to LRJ_THR
   function automatic bit [31:0] lrj_spec_crc(amu_bank image);
     int unsigned order[$];
+    bit [31:0] crc = 32'h0;
     for (int offset = 'h0; offset <= 'h34; offset += 4) order.push_back(offset);
     for (int i = 0; i < NUM_ROWS * 8; i++) order.push_back('h800 + 4 * i);
     for (int r = 0; r < NUM_ROWS; r++)
@@ -79,9 +80,8 @@
     for (int i = 0; i < EG_ETA_BINS * 16; i++) order.push_back('h3000 + 4 * i);
     for (int i = 0; i < EG_ETA_BINS * 16; i++) order.push_back('h3800 + 4 * i);
     expect_value("bank CRC words", order.size(), (NUM_ROWS == 56) ? 1974 : 854);
-    amu_dpi_buffer_clear(3);
-    foreach (order[i]) void'(amu_dpi_buffer_push_word(3, {32'h0, image.get(order[i])}, 4));
-    return amu_dpi_buffer_crc32(3);
+    foreach (order[i]) crc = crc32_word(crc, {32'h0, image.get(order[i])}, 4);
+    return crc;
   endfunction
 
   // LARGE-RADIUS TESTS
