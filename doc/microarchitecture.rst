@@ -1673,7 +1673,7 @@ We lay out every unit of amu_top in a run of its own, because the whole
 design has over 800,000 cells and a layout run takes at most 40,000. A
 unit with fewer cells than that at the small build is laid out there, and
 the others at the layout build. amu_srt is laid out once with the
-parameters of each of its three instances, and amu_dbg with its spy RAM
+parameters of each of its four instances, and amu_dbg with its spy RAM
 macros. The runs are the lines of ``syn/pnr/runs``, and ``make pnr`` runs
 them all (``make pnr RUN=<run>`` one of them).
 
@@ -1696,6 +1696,10 @@ them all (``make pnr RUN=<run>`` one of them).
      - amu_lbf
      - layout
      -
+   * - lrj_srt
+     - amu_srt
+     - small
+     - ``SLOTS`` = 8, ``LIST_N`` = 6
    * - cfg
      - amu_cfg
      - small
@@ -1732,6 +1736,10 @@ them all (``make pnr RUN=<run>`` one of them).
      - amu_srt
      - small
      - ``SLOTS`` = 24, ``LIST_N`` = 6
+   * - lrj
+     - amu_lrj
+     - small
+     -
    * - eg_srt
      - amu_srt
      - small
