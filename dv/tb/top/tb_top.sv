@@ -623,7 +623,6 @@ module tb_top;
   task automatic axil_write(input bit [15:0] address, input bit [31:0] data, output bit [1:0] resp,
                             input bit [3:0] strobe = 4'hF, input int aw_delay = -1,
                             input int w_delay = -1);
-    /*verilator no_inline_task*/
     int aw_wait = 0;
     int w_wait = 0;
     if (host_shuffle) begin
@@ -692,7 +691,6 @@ module tb_top;
 
   task automatic axil_read(input bit [15:0] address, output bit [31:0] data,
                            output bit [1:0] resp);
-    /*verilator no_inline_task*/
     axil_araddr <= address;
     axil_arvalid <= 1;
     do @(posedge clk); while (axil_arready !== 1'b1);
@@ -712,14 +710,12 @@ module tb_top;
   endfunction
 
   task automatic write_reg(string name, bit [31:0] data, int index = 0, int sub = 0);
-    /*verilator no_inline_task*/
     bit [1:0] resp;
     axil_write(reg_address(name, index, sub), data, resp);
   endtask
 
   task automatic read_reg(string name, output bit [31:0] data, input int index = 0,
                           input int sub = 0);
-    /*verilator no_inline_task*/
     bit [1:0] resp;
     axil_read(reg_address(name, index, sub), data, resp);
   endtask
@@ -731,7 +727,6 @@ module tb_top;
 
   // Waits for a phase at which a short read sees no event step
   task automatic wait_quiet();
-    /*verilator no_inline_task*/
     bit busy[SLOT_CYCLES];
     int best = 0;
     int best_length = 0;
@@ -818,7 +813,6 @@ module tb_top;
 
   // Writes the words of the image that differ from the shadow, then BANK_CRC
   task automatic fill_shadow(amu_bank image, input bit read_back = 1);
-    /*verilator no_inline_task*/
     int unsigned order[$];
     bit [31:0] data;
     bit [1:0] resp;
@@ -859,12 +853,10 @@ module tb_top;
   endtask
 
   task automatic commit(bit [31:0] number);
-    /*verilator no_inline_task*/
     write_reg("COMMIT", number);
   endtask
 
   task automatic wait_commit_done(output int outcome);
-    /*verilator no_inline_task*/
     bit [31:0] data;
     int tries = 0;
     do begin
@@ -877,7 +869,6 @@ module tb_top;
   endtask
 
   task automatic wait_armed();
-    /*verilator no_inline_task*/
     bit [31:0] data;
     int tries = 0;
     do begin
@@ -902,7 +893,6 @@ module tb_top;
   endtask
 
   task automatic wait_sweep();
-    /*verilator no_inline_task*/
     bit [31:0] status;
     read_reg("STATUS", status);
     if (!status[0]) fail("host port ready before the sweep ended");
@@ -910,7 +900,6 @@ module tb_top;
 
   // First marker, aligned to a crossing strobe, a few crossings from now
   task automatic start_orbit(int delay = 40);
-    /*verilator no_inline_task*/
     longint at = cycle + delay;
     at = at - ((at - bc_phase) % CYCLES_PER_CROSSING);
     next_orbit = at;
@@ -927,7 +916,6 @@ module tb_top;
   endtask
 
   task automatic wait_slots(int slots);
-    /*verilator no_inline_task*/
     repeat (slots * SLOT_CYCLES) @(posedge clk);
   endtask
 
@@ -940,7 +928,6 @@ module tb_top;
 
   // Reset, sweep, first bank committed for the first link event
   task automatic bring_up(amu_bank image, int skew = -1);
-    /*verilator no_inline_task*/
     all_links(1, skew);
     reset_dut();
     wait_sweep();
@@ -951,7 +938,6 @@ module tb_top;
   endtask
 
   task automatic finish_test(int min_frames);
-    /*verilator no_inline_task*/
     // frames still predicted are left in flight at the end
     if (frames_checked < min_frames)
       fail($sformatf("%0d frames checked, at least %0d expected", frames_checked, min_frames));

@@ -125,7 +125,6 @@
   // estimated acceptance cycle and its response is checked.
   task automatic jtag_write(bit [15:0] address, bit [31:0] data,
                             output bit [DBG_STATUS_W-1:0] status, input bit to_model = 1);
-    /*verilator no_inline_task*/
     jtag_write_t write;
     bit [31:0] ignored;
     jtag_issue(1, address, data);
@@ -152,7 +151,6 @@
   // issuing pass to the pass that reports it
   task automatic jtag_read(bit [15:0] address, output bit [31:0] data,
                            output bit [DBG_STATUS_W-1:0] status, input bit check = 1);
-    /*verilator no_inline_task*/
     bit matched = 0;
     jtag_read_address = address;
     jtag_seen_data.delete();
@@ -181,7 +179,6 @@
 
   task automatic jtag_read_reg(string name, output bit [31:0] data, input int index = 0,
                                input int sub = 0);
-    /*verilator no_inline_task*/
     bit [DBG_STATUS_W-1:0] status;
     jtag_read(reg_address(name, index, sub), data, status);
   endtask
@@ -193,7 +190,6 @@
   endtask
 
   task automatic dbg_finish(int min_frames);
-    /*verilator no_inline_task*/
     if (dbg_error_count != dbg_errors_seen) begin
       errors += dbg_error_count - dbg_errors_seen;
       dbg_errors_seen = dbg_error_count;

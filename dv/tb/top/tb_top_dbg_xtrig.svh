@@ -231,14 +231,12 @@
   endfunction
 
   task automatic write_reg_at(string name, bit [31:0] data, int index = 0);
-    /*verilator no_inline_task*/
     bit [1:0] resp;
     axil_write(dbg_address(name, index), data, resp);
     if (resp != RESP_OKAY) fail($sformatf("write to %s refused", name));
   endtask
 
   task automatic read_dbg(string name, output bit [31:0] data, input int index = 0);
-    /*verilator no_inline_task*/
     bit [1:0] resp;
     axil_read(dbg_address(name, index), data, resp);
     if (resp != RESP_OKAY) fail($sformatf("read of %s refused", name));
@@ -271,7 +269,6 @@
   // SPY READS
 
   task automatic spy_read(bit [19:0] address, int beats, output amu_axi_burst burst);
-    /*verilator no_inline_task*/
     spy_master.read(4'($urandom), address, beats, burst);
     if (burst.data.size() != beats)
       fail($sformatf("spy read at 0x%05h: %0d beats of %0d", address, burst.data.size(), beats));

@@ -20,7 +20,6 @@
 
   // Reads of every counter and status register, each compared by the monitor
   task automatic read_registers();
-    /*verilator no_inline_task*/
     bit [31:0] data;
     string names[13] = '{"EVENTS", "FRAMES", "COMMITS", "REFUSED_WRITE_PENDING", "REFUSED_BUSY",
                          "REFUSED_TOO_LATE", "REFUSED_CRC", "ACCEPTS", "RESYNCS", "ORBIT_ERRORS",
