@@ -1,11 +1,11 @@
 # Amudarya-L1Calo
 
-Release 1.1.
+Release 1.2.
 
 Amudarya-L1Calo is a time-multiplexed level-1 calorimeter trigger processor
 in Verilog-2005. It takes one event per slot on 36 input links, finds jets,
-e/γ clusters, hadronic τ candidates and energy sums over a 72-column tower
-grid, and sends one frame per event on four output links at a constant
+e/γ clusters, hadronic τ candidates, large-radius jets and energy sums over
+a 72-column tower grid, and sends one frame per event on four output links at a constant
 latency. Every run-time
 parameter is held in two configuration banks, and every frame names the bank
 its event ran under.
@@ -18,17 +18,18 @@ its event ran under.
                masking             │            │   3×3 seeds, e/γ top-N │                    header,    4 × 64
                  │                 │            │   5×5 τ maxima         │                    payload,
                  │                 │            │      └─► amu_tau ─► amu_srt ──────────────► CRC-32
-                 │                 │            │          τ rules    τ top-N                  ▲   │
-                 │  raw rows       └────────────┴─────────► amu_sum ◄───┘ jets                 │   │
-                 │                                          ET, HT, missing ET/HT by CORDIC ───┘   │
-                 ▼                                                                                 │
- s_axil_* ─► amu_dbg_access ─► amu_cfg: CSR decode, banks, commit check, tag point, timing ◄───────┘ retire
+                 │                 │            │          τ rules    τ top-N                  ▲ ▲ │
+                 │                 ├────────────┴─────────► amu_sum ◄───┘ jets                 │ │ │
+                 │                 │                        ET, HT, missing ET/HT by CORDIC ───┘ │ │
+                 │                 └─► amu_lrj ──────────► amu_srt ─────────────────────────────┘ │
+                 │  raw rows           3×3 blocks, 5×5     large-radius top-N                     │
+                 ▼                     block seeds                                                │
+ s_axil_* ─► amu_dbg_access ─► amu_cfg: CSR decode, banks, commit check, tag point, timing ◄─────────┘ retire
  jtag_*  ──► TAP, JTAG bridge   │  config bus to lnk, cal, pus, eg, tau, dbg
  tmg_*   ──────────────────────►│
  s_axi_* ─► amu_dbg: cross-trigger matrix, trigger ports, interrupt, input and frame spies ◄─ rows, frames
  xtrig_* ◄─►
 ```
-
 ## Features
 
 - Two builds from one source: large (56 rows, 90-cycle slot, top-12 lists)
@@ -53,13 +54,20 @@ its event ran under.
   hadronic-fraction code, a banked threshold and a banked isolation table of
   their own. The e/γ finder forms the τ maxima and strips beside its own
   sums and hands one slot per column triple to amu_tau.
+- Large-radius jets on fixed 3×3 tower blocks: a block that dominates its
+  5×5 blocks under the jet tie rule across the wrap of the 24 block columns
+  seeds a jet whose ET is the sum of the 15×15 towers, with banked seed and
+  jet thresholds. amu_lrj takes the calibrated rows beside amu_sum and
+  compacts each block row into one slot per block-column triple. The
+  centre-row condition of the τ, jet and large-radius seed rules is one
+  shared module.
 - Scalar ET and HT, and missing ET and HT from generated cosine and sine
   tables with magnitude and phase (144 bins) by a pipelined CORDIC. Every sum
   saturates and flags its overflow, which also sets the saturation bit of
   the frame's CRC word.
-- Streaming top-N of jets, e/γ clusters and τs by rank selection and rank
-  merge. A frame carries the three lists and the four sum words (8 words
-  per link in the large build, 6 in the small).
+- Streaming top-N of jets, e/γ clusters, τs and large-radius jets by rank
+  selection and rank merge. A frame carries the four lists and the four sum
+  words (10 words per link in the large build, 7 in the small).
 - Hitless bank switching: the host fills the shadow bank over AXI4-Lite,
   writes its CRC and commits it for a named event. The commit is refused
   with a status code if the CRC differs, a write is pending, a commit is in
