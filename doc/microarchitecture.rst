@@ -756,11 +756,12 @@ stages, each with one carry chain at 400 MHz:
    rows r − 1 and r − 2 per block column, the seed threshold test of the
    centre with the bank's LRJ_SEED_THR, the centre row's pair compares
    (``amu_seed_row``), and the saturation OR of each block column.
-#. The sliding five-column sums S with wrap, the compares of the centre with
-   the two maxima of each of the five block columns (strict above,
-   non-strict below, so no five-column maximum is formed), the centre-row
-   condition, the saturation of the 5 × 5 blocks, and the compaction of each
-   block-column triple into its slot.
+#. The sliding five-column sums S with wrap (carry-save, then one carry
+   chain), the compares of the centre with the two maxima of each of the
+   five block columns (strict above, non-strict below, so no five-column
+   maximum is formed), the centre-row condition, the saturation of the
+   5 × 5 blocks, and the compaction of each block-column triple into its
+   slot.
 #. The threshold test of S against LRJ_THR, rounding and clamp, and the
    candidate word.
 

@@ -85,6 +85,15 @@ module amu_lrj (
     end
   endfunction
 
+  function [LRJ_SUM_W-1:0] carry_up;  // majority, one place up
+    input [LRJ_SUM_W-1:0] a;
+    input [LRJ_SUM_W-1:0] b;
+    input [LRJ_SUM_W-1:0] c;
+    begin
+      carry_up = ((a & b) | (a & c) | (b & c)) << 1;
+    end
+  endfunction
+
   genvar col;
   genvar j;
   genvar slot;
@@ -324,7 +333,10 @@ module amu_lrj (
 
   // STAGE 2: FIVE-COLUMN SUMS AND THE SEED TEST
   // The centre is compared with the row maxima of each of the five block
-  // columns, so no five-column maximum is formed.
+  // columns, so no five-column maximum is formed. S is formed by three
+  // carry-save steps and one carry chain. The compressor outputs are kept,
+  // because synthesis would otherwise join the tree back into a series of
+  // carry chains.
   wire [COLS-1:0] seed;
   wire [COLS*LRJ_SUM_W-1:0] sum;  // S of every block column
   wire [COLS-1:0] sum_sat;
@@ -348,9 +360,21 @@ module amu_lrj (
       end
 
       assign seed[col] = thr1_q[col] & centre_ok[col] & &beats_upper & &holds_lower;
-      assign sum[col*LRJ_SUM_W+:LRJ_SUM_W] = near_column[0+:LRJ_SUM_W]
-          + near_column[LRJ_SUM_W+:LRJ_SUM_W] + near_column[2*LRJ_SUM_W+:LRJ_SUM_W]
-          + near_column[3*LRJ_SUM_W+:LRJ_SUM_W] + near_column[4*LRJ_SUM_W+:LRJ_SUM_W];
+
+      // CARRY-SAVE TREE
+      wire [LRJ_SUM_W-1:0] term0 = near_column[0+:LRJ_SUM_W];
+      wire [LRJ_SUM_W-1:0] term1 = near_column[LRJ_SUM_W+:LRJ_SUM_W];
+      wire [LRJ_SUM_W-1:0] term2 = near_column[2*LRJ_SUM_W+:LRJ_SUM_W];
+      wire [LRJ_SUM_W-1:0] term3 = near_column[3*LRJ_SUM_W+:LRJ_SUM_W];
+      wire [LRJ_SUM_W-1:0] term4 = near_column[4*LRJ_SUM_W+:LRJ_SUM_W];
+      (* keep *) wire [LRJ_SUM_W-1:0] save1 = term0 ^ term1 ^ term2;
+      (* keep *) wire [LRJ_SUM_W-1:0] carry1 = carry_up(term0, term1, term2);
+      (* keep *) wire [LRJ_SUM_W-1:0] save2 = save1 ^ carry1 ^ term3;
+      (* keep *) wire [LRJ_SUM_W-1:0] carry2 = carry_up(save1, carry1, term3);
+      (* keep *) wire [LRJ_SUM_W-1:0] save3 = save2 ^ carry2 ^ term4;
+      (* keep *) wire [LRJ_SUM_W-1:0] carry3 = carry_up(save2, carry2, term4);
+
+      assign sum[col*LRJ_SUM_W+:LRJ_SUM_W] = save3 + carry3;
       assign sum_sat[col] = |near_sat;
     end
   endgenerate
