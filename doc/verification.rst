@@ -1373,13 +1373,31 @@ None of them is excluded, because none was shown unreachable.
 Planted faults
 --------------
 
-Thirty one-line faults were drawn across the units by
-``dv/mutants/draw.sh``. Each is run against its unit's bench (the top bench
-for units without one), and a survivor needs a new test or a proof of
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each one
+changes a single line and is applied only to a copy of ``rtl/`` by
+``dv/mutants/run.sh``. The rows were drawn by ``dv/mutants/draw.sh``, first
+across the units and later on single units, the latest on amu_lrj and
+amu_seed_row. Each row runs against its unit's bench (the top bench for
+units without one), and a survivor needs a new test or a proof of
 equivalence (``dv/mutants/prove.sh``). A fault of the bridge's core side
 can also be proved equivalent inside the crossing proof, where the copy
 runs in lockstep with the design and every synchronizer may take two or
 three edges per change (method ``crossing``).
+
+Three rows of amu_lrj survive every test of its bench and have no proof
+yet, so ``make test`` fails on them:
+
+* m63 and m66 change the one- and two-tower block columns, which are not
+  elaborated at NUM_PHI = 72 of the large and small builds, so the copy
+  builds the same netlist as the design. The layout build (NUM_PHI = 8)
+  elaborates the two-tower column, and no bench simulates it. The ``match``
+  proof at the ports of amu_lrj did not finish in the time it was given.
+* m67 counts the closes before the first centre down instead of up. The
+  two-bit count then runs 0, 3, 2 instead of 0, 1, 2, and only the full
+  count is read, so the row is argued equivalent. Plain induction cannot
+  close it, because the design never reaches the mutant's middle value,
+  and neither a PDR run after signal correspondence nor an ``equiv_make``
+  run with the state mapping closed.
 
 Debug plane
 -----------
