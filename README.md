@@ -298,7 +298,11 @@ doc/microarchitecture.rst ("Layout runs").
 - Planted fault m33 is waived with its reason (`dv/mutants/waived`), argued
   and not proved. m51 is proved equivalent inside the crossing harness,
   where the mutated core side runs in lockstep with the design's
-  (`dv/mutants/equivalent`, method crossing).
+  (`dv/mutants/equivalent`, method crossing). Of the amu_lrj rows, m66 is
+  proved only for the large and small builds, because the layout build
+  elaborates its line and is never simulated. m67 is proved at the layout
+  build only, and carries to the shipped builds because its count does not
+  depend on the number of columns.
 - jet/jet_plateau_claim (expected to fail): the requirement that a plateau
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
