@@ -1421,13 +1421,47 @@ None of them is excluded, because none was shown unreachable.
 Planted faults
 --------------
 
-Thirty one-line faults were drawn across the units by
-``dv/mutants/draw.sh``. Each is run against its unit's bench (the top bench
-for units without one), and a survivor needs a new test or a proof of
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each one
+changes a single line and is applied only to a copy of ``rtl/`` by
+``dv/mutants/run.sh``. The rows were drawn by ``dv/mutants/draw.sh``, first
+across the units and later on single units, the latest on amu_lrj and
+amu_seed_row. Each row runs against its unit's bench (the top bench for
+units without one), and a survivor needs a new test or a proof of
 equivalence (``dv/mutants/prove.sh``). A fault of the bridge's core side
 can also be proved equivalent inside the crossing proof, where the copy
 runs in lockstep with the design and every synchronizer may take two or
 three edges per change (method ``crossing``).
+
+The table holds 64 rows. Seven are proved equivalent in
+``dv/mutants/equivalent`` and m33 is waived, and every other row names the
+bench or test that kills it. Three rows of amu_lrj survive
+every test of its bench and are proved instead:
+
+* m63 changes the one-tower block column, which no build elaborates
+  (NUM_PHI is 72 in the large and small builds and 8 in the layout build).
+  Method ``elaborated`` elaborates amu_lrj from the design and from the copy
+  in slang, in each named build, and compares the two netlists as text
+  without their source attributes. They are the same in all three builds.
+* m66 changes the two-tower block column. The netlists are the same in the
+  large and small builds. The layout build elaborates the changed line and
+  is never simulated, so there the row is neither killed nor proved.
+* m67 counts the closes before the first centre down instead of up. The
+  two-bit count then runs 0, 3, 2 instead of 0, 1, 2, and it is only ever
+  compared with its full value, so both are full after the same closes.
+  Method ``scorr`` proves a miter of the two copies at the ports of amu_lrj
+  in the layout build. Both copies start from the all-zero state, and abc's
+  signal correspondence reduces the miter output to a constant low, so pdr
+  is not needed. The count, the sideband it feeds and the slot gate that
+  reads it do not depend on NUM_PHI, so the proof carries to the shipped
+  builds. Apart from the candidate word, which is rewritten every cycle,
+  no unreset register reads the count, so the all-zero start of the data
+  registers does not narrow the result.
+
+We checked both methods against faults that do change the design. In the
+layout build ``elaborated`` rejects m66 and m67, and ``scorr`` finds a
+counterexample for m66 and for a count that steps by two.
+``dv/mutants/run.sh -j 2 m63 m66 m67`` proves the three rows in 42 s and
+46 s of wall time in two runs.
 
 Debug plane
 -----------
