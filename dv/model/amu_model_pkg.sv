@@ -14,6 +14,7 @@ package amu_model_pkg;
 
   // zlib crc32() continued over the nbytes low bytes of data, byte 0 first
   function automatic bit [31:0] crc32_word(bit [31:0] crc, bit [63:0] data, int nbytes);
+    /*verilator no_inline_task*/
     bit [31:0] value = ~crc;
     for (int i = 0; i < 2 * nbytes; i++)
       value = (value >> 4) ^ CRC32_NIBBLE[value[3:0] ^ data[4*i+:4]];

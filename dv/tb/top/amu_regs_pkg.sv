@@ -52,6 +52,7 @@ package amu_regs_pkg;
   // prefix. A name the header does not define gives 32'hFFFF_FFFF, so that
   // a renamed register fails the test that uses it.
   function automatic bit [31:0] amu_regs_offset(string name, int index, int sub);
+    /*verilator no_inline_task*/
     int unsigned row = index;
     int unsigned column = sub;
     foreach (PLAIN_NAME[i]) if (name == PLAIN_NAME[i]) return PLAIN_OFFSET[i];
@@ -74,10 +75,12 @@ package amu_regs_pkg;
   // SEGMENT WORDS
   function automatic bit [31:0] amu_regs_cal_seg(int unsigned bp, int unsigned slope,
                                                  int unsigned offset);
+    /*verilator no_inline_task*/
     return (bp & 32'h1FF) | ((slope & 32'hFFF) << 9) | ((offset & 32'h3FF) << 21);
   endfunction
 
   function automatic bit [31:0] amu_regs_jcal_seg0(int unsigned bp, int unsigned slope);
+    /*verilator no_inline_task*/
     return (bp & 32'h1FFFF) | ((slope & 32'hFFF) << 17);
   endfunction
 

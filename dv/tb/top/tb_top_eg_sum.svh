@@ -98,6 +98,7 @@
 
   // Slot i of the payload of a frame
   function automatic bit [31:0] frame_slot(frame_t frame, int i);
+    /*verilator no_inline_task*/
     return frame[(i%8)/2][2+i/8] >> (32 * (i % 2));
   endfunction
 
