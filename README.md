@@ -107,8 +107,8 @@ make lint test elab coverage formal
 | Target | In CI | What it runs |
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes, and a Verilator read of every bench top (large and small) |
-| `make test` | yes | every fixed-start test of every bench in `dv/tb/`, both builds, with assertions on, except the lines marked `full`; the random-start lines marked `sample` (top smoke, reset_noclk, jtag_tck_reset and spy_reset, and two or three a unit bench); then the planted faults of the units in `dv/mutants/joined`, each on the test that kills it, except the waived row |
-| `make test-full` | no | `make test` with the fixed-start lines marked `full` (second seeds and the long CRC run of the unit benches, a second seed of top reset_midtraffic) and the waived planted faults |
+| `make test` | yes | every fixed-start test of every bench in `dv/tb/`, with assertions on, in both builds, except the lines marked `full` and, for a line marked `ci=large` or `ci=small`, the other build; the random-start lines marked `sample` (top smoke, reset_noclk, jtag_tck_reset, spy_reset and lrj_first_event, and two or three a unit bench); then the planted faults of the units in `dv/mutants/joined`, each on the test that kills it and ending at its first error, except the waived row |
+| `make test-full` | no | `make test` with the fixed-start lines marked `full` (second seeds and the long CRC run of the unit benches, a second seed of top reset_midtraffic), the other build of the lines marked `ci=`, and the waived planted faults |
 | `make elab` | yes | the whole design of each build in synthesis, for latches, loops and undriven or multiply driven nets |
 | `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (large build); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
 | `make formal` | yes | every SymbiYosys task of `FORMAL_JOBS`; an undecided or timed-out proof fails it |
@@ -136,11 +136,12 @@ the figures were measured on this tree.
 | Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 47 | 47 | `make test` (top/latency) |
 | Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 63 | 63 | `make test` (top/latency) |
 | Throughput at full link occupancy | one event per slot | one frame per slot | one frame per slot | `make test` (top/throughput) |
-| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (338 switched, 90 too late, 72 CRC mismatch), 28,801 frames with 228,326 τs, no error, on the τ finder's RTL before the last changes (below) | 500 commits (332, 106, 62), 31,715 frames with 136,664 τs, no error | `make reconfig-long` |
-| Calibrated jet ET against a double-precision model | within 1 LSB | 7,868 jets, largest error 0.50 LSB | 4,192 jets, largest error 0.50 LSB | `make accuracy` |
-| Missing ET magnitude | within 2 LSB or 0.5% | 1,335 events, largest error 0.53 LSB, 0.12% | 1,341 events, largest error 0.54 LSB, 0.12% | `make accuracy` |
-| Missing HT magnitude | within 2 LSB or 0.5% | 956 events, largest error 0.57 LSB, 0.11% | 1,198 events, largest error 0.59 LSB, 0.11% | `make accuracy` |
-| Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (30 events below 4 LSB not counted) | at most 1 bin (28 events below 4 LSB not counted) | `make accuracy` |
+| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (342 switched, the rest refused too late or on a CRC mismatch), 28,438 frames with 229,450 τs and 211,280 large-radius jets, no error | 500 commits (347 switched), 32,327 frames with 136,514 τs and 133,475 large-radius jets, no error | `make reconfig-long` |
+| Calibrated jet ET against a double-precision model | within 1 LSB | 7,565 jets, largest error 0.50 LSB | 4,384 jets, largest error 0.50 LSB | `make accuracy` |
+| Large-radius jet ET against the double-precision sum S / 256 | within 1 LSB | 5,902 jets (310 clamped, 1,144 saturated), largest error 0.50 LSB | 3,420 jets (45 clamped, 426 saturated), largest error 0.50 LSB | `make accuracy` |
+| Missing ET magnitude | within 2 LSB or 0.5% | 1,334 events, largest error 0.53 LSB, 0.12% | 1,366 events, largest error 0.51 LSB, 0.11% | `make accuracy` |
+| Missing HT magnitude | within 2 LSB or 0.5% | 966 events, largest error 0.58 LSB, 0.10% | 1,184 events, largest error 0.59 LSB, 0.07% | `make accuracy` |
+| Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (33 events below 4 LSB not counted) | at most 1 bin (25 events below 4 LSB not counted) | `make accuracy` |
 | Line and branch coverage of `rtl/` | 90 % each | 97.4 % of lines (681 of 699), 97.8 % of branches (899 of 919), large build, 37 points excluded with their reasons | | `make coverage` |
 | Cover points of the test plan | every point hit | 140 of 140 hit (11 of them the τ finder's), read from the coverage data of the CI run below after the spy frame gap left the list | | `make coverage` |
 | Planted faults | 30 killed or proved equivalent, at most two waived | 58 rows: 53 killed by their tests, 4 proved equivalent, 1 waived (argued, not proved); the 8 rows of the τ finder all killed. m20 and m50 were killed by their new tests in a separate run of their rows | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 57 rows not waived) |
@@ -290,6 +291,40 @@ doc/microarchitecture.rst ("Layout runs").
   changes to amu_jet_seed and amu_cfg_commit named under Synthesis. amu_sum's
   split sums meet the clock only while synthesis honours their keep
   attributes.
+- amu_lrj at the layout build (3 block columns) wraps its reach of two
+  onto itself, so S counts two block columns twice. That build is never
+  simulated and serves the layout and equivalence runs only.
+- Every link is masked for the first 16 events after a core reset, so no
+  event carries towers before the 17th. top/lrj_first_event therefore
+  checks that the first frames after a reset list nothing and that the
+  first event with every link unmasked lists its η 1 jet, and the unit
+  bench checks the η 1 jet of the first event after a reset at amu_lrj's
+  port (lrj/lrj_directed). A first row that arrives in the cycle of a
+  resync pulse is dropped by amu_lrj together with its event, which the
+  resync drops anyway. The lrj bench holds the bank and its thresholds
+  steady inside an event and changes only the other bank, so it cannot
+  tell which row's bank a step uses.
+- The sorter's formal proof drives rows on consecutive cycles only. Rows
+  with gaps, as the large-radius block rows come, are covered by
+  simulation (srt/srt_lrj_gaps and the top-level tests).
+- amu_lrj's five-column sums meet the clock only while synthesis keeps the
+  carry-save tree's keep attributes, as amu_sum's split sums do. Its
+  tightest path under the unit constraints is now the block accumulation
+  (+153.5 ps, `make synth-unit UNIT=amu_lrj BUILD=small`).
+- amu_crc32 forms each output bit as the XOR of the input bits it depends
+  on, with the masks worked out by a constant function, in place of a chain
+  of one-bit steps. The two forms were compared in simulation on every
+  single-bit input and 20,000 random words at 32 and 64 bits, which decides
+  a function that is linear over XOR, but no formal equivalence check of
+  the two RTL forms was run.
+- `make pnr RUN=dbg` misses hold at the fast corner after the frame spy
+  entry grew to 16 words: −3.2 ps on 11 endpoints, and −2.9 ps on 3
+  endpoints with a hold margin of 35 ps, both on data pins of a spy RAM
+  macro. After these two attempts the run is listed as a miss with its best
+  figure, −2.9 ps.
+- The planted-fault draw script counts a line as control when it contains
+  "lock", so the datapath lines of amu_lrj's block sums (m63, m66) were
+  drawn as control rows.
 - The latency keeps one cycle of margin to each limit (47 of 48 and 63 of
   64 in both builds). The fixed latency is 29 + SUM_DLY with SUM_DLY = 18.
 - The TCK domain has no reset of its own but TRST. TRST must be pulsed after
@@ -332,34 +367,39 @@ doc/microarchitecture.rst ("Layout runs").
   earlier event's cut tail is running holds no event. That rule follows from
   the slot timing but is not asserted. Two markers one, two and three cycles
   apart are exercised (top/orbit_close_markers_gap1 to gap3) and pass.
-- top/first_marker_lead and top/first_marker_lead_in_phase (expected to
-  fail, both builds): under WINDOW 12, a start-of-frame word that arrives
-  before the first marker after the sweep, or before a restart marker after
-  a resync that does not move the phase, is not seen in the slot that
-  begins at the marker. The links lock one slot later than the model
-  predicts, so the first event is predicted instead of taking their vote,
-  and they are unmasked one event late. The specification exempts the first
-  marker after the sweep from the rules of a marker that moves the phase,
-  and the window of a slot may begin in the previous slot except after a
-  marker that moves the phase, so the model sees these words. A restart
-  marker that moves the phase (top/first_marker_lead_moving) agrees with
-  the model.
+- Early start-of-frame words (a window of WINDOW below 16 that opens in the
+  previous slot) are settled at the slot start. After a restart marker in
+  phase they are taken with crossing ID 0, and before the first marker
+  after the sweep they are held and dropped at that marker, as the
+  specification says (top/first_marker_lead, top/first_marker_lead_in_phase,
+  lnk/first_marker_early). A locked link whose early word misses its
+  position or crossing ID is therefore counted as an alignment loss at the
+  slot start, up to 16 cycles later than before, and ALIGN_LOSSES moves one
+  cycle after the loss. A window closed by a marker that moves the phase
+  before the first marker after the sweep drops its held words, a case the
+  specification does not cover. The restart handling holds a spare word 1
+  and position per link, about 1,600 flops in all.
 - From a random start, a reset synchronizer output drawn at its asserted
   value gives the simulator no edge, so the flops behind it take their reset
   value only at the first clock edge. The random-start lines therefore check
   readies and TDO in reset one edge later than the four-state runs.
   Verilator runs the benches from a fixed start only.
-- The equivalence checks let an x of the RTL take any value in the netlist
-  for amu_cfg, amu_dbg_access, amu_lnk, amu_eg, amu_ofm and amu_dbg. The
-  reference reads past the end of an array in three places that the design
-  does not reach in the tests (the row words of amu_dbg_axi, the flop RAMs
-  of depth 6 in amu_eg and 18 in amu_lnk). amu_dbg_access is checked without
-  the control rule, because it has two clocks, so glitches and the crossing
-  are not checked there. Registers are matched freely, and amu_top as a
-  whole, the large build and the inside of the RAM macros are not compared.
-  The routed amu_tau is checked the same way (`make pnr RUN=tau`), because
-  a read of one of its flop RAMs of depth 6 can pass the end of the array.
-  Whether the tests reach that read has not been checked.
+- No read passes the end of an array any more. Flop RAMs whose depth is not
+  a power of two read zero past their end, the input-spy row words are
+  padded to every value of the word select, and the bound checkers assert
+  that every enabled read stays inside its array. amu_eg, amu_tau and
+  amu_lrj now prove with x free. The equivalence checks still let an x of
+  the RTL take any value in the netlist for amu_cfg, amu_dbg_access,
+  amu_lnk, amu_ofm and amu_dbg, because the reference names an x as the
+  next value of a register in a branch that leaves it alone (`masked_q` and
+  `good_q` of every link, the spy freeze controls and the spy port's write
+  count in amu_dbg, registers of the host port, the commit unit, the TAP
+  and the bridge). Run with x free, amu_dbg and amu_lnk (small) and amu_lnk
+  (layout) also proved, and amu_cfg, amu_dbg_access and amu_ofm were not
+  run that way (tools/README.rst). amu_dbg_access is checked without the
+  control rule, because it has two clocks, so glitches and the crossing are
+  not checked there. Registers are matched freely, and amu_top as a whole,
+  the large build and the inside of the RAM macros are not compared.
 - Gate-level simulation covers the small build only, one test at one seed,
   without timing (no SDF), so hold and the crossings are not checked at gate
   level. The bound checkers do not run on the netlist, and
@@ -386,16 +426,6 @@ doc/microarchitecture.rst ("Layout runs").
   - The proofs of the planted faults in `dv/mutants/equivalent`, among them
     m51's in the crossing harness, read the whole RTL or the bridge twice
     and take minutes each.
-- That `.ci/run` failed in two places, both mended after it and checked
-  alone, and the whole run was not repeated: fault row m19 had lost its
-  line to the τ table decode and left the table, and m20 and m50 were no
-  longer killed by the single tests named for them (the random traffic
-  changed with the τ settings, and the bridge's answer twin was widened
-  with the synchronizer proof), so they now name top/accuracy and
-  top/jtag_wait_meet_disable, which kill them (`dv/mutants/run.sh m20
-  m50`). The cover point of a spy beat past the frame words cannot be hit
-  in the large build, whose frames fill their spy entries, and left the
-  list; the run's coverage data hit the other 140.
 - The coverage holes left are the bank re-read of a ring word when a host
   write meets an event in amu_cal and amu_pus, requests of the JTAG bridge
   that meet debug disable or a core reset while waiting on the other
