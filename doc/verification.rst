@@ -24,7 +24,7 @@ Benches
      - What it covers
    * - top
      - amu_top
-     - reference model, zlib through DPI-C
+     - reference model, with its CRC-32 in SystemVerilog
      - link transmitters with skew, faults and drop-outs, timing receiver, orbit markers that move the phase (cuts, two markers in one frame, a resync in the marker's cycle, the window of slot 0 under WINDOW 12 with transmitters that lead by up to 16 cycles), AXI4-Lite host, global-trigger sink, latency, throughput, commits (with writes in the cycle the drain ends), resync, reset, e/γ edges (wrap, hadronic code, thresholds, isolation, ET bins, η edges, saturation, bank switch), τ edges (ties across the wrap, strip sides, hadronic code, isolation, ET bins, a masked strip tower, η edges, the list limit, the cleared bank, bank switch, the commit check), sum limits (saturation, overflow, ranges, HT threshold, bank switch, an overflow without a saturated tower across a bank switch), and the debug plane (below)
    * - lnk
      - amu_lnk
@@ -38,26 +38,34 @@ Benches
      - amu_jet
      - brute-force 80-neighbour seed finder, sums and strips
      - plateaus across the wrap and round the ring, ties, thresholds per bank, random grids
+   * - lrj
+     - amu_lrj
+     - block sums, seed rule and candidate words of the specification
+     - single deposits, equal blocks two and three block columns apart, plateaus across the wrap and round the ring, η edges and the short last block row, thresholds at their limits per bank, clamp, rounding and saturation, events at 14-cycle gaps, resync in and between events
    * - srt
-     - amu_srt at 18 and 36 slots
+     - amu_srt at 18, 36 and LRJ_SRT_SLOTS slots
      - plain sort of all candidates
-     - ties, empty and full rows, ET 0 dropped, 14-cycle gaps, reset in an event
+     - ties, empty and full rows, ET 0 dropped, 14-cycle gaps, gaps between rows, events without a last row, reset in an event
    * - sum
      - amu_sum
      - sum functions of the reference model
      - both sides of every phase-bin edge, axes, tiny and full-scale vectors, each overflow flag and its boundary, all towers and jets at the maximum, ring ranges and HT threshold at their limits, bank switch at 14-cycle gaps, random events
    * - model
      - the reference model alone
-     - worked examples from the specification
-     - calibration, the 1.25-slope jet example, the six-tower plateau, recovery and reload, the e/γ plateau across the wrap, trig table entries, cancelling vectors, missing ET against real arithmetic, the saturation bit of the CRC word, an event cut by a marker that moves the phase (marker in the tag cycle, the last-row cycle and the trailer cycle), slot 0 after such a marker, the first marker after the sweep and the restart marker after a resync
+     - worked examples from the specification, zlib through DPI-C
+     - the model's CRC-32 against zlib (words of 1 to 8 bytes, bank images), calibration, the 1.25-slope jet example, the six-tower plateau, recovery and reload, the e/γ plateau across the wrap, trig table entries, cancelling vectors, missing ET against real arithmetic, the saturation bit of the CRC word, an event cut by a marker that moves the phase (marker in the tag cycle, the last-row cycle and the trailer cycle), slot 0 after such a marker, the first marker after the sweep and the restart marker after a resync
    * - common_tb
      - CRC and RAM wrappers, synchronizers
      - zlib and plain arrays
      - both RAM mappings, both CRC widths
+   * - regs
+     - the register map package of the top-level bench
+     - ``sw/amu_regs.h`` through DPI-C
+     - every register name the bench uses, every counter and link field of both copies, the banked tables at rows 0 to 63 and columns 0 to 15, an unknown name, and the segment word packing
    * - spy
      - amu_dbg_spy_frame
-     - expected status from the stimulus
-     - a freeze in the cycle a frame closes, and the re-arm after it
+     - expected status from the stimulus, frames as sent
+     - a freeze in the cycle a frame closes, the re-arm after it, and every word of 25 held entries read back
 
 Tests
 -----
@@ -345,6 +353,54 @@ configuration bus.
      -
      - The same links locked two slots before the run. Links 0 to 17 are not checked in the first run slot and recover one slot after links 18 to 35.
 
+lrj
+~~~
+
+Calibrated rows are driven into amu_lrj with gaps of 14 cycles, of the real
+schedule and longer, and every output row is compared with the bench's
+block-level reference: the candidate word of every slot, first, last and η,
+and its cycle, which is LRJ_STEP_DLY after its block row r + 2 closes, so
+the last row leaves LRJ_DLY after the event's last row. A test fails when no
+jet was checked. Lines with ``+churn`` change the thresholds of the bank not
+in use every cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - lrj_directed
+     - both
+     -
+     - The first event after reset with a jet at η 1, seeds in block rows 0, 1 and the last two, equal blocks one, two and three block columns apart, plateaus across block column 23/0 and round the ring, thresholds at their limits and one below, clamp, rounding to 0xFFFF and to 0, saturated towers, small seeds after a full event, and banks alternating at 14-cycle gaps.
+   * - lrj_dense
+     - both
+     -
+     - 200 events of random towers at six scales, with thresholds next to a block and a jet sum of the event.
+   * - lrj_sparse
+     - both
+     -
+     - 300 events of 3 to 122 scattered towers, with noise throughout the gaps.
+   * - lrj_ties
+     - both
+     -
+     - 300 events of blocks at a few levels, so that equal blocks meet often.
+   * - lrj_gap14
+     - both
+     -
+     - 300 events of every kind, all at 14-cycle gaps, with noise throughout the gaps.
+   * - lrj_resync
+     - both
+     -
+     - Resync pulses with a middle row, an event's last input and output rows, right after and right before an event and with row 1, a reset inside an event, then 300 events with such pulses and resets at random. No row of a cut event may leave after the pulse, and the next event must be whole.
+   * - lrj_mixed
+     - both
+     -
+     - 400 events of every kind, with zero inputs between events.
+
 model
 ~~~~~
 
@@ -360,6 +416,28 @@ model
      - both
      -
      - Every worked example of the specification through the reference model alone.
+
+regs
+~~~~
+
+The top-level bench takes its register addresses from the SystemVerilog
+package ``dv/tb/top/amu_regs_pkg.sv``, so that it needs no C file and the
+simulator can keep its compiled design between tests. tb_regs compares
+that package with the macros of ``sw/amu_regs.h``, called through
+``dv/tb/regs/amu_regs_dpi.c``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - register_map
+     - large
+     -
+     - Every name of the package at every index it takes, and 2000 segment words with the corners of each field, against the header.
 
 spy
 ~~~
@@ -378,17 +456,22 @@ checks its status outputs.
    * - spy_freeze_at_close
      - both
      -
-     - A freeze as a frame closes stops on the frame before, then a re-arm.
+     - A freeze as a frame closes stops on the frame before, then a re-arm. Then 24 more frames and a freeze on the last, and every word of every held entry is read from the RAM and compared with the frame sent.
 
 srt
 ~~~
 
-Four tops run amu_srt against a plain sort of all candidates: tb_srt (the
-jet list), tb_srt_wide (the e/γ list), tb_srt_short (six entries from 18
-slots) and tb_srt_row (one slot per tower of a row). Each test except
+Five tops run amu_srt against a plain sort of all candidates: tb_srt (the
+jet list), tb_srt_wide (the e/γ list), tb_srt_lrj (the large-radius list,
+LRJ_SRT_SLOTS slots), tb_srt_short (six entries from 18 slots) and
+tb_srt_row (one slot per tower of a row). Each test except
 srt_jet_scramble first runs the directed cases (ties, empty and full lists,
 ET 0 dropped, resets). Tests with ``+mid_reset`` reset the unit in the
-middle of about one event in 32.
+middle of about one event in 32. With ``+row_gaps`` the rows of an event
+come every third cycle, in bursts of up to three, or after a random gap of
+up to four cycles. With ``+cut_events`` about one event in eight stops
+before its last row, as a resync upstream of the sorter leaves it, and the
+next event follows after the idle gap.
 
 .. list-table::
    :header-rows: 1
@@ -430,6 +513,10 @@ middle of about one event in 32.
      - both
      -
      - 600 random events with one slot per tower, with resets mid-event.
+   * - srt_lrj_gaps
+     - large, small (2 lines)
+     -
+     - 2000 events of the large-radius list of LRJ_BLOCK_ROWS rows, with gaps between rows, events cut before their last row and resets mid-event.
 
 sum
 ~~~
@@ -487,6 +574,17 @@ write a unit takes, from the cycle after the take. The same monitor counts
 the reads that wait at a unit while the rows read the same ring word, within
 one row, for top/bank_read_meet. It is not bound to the netlist, where the
 model does not predict WRITE_PENDING.
+
+The Builds column below gives the lines of ``dv/tb/top/tests``, and
+``make test-full`` runs them all. In ``make test`` and CI a directed test of
+both builds runs in one of them when its line carries ``ci=large`` or
+``ci=small``, and the tests list is the record of which build that is. The
+tests that measure a target (smoke, latency, throughput, reconfig, accuracy,
+sum_accuracy), the reset tests and the tests of a figure that differs
+between the builds (frame length, payload slots, spy entry, CRC words)
+carry no such field and run in both, as do the two expected failures. The
+other 70 directed tests are shared, 36 in the large build and 34 in the
+small one, with about half of their CPU time on each side.
 
 Data path and acceptance
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -554,7 +652,7 @@ Commits and banks
    * - reconfig
      - both
      -
-     - Three commits at random times, some late, busy or with a bad CRC, under faults.
+     - Three commits at random times, some late, busy or with a bad CRC, under faults. Every committed image has large-radius thresholds that differ from those of the active bank.
    * - reconfig_dbg
      - both
      -
@@ -709,8 +807,8 @@ Links and orbit
      - The same three cycles apart.
    * - first_marker_lead
      - both
-     - Both builds: start-of-frame words before the first marker after the sweep are not seen
-     - WINDOW 12, links leading by 14 and 16 alone in the slot of the first marker after the sweep.
+     -
+     - WINDOW 12, links leading by 14 and 16 alone in the slot of the first marker after the sweep. None is seen in slot 0, so the first event is predicted and the links are unmasked from the 17th frame after it.
    * - first_marker_lead_in_phase
      - both
      -
@@ -990,6 +1088,82 @@ candidates worked from the specification by hand and put in list order.
      -
      - Writes to TAU_ISO and TAU_THR of a shadow locked by a check answered SLVERR, a BANK_CRC that differs only in the last TAU_ISO word refused with CRC_MISMATCH, then the same bank committed with the CRC formed in the specification's word order.
 
+Large-radius jets
+^^^^^^^^^^^^^^^^^
+
+The large-radius tests are written like the τ tests. Each places a few
+cases in one grid, at least three block columns or block rows apart where
+they must not meet in a seed comparison and five apart where they must not
+share a 5 × 5, and runs them under an identity tower calibration. Each test
+checks every large-radius slot of a chosen frame against the jets worked
+from the specification by hand and put in list order. The block of a case
+is named (block row, block column), and its jet lies at η 3r + 1, φ 3c + 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - lrj_one_deposit
+     - both
+     -
+     - Four equal towers over the corner of blocks (1, 2) to (2, 3) give one jet of 40 at (2, 3), and a lone tower at the edge of its block gives the jet at the block's centre tower.
+   * - lrj_tie_columns
+     - both
+     -
+     - Equal blocks two block columns apart, in a row and in block columns 23 and 1, each give one jet at the higher column, and equal blocks three apart give two.
+   * - lrj_plateau_wrap
+     - both
+     -
+     - Two and three equal blocks across block column 23/0 seed at the last of them (columns 0 and 1), and equal blocks round a whole block row seed at column 23.
+   * - lrj_eta_edges
+     - both
+     -
+     - Seeds in block rows 0, 1, LRJ_BLOCK_ROWS − 2 and LRJ_BLOCK_ROWS − 1 with smaller blocks in their 5 × 5 and windows reaching outside the grid. The last seed block is filled from the last two tower rows (54 and 55 in the large build).
+   * - lrj_first_event
+     - both
+     -
+     - After a core reset every link is masked for 16 events, so the first event must list nothing, whatever the unit held before, and the first event with every link unmasked (the 17th) the jet at η 1. Blocks of 100 and 90 in the last two block rows of every event must not reach block row 0 of the next. The same checks follow a core reset in traffic.
+   * - lrj_thresholds
+     - both
+     -
+     - B of LRJ_SEED_THR × 256 seeds and one fraction LSB less does not, S of LRJ_THR × 256 lists and one LSB less does not (whose rounded ET would still reach LRJ_THR). A ring slope of 255 gives the LSB.
+   * - lrj_saturation
+     - both
+     -
+     - S of 67,590 with no saturated tower, clamped to 0xFFFF with the saturated bit and header bit 61 clear, then a saturated tower in a seed block and one beside a larger seed block, both listed at 0xFFFF with S below LRJ_THR.
+   * - lrj_masked_cut
+     - both
+     -
+     - A masked tower in a seed block, a link lost for one event through a jet's window (the seed moves one block column), and a marker that moves the phase cutting an event from the middle tower row of a seed block.
+   * - lrj_top_n
+     - both
+     -
+     - TOP_N + 3 single-block jets, five of equal ET across the end of the list, placed out of raster order.
+   * - lrj_cleared_bank
+     - both
+     -
+     - Raw 511 towers before the first commit give saturated jets at their blocks, and raw towers of 100 and 200 give nothing.
+   * - lrj_bank_switch
+     - both
+     -
+     - Adjacent events under three banks whose LRJ_SEED_THR and LRJ_THR let through one, three and another one of three seeds.
+   * - lrj_scalar_views
+     - both
+     -
+     - LRJ_SEED_THR and LRJ_THR read at 0x8030, 0x8034, 0xC030 and 0xC034, all ones and reserved bits alone written to the shadow, a write to the active view and a read of offset 0x38 answered SLVERR.
+   * - lrj_commit_crc
+     - both
+     -
+     - Writes to the large-radius scalars of a shadow locked by a check answered SLVERR, BANK_CRC values that differ only in LRJ_SEED_THR and then only in LRJ_THR refused with CRC_MISMATCH (CFG_CRC_WORDS of 1,974 and 854), then the bank committed with the CRC of the specification's word order.
+   * - lrj_frame_spy
+     - both
+     -
+     - A frozen frame spy entry read as one burst at 0x80000 + 0x200k, every word of every link against the frame the sink checked, then words OFM_FRAME_WORDS to 15 of the entry answered SLVERR with zero data, and the entry before it.
+
 Acceptance figures
 ------------------
 
@@ -998,7 +1172,13 @@ Acceptance figures
   arrival, from the actual last input word.
 * Reconfiguration is measured by top/reconfig, with 3 commits in CI and 500
   in ``make reconfig-long``. Faults are injected on the links throughout, and
-  the sink reports any frame lost, duplicated or shifted.
+  the sink reports any frame lost, duplicated or shifted. Each image draws
+  new large-radius thresholds, different from the active bank's, so the
+  events on either side of a switch run under different ones. The result
+  line counts the listed τs and large-radius jets.
+* Every random bank of the top bench programs LRJ_SEED_THR and LRJ_THR, low
+  in half the banks so that most seeds are listed. top/smoke fails when no
+  large-radius jet is listed.
 * Jet and sum accuracy are measured by ``make accuracy``, which reads the
   dumps of top/accuracy and top/sum_accuracy into a NumPy model in double
   precision. The model calibrates the towers, finds every jet by the seed
@@ -1007,7 +1187,12 @@ Acceptance figures
   1 LSB), ET and HT exactly, and missing ET and missing HT against the
   acceptance figures (magnitude within 2 LSB or 0.5 %, phase within one of
   144 bins where the double-precision magnitude is at least 4 LSB, and
-  magnitude 0 with bin 0 for a vector that cancels exactly).
+  magnitude 0 with bin 0 for a vector that cancels exactly). For large-radius
+  jets it sums 3 × 3 blocks, finds the seeds by the block rule and compares
+  the listed positions, and checks every listed ET within 1 LSB of S in
+  double precision (limited to 0xFFFF), 0xFFFF with the flag where a tower
+  of the 15 × 15 is saturated. It reports the count and the largest error,
+  and fails when no large-radius jet was checked.
 * top/sum_accuracy places directed events among random ones: a single
   column on every odd bin edge, equal neighbours on every even edge and on
   the four axes, neighbours one LSB apart, small and cancelling vectors, and
@@ -1044,6 +1229,9 @@ and ``make test-random`` runs every random-start line.
    * - lnk
      - 22 (44 runs)
      - errors_random, startup_solo, reset_midtraffic
+   * - lrj
+     - 7 (14 runs)
+     - lrj_directed, lrj_resync
    * - model
      - none
      - none
@@ -1100,7 +1288,7 @@ Coverage
 ``--coverage-line --coverage-user`` and runs the fixed-start tests listed in
 ``dv/coverage/runs``, each writing its own data file to
 ``build/coverage/data/``. The list holds top-level tests and short tests of
-the cfg, lnk, sum and common_tb benches, all on the large build. A test is
+the cfg, lnk, lrj, sum and common_tb benches, all on the large build. A test is
 in it where it hits points that the others leave. A run of the small build
 added no point to those of the large build, so the figures are those of the
 large build. A coverage run takes up to six times the simulator's CPU time
@@ -1233,13 +1421,47 @@ None of them is excluded, because none was shown unreachable.
 Planted faults
 --------------
 
-Thirty one-line faults were drawn across the units by
-``dv/mutants/draw.sh``. Each is run against its unit's bench (the top bench
-for units without one), and a survivor needs a new test or a proof of
+The rows of ``dv/mutants/mutants.tsv`` are deliberate test bugs. Each one
+changes a single line and is applied only to a copy of ``rtl/`` by
+``dv/mutants/run.sh``. The rows were drawn by ``dv/mutants/draw.sh``, first
+across the units and later on single units, the latest on amu_lrj and
+amu_seed_row. Each row runs against its unit's bench (the top bench for
+units without one), and a survivor needs a new test or a proof of
 equivalence (``dv/mutants/prove.sh``). A fault of the bridge's core side
 can also be proved equivalent inside the crossing proof, where the copy
 runs in lockstep with the design and every synchronizer may take two or
 three edges per change (method ``crossing``).
+
+The table holds 64 rows. Seven are proved equivalent in
+``dv/mutants/equivalent`` and m33 is waived, and every other row names the
+bench or test that kills it. Three rows of amu_lrj survive
+every test of its bench and are proved instead:
+
+* m63 changes the one-tower block column, which no build elaborates
+  (NUM_PHI is 72 in the large and small builds and 8 in the layout build).
+  Method ``elaborated`` elaborates amu_lrj from the design and from the copy
+  in slang, in each named build, and compares the two netlists as text
+  without their source attributes. They are the same in all three builds.
+* m66 changes the two-tower block column. The netlists are the same in the
+  large and small builds. The layout build elaborates the changed line and
+  is never simulated, so there the row is neither killed nor proved.
+* m67 counts the closes before the first centre down instead of up. The
+  two-bit count then runs 0, 3, 2 instead of 0, 1, 2, and it is only ever
+  compared with its full value, so both are full after the same closes.
+  Method ``scorr`` proves a miter of the two copies at the ports of amu_lrj
+  in the layout build. Both copies start from the all-zero state, and abc's
+  signal correspondence reduces the miter output to a constant low, so pdr
+  is not needed. The count, the sideband it feeds and the slot gate that
+  reads it do not depend on NUM_PHI, so the proof carries to the shipped
+  builds. Apart from the candidate word, which is rewritten every cycle,
+  no unreset register reads the count, so the all-zero start of the data
+  registers does not narrow the result.
+
+We checked both methods against faults that do change the design. In the
+layout build ``elaborated`` rejects m66 and m67, and ``scorr`` finds a
+counterexample for m66 and for a count that steps by two.
+``dv/mutants/run.sh -j 2 m63 m66 m67`` proves the three rows in 42 s and
+46 s of wall time in two runs.
 
 Debug plane
 -----------
@@ -1368,6 +1590,19 @@ counts them as well.
      - sink frames, from the reference model's τ list and towers; the cut by
        the model's seed rule over the event's towers, searched until its
        first hit
+   * - ``cg_lrj``
+     - a listed large-radius jet seeded in block row 0 and in the last block
+       row, equal blocks in block columns 23 and 0 with a listed jet within
+       three block columns of the wrap, a jet at 0xFFFF with no saturated
+       tower in its 15 × 15, a saturated jet with a saturated tower there, a
+       list of TOP_N jets, and consecutive frames on different banks whose
+       LRJ_SEED_THR or LRJ_THR differ
+     - ``lrj.first_block_row``, ``lrj.last_block_row``,
+       ``lrj.plateau_wrap``, ``lrj.clamp``, ``lrj.saturated``,
+       ``lrj.full_list``, ``lrj.threshold_switch``
+     - sink frames, the blocks and windows summed from the model's
+       calibrated towers; the thresholds read from the model's bank at the
+       event's tag
    * - ``cg_tau_strip``
      - a listed τ whose N, S, E or W strip is larger than the other three
      - ``largest.north``, ``largest.south``, ``largest.east``,
@@ -1417,9 +1652,8 @@ counts them as well.
        above the frame spy, and a write burst
      - ``beat.not_frozen``, ``beat.empty_entry``,
        ``beat.after_rearm``, ``beat.row_gap``, ``beat.beyond_rows``,
-       ``beat.record_gap``, ``beat.outside_map``, ``beat.write_burst``
-       (``beat.frame_gap`` is sampled but not listed, because a frame of the
-       large build fills its spy entry and coverage runs the large build)
+       ``beat.record_gap``, ``beat.frame_gap``, ``beat.outside_map``,
+       ``beat.write_burst``
      - the spy port's R and B channels, with the spy state from the latest
        status read
 
@@ -1427,7 +1661,7 @@ counts them as well.
 ``h`` field of Verilator's coverage data (covergroup, coverpoint or cross,
 and bin, joined by dots, such as ``cg_tap.selected.idcode``), then a short
 description. Blank lines and lines starting with ``#`` are skipped. The
-list holds 140 points, and the Points column of the table above gives each
+list holds 148 points, and the Points column of the table above gives each
 of them once, its name following the covergroup and a dot.
 ``dv/scripts/cover_points.py MERGED_DAT LIST`` reads a coverage file written
 by a Verilator model or merged by ``verilator_coverage``, takes its user and
@@ -1445,6 +1679,10 @@ none of them rests on random traffic: top/tau_strips (each strip side, and
 isolated τs), top/tau_tie_wrap (strips across the wrap), top/tau_top_n (a full
 list), top/tau_cleared_bank (saturated τs) and top/tau_bank_switch (a
 non-isolated τ, the hadronic cut and a TAU_ISO table switch).
+
+The large-radius points are reached in the same way by top/lrj_eta_edges
+(both edge block rows), top/lrj_plateau_wrap, top/lrj_saturation (the clamp
+and saturated jets), top/lrj_top_n and top/lrj_bank_switch.
 
 Some points are narrower than their names suggest.
 
@@ -1466,6 +1704,11 @@ Some points are narrower than their names suggest.
   strips count no side.
 * ``tau.table_switch`` looks at the TAU_ISO table alone. A switch that
   changes only the τ scalars is not counted.
+* ``lrj.clamp`` and ``lrj.saturated`` tell the two apart by the model's
+  calibrated towers in the 15 × 15 around the listed jet. A jet at 0xFFFF
+  from rounding alone counts as a clamp.
+* ``lrj.threshold_switch`` compares the two scalars only, as the model's
+  bank held them at each event's tag.
 
 Gate level
 ----------

@@ -41,10 +41,12 @@ rtl/units/amu_lnk.v
 rtl/units/amu_lnk_count.v
 rtl/units/amu_lnk_regs.v
 rtl/units/amu_lnk_rx.v
+rtl/units/amu_lrj.v
 rtl/units/amu_ofm.v
 rtl/units/amu_pus.v
 rtl/units/amu_pus_jcal.v
 rtl/units/amu_pus_table.v
+rtl/units/amu_seed_row.v
 rtl/units/amu_srt.v
 rtl/units/amu_srt_cmp.v
 rtl/units/amu_srt_pick.v

@@ -15,7 +15,8 @@ from concurrent.futures import ThreadPoolExecutor
 
 # The reader of the tests lists is shared with the other runners.
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
-from testlist import BUILDS, RANDOM_START_CHOICES, read_tests, select, wait_with_cpu  # noqa: E402
+from testlist import (BUILDS, RANDOM_START_CHOICES, left_to_full, read_tests, select,  # noqa: E402
+                      wait_with_cpu)
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 
@@ -34,9 +35,9 @@ FIGURE_LINE = re.compile(r"^\s*(LATENCY|FIGURE)\b.*$", re.MULTILINE)
 MODULE_LINE = re.compile(r"^\s*module\s+([A-Za-z_][A-Za-z0-9_$]*)", re.MULTILINE)
 
 
-def defined_modules(command):
-    """Names of the modules defined in the source files of a command."""
-    files = []
+def command_words(command):
+    """Words of a command with its option files read in place."""
+    words = []
     pending = list(command)
     while pending:
         word = pending.pop(0)
@@ -44,8 +45,14 @@ def defined_modules(command):
             with open(pending.pop(0)) as listing:
                 pending[:0] = [line.split("//", 1)[0].strip() for line in listing
                                if line.split("//", 1)[0].strip()]
-        elif word.endswith((".v", ".sv")):
-            files.append(word)
+        else:
+            words.append(word)
+    return words
+
+
+def defined_modules(command):
+    """Names of the modules defined in the source files of a command."""
+    files = [word for word in command_words(command) if word.endswith((".v", ".sv"))]
     names = set()
     for path in files:
         if os.path.isfile(path):
@@ -54,9 +61,38 @@ def defined_modules(command):
     return names
 
 
-def run(test, zlib, timeout, out, rtl_dir):
+def private_cache(folder, name):
+    """A cache folder of the test's own, seeded with the compiled designs of
+    the shared one.
+
+    Poppy rewrites a cached image while it runs from it, and tests that ran
+    from one shared image at once were seen to restart at a slow level
+    behind an internal fault. Each test therefore runs from a copy.
+    """
+    shared = os.path.join(folder, "cache")
+    own = os.path.join(folder, "cache." + name)
+    os.makedirs(shared, exist_ok=True)
+    shutil.rmtree(own, ignore_errors=True)
+    os.makedirs(own)
+    for entry in os.listdir(shared):
+        if not entry.startswith("."):
+            shutil.copyfile(os.path.join(shared, entry), os.path.join(own, entry))
+    return shared, own
+
+
+def keep_cache(shared, own, ended):
+    """Moves the designs that a test compiled into the shared cache, if the
+    test ended by itself, then removes the test's copy. A rename never
+    changes a file that another test is copying."""
+    for entry in os.listdir(own) if ended else []:
+        if not entry.startswith(".") and not os.path.exists(os.path.join(shared, entry)):
+            os.replace(os.path.join(own, entry), os.path.join(shared, entry))
+    shutil.rmtree(own, ignore_errors=True)
+
+
+def run(test, zlib, timeout, out, rtl_dir, first_error=False):
     folder = os.path.join(out, test["bench"], test["build"])
-    os.makedirs(os.path.join(folder, "cache"), exist_ok=True)
+    shared_cache, own_cache = private_cache(folder, test["name"])
     log_path = os.path.join(folder, test["name"] + ".log")
     command = [
         "poppy", "sim",
@@ -64,10 +100,14 @@ def run(test, zlib, timeout, out, rtl_dir):
         "-f", "dv/models/macros.f",
         "dv/common/amu_dpi_pkg.sv",
         "-f", f"dv/tb/{test['bench']}/bench.f",
-        "dv/common/amu_dpi.c",
-        "-sv_lib", zlib,
+    ]
+    # Poppy keeps no compiled design for a run with foreign code, so a bench
+    # gets C files and zlib only when its own list names a C file.
+    if any(word.endswith(".c") for word in command_words(command)):
+        command += ["-sv_lib", zlib]
+    command += [
         "--timescale", "1ns/1ps",
-        "--cache", os.path.join(folder, "cache"),
+        "--cache", own_cache,
         "--top", test["top"],
         "--seed", test["seed"],
     ]
@@ -76,6 +116,8 @@ def run(test, zlib, timeout, out, rtl_dir):
         for module in test["random_start"]:
             command += ["--two-state-module", module]
     command += test["plusargs"]
+    if first_error:
+        command += ["--stop-after-errors", "1", "+first_error"]
     # The simulator runs an unknown module name in four states without a word.
     missing = [module for module in test["random_start"]
                if module not in defined_modules(command)]
@@ -94,6 +136,7 @@ def run(test, zlib, timeout, out, rtl_dir):
             if code is None:
                 log.write(f"\nrun_tests: timed out after {timeout} s\n")
     seconds = time.monotonic() - start
+    keep_cache(shared_cache, own_cache, code is not None)
     with open(log_path) as log:
         text = log.read()
         passed = code == 0 and PASS_LINE.search(text) is not None
@@ -127,6 +170,8 @@ def main():
     parser.add_argument("--random-start", default="sample", choices=RANDOM_START_CHOICES,
                         help="random-start lines to run: those marked sample (default), all, "
                              "or only random-start lines (all of them)")
+    parser.add_argument("--first-error", action="store_true",
+                        help="end each test at its first error (the planted-fault runs)")
     parser.add_argument("--full", action="store_true",
                         help="also run the fixed-start lines marked full")
     parser.add_argument("benches", nargs="*")
@@ -147,7 +192,7 @@ def main():
     tests = select(listed, options.only, options.builds, options.random_start, options.full)
     left = len(select(listed, "", options.builds, "only")) - sum(
         bool(test["random_start"]) for test in tests) if not options.only else 0
-    left_full = sum(test["full"] for test in select(listed, "", options.builds, "sample")) \
+    left_full = sum(left_to_full(test) for test in select(listed, "", options.builds, "sample")) \
         if not options.only and not options.full and options.random_start != "only" else 0
     for problem in problems:
         print(f"FAIL   {problem}")
@@ -158,7 +203,8 @@ def main():
 
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         verdicts = list(pool.map(
-            lambda test: run(test, zlib, options.timeout, options.out, options.rtl_dir), tests))
+            lambda test: run(test, zlib, options.timeout, options.out, options.rtl_dir,
+                             options.first_error), tests))
 
     passed = sum(verdict in ("PASS", "XPASS") for verdict in verdicts)
     xfailed = verdicts.count("XFAIL")
@@ -169,7 +215,7 @@ def main():
     if left:
         print(f"{left} random-start runs not in the sample, left to make test-random")
     if left_full:
-        print(f"{left_full} fixed-start runs marked full, left to make test-full")
+        print(f"{left_full} fixed-start runs marked full or ci=, left to make test-full")
     if xfailed:
         print(f"{xfailed} expected failures (known issues)")
     print(f"{passed} passed, {failed} failed")

@@ -27,5 +27,8 @@ bind amu_lnk amu_lnk_chk u_amu_lnk_chk (
     .win_early_i     (win_early),
     .early_hold_i    (early_hold),
     .early_drop_i    (early_drop),
-    .link_locked_i   (link_locked)
+    .link_locked_i   (link_locked),
+    .deskew_wptr_i   (wptr_q),
+    .deskew_rd_base_i(rd_base_q),
+    .link_skew_i     (link_skew)
 );

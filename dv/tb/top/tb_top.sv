@@ -1,22 +1,7 @@
 module tb_top;
 
-  import amu_dpi_pkg::*;
   import amu_model_pkg::*;
-
-  import "DPI-C" function int unsigned amu_regs_offset(
-    input string name,
-    input int index,
-    input int sub
-  );
-  import "DPI-C" function int unsigned amu_regs_cal_seg(
-    input int unsigned bp,
-    input int unsigned slope,
-    input int unsigned offset
-  );
-  import "DPI-C" function int unsigned amu_regs_jcal_seg0(
-    input int unsigned bp,
-    input int unsigned slope
-  );
+  import amu_regs_pkg::*;
 
   localparam integer FRAME_WORDS = NUM_ROWS + 3;
   localparam integer ORBIT_CYCLES = ORBIT_CROSSINGS * CYCLES_PER_CROSSING;
@@ -155,11 +140,14 @@ module tb_top;
 
   int printed = 0;
 
+  bit first_error = 0;          // +first_error ends the run at its first error
+
   function automatic void fail(string message);
     errors++;
     printed++;
     if (printed <= MAX_PRINTED) $display("ERROR: cycle %0d: %s", cycle, message);
     if (printed == MAX_PRINTED) $display("ERROR: further errors are counted only");
+    if (first_error) $fatal(1, "stopped at the first error");
   endfunction
 
   amu_model model = new();
@@ -318,7 +306,7 @@ module tb_top;
       if (kind == F_NUMBER) word[1] = number ^ arg;
       for (int r = 0; r < NUM_ROWS; r++) word[2+r] = {grid[r][2*l+1], grid[r][2*l]};
       crc = 32'h0;
-      for (int w = 0; w < NUM_ROWS + 2; w++) crc = amu_dpi_crc32_word(crc, {32'h0, word[w]}, 4);
+      for (int w = 0; w < NUM_ROWS + 2; w++) crc = crc32_word(crc, {32'h0, word[w]}, 4);
       word[NUM_ROWS+2] = (kind == F_CRC) ? crc ^ 32'h0000_0100 : crc;
       foreach (ctrl[w]) ctrl[w] = (w == 0);
       if (kind == F_NO_SOF) begin
@@ -430,6 +418,7 @@ module tb_top;
   bit [63:0] frame_words[OFM_LINKS][OFM_FRAME_WORDS];
   int frames_checked = 0;
   int taus_checked = 0;         // non-zero τ list words compared
+  int lrjs_checked = 0;         // non-zero large-radius list words compared
   int shifted_frames = 0;
   int latency_fixed = -1;
   int latency_actual = -1;
@@ -453,17 +442,15 @@ module tb_top;
     int actual;
 
     for (int k = 0; k < OFM_LINKS; k++) begin
-      amu_dpi_buffer_clear(2);
-      for (int w = 0; w < 2 + OFM_PAYLOAD_WORDS; w++)
-        void'(amu_dpi_buffer_push_word(2, frame_words[k][w], 8));
-      crc = amu_dpi_buffer_crc32(2);
+      crc = 32'h0;
+      for (int w = 0; w < 2 + OFM_PAYLOAD_WORDS; w++) crc = crc32_word(crc, frame_words[k][w], 8);
       if (model.verbose && k == 0)
         $display("sink: cycle %0d frame 0x%016h 0x%016h 0x%016h 0x%016h", c, frame_words[0][0],
                  frame_words[0][1], frame_words[0][2], frame_words[1][2]);
       // bit 32 is the saturation state and lies outside the CRC
       if (frame_words[k][OFM_FRAME_WORDS-1][31:0] !== crc ||
           frame_words[k][OFM_FRAME_WORDS-1][63:33] !== '0)
-        fail($sformatf("output link %0d CRC word 0x%016h, zlib gives 0x%08h", k,
+        fail($sformatf("output link %0d CRC word 0x%016h, expected 0x%08h", k,
                        frame_words[k][OFM_FRAME_WORDS-1], crc));
     end
 
@@ -509,6 +496,7 @@ module tb_top;
     if (first_header0.size() < 8) first_header0.push_back(frame_words[0][0]);
     frames_checked++;
     foreach (expected.tau_words[i]) if (expected.tau_words[i] != 0) taus_checked++;
+    foreach (expected.lrj_words[i]) if (expected.lrj_words[i] != 0) lrjs_checked++;
   endfunction
 
   function automatic void sink(longint c);
@@ -769,6 +757,8 @@ module tb_top;
     bank.set(reg_address("B_CONFIG_ID"), config_id);
     bank.set(reg_address("B_JET_SEED_THR"), jet_thr);
     bank.set(reg_address("B_PUS_MODE"), pus_mode);
+    bank.set(reg_address("B_LRJ_SEED_THR"), 0);
+    bank.set(reg_address("B_LRJ_THR"), 0);
     for (int r = 0; r < NUM_ROWS; r++) begin
       // the highest segment wins, so segment 7 alone covers every ET
       bank.set(reg_address("B_CAL_SEG", r, 7), amu_regs_cal_seg(0, 256, 0));
@@ -809,15 +799,16 @@ module tb_top;
     bank.set(reg_address("B_HT_ETA"), $urandom);
     bank.set(reg_address("B_HT_THR"), $urandom);
     random_eg_sum(bank);
+    random_lrj_thresholds(bank);
   endfunction
 
-  // zlib over the image in check order, apart from the model's own sum
+  // CRC of the image in check order
   function automatic bit [31:0] image_crc(amu_bank image);
     int unsigned order[$];
+    bit [31:0] crc = 32'h0;
     bank_crc_order(order);
-    amu_dpi_buffer_clear(3);
-    foreach (order[i]) void'(amu_dpi_buffer_push_word(3, {32'h0, image.get(order[i])}, 4));
-    return amu_dpi_buffer_crc32(3);
+    foreach (order[i]) crc = crc32_word(crc, {32'h0, image.get(order[i])}, 4);
+    return crc;
   endfunction
 
   // Writes the words of the image that differ from the shadow, then BANK_CRC
@@ -952,7 +943,8 @@ module tb_top;
       fail($sformatf("%0d frames checked, at least %0d expected", frames_checked, min_frames));
     // Some simulators run on past $finish to the end of the time step.
     if (errors == 0) begin
-      $display("frames checked %0d, τs listed %0d", frames_checked, taus_checked);
+      $display("frames checked %0d, τs listed %0d, large-radius jets listed %0d", frames_checked,
+               taus_checked, lrjs_checked);
       $display("TEST PASSED");
       $finish;
     end else begin
@@ -974,6 +966,7 @@ module tb_top;
 `include "tb_top_cover.svh"
 `include "tb_top_dbg_wait_tests.svh"
 `include "tb_top_tau_tests.svh"
+`include "tb_top_lrj_tests.svh"
 `include "tb_top_hole_tests.svh"
 
   initial begin
@@ -982,6 +975,7 @@ module tb_top;
     all_links(1, 0);
     void'($value$plusargs("watchdog=%d", watchdog_cycles));
     model.verbose = $test$plusargs("verbose");
+    first_error = $test$plusargs("first_error");
     random_start = $test$plusargs("random_start");
     spy_master.random_start = random_start;
     debugger.random_start = random_start;
@@ -1001,6 +995,7 @@ module tb_top;
     else if (plan_test(test_name)) run_plan_test(test_name);
     else if (dbg_wait_test(test_name)) run_dbg_wait_test(test_name);
     else if (tau_test(test_name)) run_tau_test(test_name);
+    else if (lrj_test(test_name)) run_lrj_test(test_name);
     else if (hole_test(test_name)) run_hole_test(test_name);
     else run_test(test_name);
   end
