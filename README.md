@@ -146,10 +146,10 @@ the figures were measured on this tree.
 | Cover points of the test plan | every point hit | 140 of 140 hit (11 of them the τ finder's), read from the coverage data of the CI run below after the spy frame gap left the list | | `make coverage` |
 | Planted faults | 30 killed or proved equivalent, at most two waived | 58 rows: 53 killed by their tests, 4 proved equivalent, 1 waived (argued, not proved); the 8 rows of the τ finder all killed. m20 and m50 were killed by their new tests in a separate run of their rows | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 57 rows not waived) |
 | Formal proofs | every job proved or passed at its stated depth | 24 tasks pass: 13 proved for all depths (6 by k-induction, 7 by PDR, the bridge crossing on the synchronizer model among them), 7 bounded checks of the sorter at depth 31 or 24, 4 cover runs reached | | `make formal` |
-| Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +56 ps worst slack (u_lnk), 862,818 cells | +14 ps worst slack (u_cfg), 802,598 cells | `make synth` |
-| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 15 of 15 runs pass, 9 of them on the RTL of this tree and 6 on unchanged RTL of an earlier tree (Layout) | | `make pnr`, `make pnr RUN=<run>` |
-| Routed netlist equal to the RTL | every run | 15 of 15 proved | | `make pnr`, `make pnr RUN=<run>` |
-| Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs listed), X-start passes | `make gls` |
+| Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +74 ps worst slack (u_sum), 916,851 cells | +45 ps worst slack (u_lrj), 849,692 cells | `make synth` |
+| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 16 of 17 runs pass; dbg misses hold at BC by 2.9 ps after two attempts (Known issues). Four runs on the RTL of this tree, five on this tree before two changes that do not touch their units, eight on unchanged RTL of earlier trees (Layout) | | `make pnr`, `make pnr RUN=<run>` |
+| Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
+| Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
 | CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 51 minutes (3,042 s: lint 173, test with the planted faults 1,502, elab 8, coverage 869, formal 490), 270 CPU-minutes in all, on a machine with other work running; test and coverage failed in that run on three fault rows and one cover point, mended after it (Known issues) | | `.ci/run` |
 | CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | not measured on this tree; at least 135 minutes by its CPU time (Known issues) | | `.ci/run` |
 | `make test-full`, six jobs on a loaded machine | | passed in 60 minutes, 159 CPU-minutes, on the tree before the τ finder. Simulator: 331 runs, 329 passed, 2 expected failures. Planted faults: 46 killed, 3 proved equivalent, 2 waived | | `make test-full JOBS=6` |
@@ -191,14 +191,17 @@ estimate is the tool's own (wires, clock tree, port buffers).
 
 | Run | Cells (registers) | Worst setup slack, core clock | Lowest units | TCK | Layout estimate, core clock | Measured by |
 |---|---|---|---|---|---|---|
-| large build | 862,818 (193,655) | +56 ps | u_lnk +56, u_ofm +91, u_pus +105, u_cfg +119, u_eg +168, u_tau +564 | +2,288 ps | met, 13 ps to spare | `make synth BUILD=large` |
-| small build | 802,598 (182,285) | +14 ps | u_cfg +14, u_ofm +95, u_lnk +106, u_pus +107, u_eg +128, u_tau +619 | +2,288 ps | met, 1 ps to spare | `make synth BUILD=small` |
+| large build | 916,851 (204,058) | +74 ps | u_sum +74, u_pus +97, u_dbg +109, u_jet +134, u_lnk +143, u_eg +149, u_lrj +171 | +2,289 ps | met, 36 ps to spare | `make synth BUILD=large` |
+| small build | 849,692 (191,697) | +45 ps | u_lrj +45, u_sum +95, u_pus +98, u_jet +117, u_eg +184, u_cfg +187 | +2,279 ps | met, 41 ps to spare | `make synth BUILD=small` |
 
-The τ finder added about 162,000 cells to the large build and 143,000 to the small one. The jet seed's
-four-row maxima (one compare level in place of two), the drain counts of
-the commit unit (both next counts formed ahead of the late tag bank) and
-its CRC fold (an OR in place of a late select) were changed to meet the
-clock with it.
+The large-radius finder added about 54,000 cells to the large build and
+47,000 to the small one. Its five-column sums are a kept carry-save tree
+with one carry chain, because three chained adders missed the clock by
+142 and 178 ps. The CRC-32 update of the framer, the link receivers and
+the commit check forms each bit as one XOR of the input bits it depends on,
+because the chain of one-bit steps had left the framer's CRC loop 13 ps
+short in the large build. amu_lrj alone (`make synth-unit UNIT=amu_lrj
+BUILD=small`) has 36,471 cells and +153.5 ps, on its block accumulation.
 
 amu_sum alone (`make synth-unit UNIT=amu_sum`, ideal clocks, no
 uncertainty, port delays of 500 ps) has 86,936 cells and +449 ps in both
@@ -234,29 +237,31 @@ unrouted net.
 | Run | Unit | Build | Cells (synthesis / layout) | WC setup | WC hold | BC setup | BC hold | Routed netlist |
 |---|---|---|---|---|---|---|---|---|
 | dbg_access | amu_dbg_access | small | 1,172 / 1,980 | +1,204.7 (TCK +2,304.3) | +49.4 (TCK +74.5) | +1,301.9 (TCK +2,408.9) | +21.4 (TCK +19.1) | proved |
-| ofm | amu_ofm | small | 5,644 / 9,947 | +612.4 | +27.8 | +1,420.3 | +19.2 | proved |
+| ofm | amu_ofm | small | 6,455 / 10,079 | +1,401.5 | +11.4 | +1,617.2 | +18.8 | proved |
 | lbf | amu_lbf | layout, utilisation 30 %, pins on two layers each way | 5,629 / 30,046 | +1,425.6 | +46.9 | +1,659.1 | +19.8 | proved |
-| cfg | amu_cfg | small | 7,856 / 12,318 | +626.9 | +24.4 | +1,235.3 | +19.2 | proved |
+| lrj_srt | amu_srt, 8 slots | small | 7,466 / 11,471 | +1,309.2 | +52.1 | +1,727.0 | +18.9 | proved |
+| cfg | amu_cfg | small | 8,027 / 13,306 | +499.2 | +26.7 | +1,156.7 | +19.2 | proved |
 | cal | amu_cal | layout | 8,908 / 13,340 | +878.4 | +31.6 | +1,118.7 | +16.5 | proved |
 | pus | amu_pus | layout | 9,885 / 14,216 | +394.0 | +33.6 | +1,045.7 | +17.8 | proved |
 | jet_srt | amu_srt, 18 slots | small | 14,692 / 22,919 | +1,218.6 | +51.8 | +1,714.2 | +17.4 | proved |
 | jet | amu_jet | layout | 17,229 / 26,605 | +612.6 | +33.6 | +1,232.9 | +18.5 | proved |
-| lnk | amu_lnk | layout | 17,108 / 23,948 | +702.6 | +41.4 | +1,038.9 | +18.9 | proved |
-| dbg | amu_dbg, 19 macros | small | 17,101 / 43,064 | +748.4 | +42.2 | +1,177.4 | +12.1 | proved |
-| eg | amu_eg | layout | 29,857 / 47,388 | +419.5 | +41.9 | +1,092.9 | +17.4 | proved |
+| lnk | amu_lnk | layout | 17,703 / 24,399 | +866.3 | +22.3 | +1,113.6 | +17.7 | proved |
+| dbg | amu_dbg, 19 macros | small | 17,106 / 45,734 | +738.7 | +42.0 | +1,202.1 | **−2.9** (3 endpoints, missed after two attempts) | proved |
+| eg | amu_eg | layout | 29,366 / 46,017 | +456.8 | +22.0 | +1,110.8 | +16.6 | proved |
 | tau_srt | amu_srt, 24 slots | small | 20,296 / 29,635 | +1,238.2 | +44.5 | +1,719.6 | +19.4 | proved |
 | eg_srt | amu_srt, 36 slots | small | 35,951 / 52,353 | +1,151.6 | +52.5 | +1,679.1 | +16.3 | proved |
-| tau | amu_tau | small | 37,986 / 74,950 | +902.4 | +25.4 | +1,108.8 | +17.2 | proved |
+| tau | amu_tau | small | 37,980 / 74,698 | +807.6 | +36.1 | +1,066.9 | +17.1 | proved |
+| lrj | amu_lrj | small | 36,431 / 43,231 | +413.9 | +28.2 | +1,094.0 | +18.3 | proved |
 | sum | amu_sum | layout | 31,830 / 36,005 | +603.3 | +45.2 | +1,424.2 | +17.8 | proved |
 
-The rows of the units whose RTL changed with the τ finder were measured on
-the RTL of this tree, run by run (`make pnr RUN=<run>`): ofm, cfg, jet,
-dbg, eg, tau, tau_srt, lbf (new settings) and sum (amu_sum_split). The
-rows of dbg_access, cal, pus, jet_srt, lnk and eg_srt were measured by the
-whole `make pnr` on an earlier tree, and the RTL of those units has not
-changed since. The whole `make pnr` was not repeated. The area of the
-routed cells is 6,034 um² for amu_eg at the layout build and 8,896 um² for
-amu_tau at the small build.
+The rows of ofm, cfg, lnk and lrj were measured on the RTL of this tree,
+run by run (`make pnr RUN=<run>`). The rows of lrj_srt, jet, eg, tau and
+dbg were measured on the RTL of this tree before the carry-save sums of
+amu_lrj and the XOR form of amu_crc32, which none of those units holds.
+The rows of dbg_access, lbf, cal, pus, jet_srt, tau_srt, eg_srt and sum are
+from earlier trees, and the RTL of those units has not changed since. The
+whole `make pnr` was not repeated. The area of the routed cells is 5,838 um² for amu_lrj at
+the small build.
 
 The paths between units, the clock tree of the whole chip and the shipped
 sizes of the units laid out at the layout build are not laid out. The port
