@@ -156,19 +156,17 @@ the figures were measured on this tree.
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
-and the remote trigger ports active beside the host (825 bridge accesses
-and 190 spy entries checked in the small build), and every commit draws new
-τ thresholds, hadronic minimum and isolation limits. The small-build run is
-of this tree. The large-build run was made before the test holes, the
-synchronizer proofs and the timing changes of amu_jet_seed and
-amu_cfg_commit were merged, and its repeat on this tree was stopped to
-leave the machine to the CI run.
+and the remote trigger ports active beside the host (1,472 bridge accesses
+and 324 spy entries checked in the large build, 841 and 189 in the small
+one), and every commit draws new τ and large-radius thresholds, hadronic
+minimum and isolation limits.
 
 The planted faults are the rows of `dv/mutants/mutants.tsv`, which are
 deliberate one-line test bugs applied to a copy of `rtl/`: the first draw
 across the units, later draws on the e/γ finder, the sums, the debug plane,
-the JTAG bridge handshake and host-port arbiter, and amu_tau with the τ
-front end of amu_eg (four control and four datapath lines). Rows whose line
+the JTAG bridge handshake and host-port arbiter, amu_tau with the τ
+front end of amu_eg, and amu_lrj with the shared seed-row module (eight rows,
+seed 6301). Rows whose line
 was rewritten have left the table. The waivers are in `dv/mutants/waived` with
 their reasons, and the rows proved equal in `dv/mutants/equivalent`.
 
