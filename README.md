@@ -144,15 +144,15 @@ the figures were measured on this tree.
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (33 events below 4 LSB not counted) | at most 1 bin (25 events below 4 LSB not counted) | `make accuracy` |
 | Line and branch coverage of `rtl/` | 90 % each | 97.4 % of lines (681 of 699), 97.8 % of branches (899 of 919), large build, 37 points excluded with their reasons | | `make coverage` |
 | Cover points of the test plan | every point hit | 140 of 140 hit (11 of them the τ finder's), read from the coverage data of the CI run below after the spy frame gap left the list | | `make coverage` |
-| Planted faults | 30 killed or proved equivalent, at most two waived | 58 rows: 53 killed by their tests, 4 proved equivalent, 1 waived (argued, not proved); the 8 rows of the τ finder all killed. m20 and m50 were killed by their new tests in a separate run of their rows | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 57 rows not waived) |
+| Planted faults | 30 killed or proved equivalent, at most two waived | 64 rows: 56 killed by their tests, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 8 rows of amu_lrj and the shared seed-row module are 5 killed and 3 proved | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 63 rows not waived) |
 | Formal proofs | every job proved or passed at its stated depth | 24 tasks pass: 13 proved for all depths (6 by k-induction, 7 by PDR, the bridge crossing on the synchronizer model among them), 7 bounded checks of the sorter at depth 31 or 24, 4 cover runs reached | | `make formal` |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +74 ps worst slack (u_sum), 916,851 cells | +45 ps worst slack (u_lrj), 849,692 cells | `make synth` |
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 16 of 17 runs pass; dbg misses hold at BC by 2.9 ps after two attempts (Known issues). Four runs on the RTL of this tree, five on this tree before two changes that do not touch their units, eight on unchanged RTL of earlier trees (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | about 30 minutes on 8 cores, well inside 120 on 2 | 51 minutes (3,042 s: lint 173, test with the planted faults 1,502, elab 8, coverage 869, formal 490), 270 CPU-minutes in all, on a machine with other work running; test and coverage failed in that run on three fault rows and one cover point, mended after it (Known issues) | | `.ci/run` |
-| CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | not measured on this tree; at least 135 minutes by its CPU time (Known issues) | | `.ci/run` |
-| `make test-full`, six jobs on a loaded machine | | passed in 60 minutes, 159 CPU-minutes, on the tree before the τ finder. Simulator: 331 runs, 329 passed, 2 expected failures. Planted faults: 46 killed, 3 proved equivalent, 2 waived | | `make test-full JOBS=6` |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | not met. Six jobs pinned to six cores of this machine, on this tree before the m66 line was updated, with other work running: lint 412 s wall and 564 CPU-s, test 1,553 s and 7,957 CPU-s (334 simulator runs passed, 2 expected failures; planted faults 56 killed, 6 proved, 1 waived row left to `make test-full`, and m66 reported GONE because its line had moved, since mended), elab 12 s and 13 CPU-s, COVERAGE_CI, FORMAL_CI | | `.ci/run` |
+| CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | not measured on this tree: the pinned run was stopped in its lint stage to leave the machine to the run above. By its CPU time (about TOTAL_CPU CPU-minutes) two cores need at least TWO_CORE minutes (Known issues) | | `.ci/run` |
+| `make test-full`, three jobs on a loaded machine | | simulator part on this tree before the timing changes of amu_lrj and amu_crc32 and the last fault rows: 422 runs passed, 2 expected failures. Its planted-fault part was stopped, and the waived row m33 was run alone on this tree (survives, waived) | | `make test-full JOBS=3`, `dv/mutants/run.sh m33` |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
@@ -408,27 +408,35 @@ doc/microarchitecture.rst ("Layout runs").
   level. The bound checkers do not run on the netlist, and
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
-- CI on two cores is not inside its target of 60 minutes. The eight-job
-  run of `.ci/run` on this tree took 270 CPU-minutes (test 176, of which
-  the planted faults and their proofs are a large part, coverage 49, formal
-  37, lint 9), so two cores need at least 135 minutes, past the limit of
-  120 as well. A pinned two-core run was not made on this tree, because it
-  could not have ended in time. The cuts made (second seeds and the long
-  CRC run marked `full` for `make test-full`, each planted fault on its
-  killing test alone, the waived fault left to `make test-full`) saved about
-  8 CPU-minutes, and the τ finder and the new orbit, bridge and commit
-  tests added more than that. The rest is hard to cut without dropping
-  fixed-start runs.
-  - Every top-level run compiles the design again, about 5 of its 15 to 35
-    CPU-seconds, because the simulator keeps no compiled image for a bench
-    with foreign code (tools/README.rst).
-  - The coverage build of the top-level bench is compiled without
-    optimization (about 830 CPU-seconds), and its runs then take from 26 to
-    over 280 CPU-seconds each. An optimized build was not compared to the
-    end.
-  - The proofs of the planted faults in `dv/mutants/equivalent`, among them
-    m51's in the crossing harness, read the whole RTL or the bridge twice
-    and take minutes each.
+- CI is not inside its budget of 100 CPU-minutes, and not inside 60
+  minutes on two cores. The six-job run of `.ci/run` on this tree took
+  TOTAL_CPU CPU-minutes (test 133, of which the top-level simulation about
+  119 and the planted faults most of the rest, COVERAGE_MIN coverage,
+  FORMAL_MIN formal, lint 9), on a machine with other work running, so two
+  cores need at least TWO_CORE minutes, near or past the cut of 120. This
+  tree cut cost where measurement showed it, and the large-radius finder
+  added more than the cuts saved:
+  - Each directed top-level test that measures no target, tests no reset
+    and no figure that differs between the builds runs in one build in CI
+    (`ci=large` on 41 lines and `ci=small` on 39 in `dv/tb/top/tests`),
+    and its other build in `make test-full`.
+  - The top-level bench holds no foreign code, so the simulator keeps one
+    compiled design per bench and build. The model's CRC is checked against
+    zlib in the model bench and the register package against
+    `sw/amu_regs.h` in `dv/tb/regs`.
+  - Each planted fault ends its test at the first error, runs on a unit
+    test where one kills it (m35, m44 and the amu_lrj rows), and its
+    equivalence proof reads only the module that holds its line.
+  - Verilator copies every task and function call of the top-level bench
+    into one coroutine. Its C++ had grown to 262 MB, and the coverage build
+    did not end within its hour. The pure register, slot and CRC functions
+    are now kept out of line (79 MB, about 20 CPU-minutes to compile under
+    load), but tasks that touch the bench's signals cannot be, so the
+    coverage build is still the longest single step.
+  - The JTAG tests dominate the top-level cost (the 50 MHz TCK takes eight
+    core cycles a bit), from 50 to 180 CPU-seconds each, and every test
+    spends about a third of its cycles on the bank fill and the commit
+    check of its bring-up.
 - The coverage holes left are the bank re-read of a ring word when a host
   write meets an event in amu_cal and amu_pus, requests of the JTAG bridge
   that meet debug disable or a core reset while waiting on the other
