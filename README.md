@@ -142,16 +142,16 @@ the figures were measured on this tree.
 | Missing ET magnitude | within 2 LSB or 0.5% | 1,334 events, largest error 0.53 LSB, 0.12% | 1,366 events, largest error 0.51 LSB, 0.11% | `make accuracy` |
 | Missing HT magnitude | within 2 LSB or 0.5% | 966 events, largest error 0.58 LSB, 0.10% | 1,184 events, largest error 0.59 LSB, 0.07% | `make accuracy` |
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (33 events below 4 LSB not counted) | at most 1 bin (25 events below 4 LSB not counted) | `make accuracy` |
-| Line and branch coverage of `rtl/` | 90 % each | 97.4 % of lines (681 of 699), 97.8 % of branches (899 of 919), large build, 37 points excluded with their reasons | | `make coverage` |
-| Cover points of the test plan | every point hit | 140 of 140 hit (11 of them the τ finder's), read from the coverage data of the CI run below after the spy frame gap left the list | | `make coverage` |
+| Line and branch coverage of `rtl/` | 90 % each | 96.7 % of lines (726 of 751), 97.7 % of branches (960 of 983), large build, points excluded with their reasons | | `make coverage` |
+| Cover points of the test plan | every point hit | 148 of 148 hit (7 of them the large-radius finder's, and the frame spy gap again) | | `make coverage` |
 | Planted faults | 30 killed or proved equivalent, at most two waived | 64 rows: 56 killed by their tests, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 8 rows of amu_lrj and the shared seed-row module are 5 killed and 3 proved | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 63 rows not waived) |
-| Formal proofs | every job proved or passed at its stated depth | 24 tasks pass: 13 proved for all depths (6 by k-induction, 7 by PDR, the bridge crossing on the synchronizer model among them), 7 bounded checks of the sorter at depth 31 or 24, 4 cover runs reached | | `make formal` |
+| Formal proofs | every job proved or passed at its stated depth | 25 tasks pass: 14 proved for all depths (7 by k-induction, the spy control now also at the large build's frame length, 7 by PDR, the bridge crossing on the synchronizer model among them), 7 bounded checks of the sorter at depth 31 or 24, 4 cover runs reached; 22 minutes on three jobs of a loaded machine | | `make formal JOBS=3` |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +74 ps worst slack (u_sum), 916,851 cells | +45 ps worst slack (u_lrj), 849,692 cells | `make synth` |
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 16 of 17 runs pass; dbg misses hold at BC by 2.9 ps after two attempts (Known issues). Four runs on the RTL of this tree, five on this tree before two changes that do not touch their units, eight on unchanged RTL of earlier trees (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | not met. Six jobs pinned to six cores of this machine, on this tree before the m66 line was updated, with other work running: lint 412 s wall and 564 CPU-s, test 1,553 s and 7,957 CPU-s (334 simulator runs passed, 2 expected failures; planted faults 56 killed, 6 proved, 1 waived row left to `make test-full`, and m66 reported GONE because its line had moved, since mended), elab 12 s and 13 CPU-s, COVERAGE_CI, FORMAL_CI | | `.ci/run` |
-| CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | not measured on this tree: the pinned run was stopped in its lint stage to leave the machine to the run above. By its CPU time (about TOTAL_CPU CPU-minutes) two cores need at least TWO_CORE minutes (Known issues) | | `.ci/run` |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | not met. Six jobs pinned to six cores of this machine, on this tree before the m66 line was updated, with other work running: lint 412 s wall and 564 CPU-s, test 1,553 s and 7,957 CPU-s (334 simulator runs passed, 2 expected failures; planted faults 56 killed, 6 proved, 1 waived row left to `make test-full`, and m66 reported GONE because its line had moved, since mended), elab 12 s and 13 CPU-s, coverage and formal run apart from it on the same tree: coverage passed (37 min wall, 70 CPU-minutes on three jobs), formal run apart from it on the same tree (25 of 25 pass, 34 CPU-minutes) | | `.ci/run` |
+| CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | not measured on this tree: the pinned run was stopped in its lint stage to leave the machine to the run above. By its CPU time (about 246 CPU-minutes) two cores need at least 123 minutes (Known issues) | | `.ci/run` |
 | `make test-full`, three jobs on a loaded machine | | simulator part on this tree before the timing changes of amu_lrj and amu_crc32 and the last fault rows: 422 runs passed, 2 expected failures. Its planted-fault part was stopped, and the waived row m33 was run alone on this tree (survives, waived) | | `make test-full JOBS=3`, `dv/mutants/run.sh m33` |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
@@ -410,10 +410,10 @@ doc/microarchitecture.rst ("Layout runs").
   net.
 - CI is not inside its budget of 100 CPU-minutes, and not inside 60
   minutes on two cores. The six-job run of `.ci/run` on this tree took
-  TOTAL_CPU CPU-minutes (test 133, of which the top-level simulation about
-  119 and the planted faults most of the rest, COVERAGE_MIN coverage,
-  FORMAL_MIN formal, lint 9), on a machine with other work running, so two
-  cores need at least TWO_CORE minutes, near or past the cut of 120. This
+  246 CPU-minutes (test 133, of which the top-level simulation about
+  119 and the planted faults most of the rest, 70 coverage,
+  34 formal, lint 9), on a machine with other work running, so two
+  cores need at least 123 minutes, past the cut of 120, so CI lands only on a machine with more than two cores. This
   tree cut cost where measurement showed it, and the large-radius finder
   added more than the cuts saved:
   - Each directed top-level test that measures no target, tests no reset
