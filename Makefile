@@ -27,26 +27,27 @@ all: lint test elab
 lint:
 	scripts/lint.sh -j $(JOBS) "$(WRAPPER_SHAPES)" $(BENCH)
 
-# Fixed-start tests and the random-start lines marked sample. The planted
-# faults of units whose own tests pass run with the full suite, each on the
-# test that kills it. The lines marked full and the waived faults, which
-# are known to survive, are left to test-full.
+# The CI list: the lines of each bench marked ci or ci=<build>. The planted
+# faults of units whose own tests pass follow, each on the test that kills
+# it. Every other line and build, and the waived faults, which are known to
+# survive, are left to test-full.
 test:
 	$(TEST_RUNNER) -j $(JOBS) $(BENCH)
 ifeq ($(BENCH),)
 	dv/mutants/run.sh -j $(JOBS) --joined --no-waived
 endif
 
-# make test with the lines marked full and the waived faults
+# every line of every bench in every build it names, and every planted fault
+# of the joined units
 test-full:
 	$(TEST_RUNNER) -j $(JOBS) --full $(BENCH)
 ifeq ($(BENCH),)
 	dv/mutants/run.sh -j $(JOBS) --joined
 endif
 
-# every random-start line, sampled or not
+# every random-start line
 test-random:
-	$(TEST_RUNNER) -j $(JOBS) --random-start only $(BENCH)
+	$(TEST_RUNNER) -j $(JOBS) --full --random-start only $(BENCH)
 
 # every bench built and run in Verilator, both builds
 test-verilator:

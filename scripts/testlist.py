@@ -7,19 +7,14 @@ BUILDS = ("large", "small")
 # Field that starts the named modules from random two-state values
 RANDOM_START = "random-start="
 
-# Word that puts a random-start line into the sample that every test pass runs
-SAMPLE = "sample"
-
-# Word that leaves a fixed-start line to the full pass (make test-full)
-FULL = "full"
-
-# Field of a fixed-start line of both builds that runs it in one build in a
-# test pass (ci=large or ci=small). The other build's run is left to the
-# full pass. An unmarked line of both builds runs in both.
+# Field that puts a line into the CI list (make test): ci for every build the
+# line names, ci=large or ci=small for that build alone. Every other run is
+# left to the full pass (make test-full).
+CI = "ci"
 CI_BUILD = "ci="
 
-# Random-start lines taken by a run: the sample, all, or all and nothing else
-RANDOM_START_CHOICES = ("sample", "all", "only")
+# Random-start lines taken by a run: all of them, only them, or none
+RANDOM_START_CHOICES = ("all", "only", "none")
 
 
 def read_tests(bench, problems, tests_file="tests"):
@@ -45,51 +40,42 @@ def read_tests(bench, problems, tests_file="tests"):
             continue
         fields = words[4:]
         random_start = [word for word in fields if word.startswith(RANDOM_START)]
-        ci_builds = [word[len(CI_BUILD):] for word in fields if word.startswith(CI_BUILD)]
-        sample = fields.count(SAMPLE)
-        full = fields.count(FULL)
+        ci_marks = [word for word in fields if word == CI or word.startswith(CI_BUILD)]
+        ci_builds = [word[len(CI_BUILD):] for word in ci_marks if word != CI]
         plusargs = [word for word in fields
-                    if not word.startswith((RANDOM_START, CI_BUILD)) and word not in (SAMPLE, FULL)]
+                    if not word.startswith(RANDOM_START) and word not in ci_marks]
         modules = random_start[0][len(RANDOM_START):].split(",") if random_start else []
-        if len(random_start) > 1 or "" in modules or sample > 1 or full > 1 \
-                or (sample and not random_start) or (full and random_start) \
-                or len(ci_builds) > 1 or any(build not in BUILDS for build in ci_builds) \
-                or (ci_builds and (words[1] != "both" or random_start or full)) \
+        if len(random_start) > 1 or "" in modules or len(ci_marks) > 1 \
+                or any(build not in BUILDS for build in ci_builds) \
+                or (ci_builds and words[1] != "both") \
                 or any(not word.startswith("+") for word in plusargs):
             problems.append(f"{path}:{number}: bad line")
             continue
         builds = BUILDS if words[1] == "both" else (words[1],)
         for build in builds:
+            in_ci = bool(ci_marks) and (ci_marks[0] == CI or ci_builds[0] == build)
             tests.append(dict(bench=bench, build=build, name=words[0], seed=words[2],
                               top=words[3], plusargs=plusargs, random_start=modules,
-                              sample=sample == 1, full=full == 1, xfail=xfail,
-                              ci=ci_builds[0] if ci_builds else ""))
+                              xfail=xfail, ci=in_ci))
     return tests
 
 
-def left_to_full(test):
-    """True for a run that only the full pass makes: a line marked full, or
-    the build of a line marked ci= that the test pass leaves out."""
-    return test["full"] or (test["ci"] != "" and test["ci"] != test["build"])
+def select(tests, only="", builds="both", random_start="all", ci=False):
+    """Tests picked by build, then by name, or by the CI list and random start.
 
-
-def select(tests, only="", builds="both", random_start="sample", full=True):
-    """Tests picked by build, then by name or by their markings.
-
-    Names given in only are taken whatever their marking. Without full, the
-    runs left to the full pass are left out.
+    Names given in only are taken whatever their marking.
     """
     if builds != "both":
         tests = [test for test in tests if test["build"] == builds]
     if only:
         names = set(only.split(","))
         return [test for test in tests if test["name"] in names]
-    if not full:
-        tests = [test for test in tests if not left_to_full(test)]
-    if random_start == "sample":
-        return [test for test in tests if not test["random_start"] or test["sample"]]
+    if ci:
+        tests = [test for test in tests if test["ci"]]
     if random_start == "only":
         return [test for test in tests if test["random_start"]]
+    if random_start == "none":
+        return [test for test in tests if not test["random_start"]]
     return tests
 
 
