@@ -15,7 +15,7 @@ from concurrent.futures import ThreadPoolExecutor
 
 # The reader of the tests lists is shared with the other runners.
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "scripts"))
-from testlist import (BUILDS, RANDOM_START_CHOICES, left_to_full, read_tests, select,  # noqa: E402
+from testlist import (BUILDS, RANDOM_START_CHOICES, read_tests, select,  # noqa: E402
                       wait_with_cpu)
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
@@ -167,13 +167,12 @@ def main():
     parser.add_argument("--out", default="build/test", help="log folder (default: build/test)")
     parser.add_argument("--only", default="", help="comma-separated test names to run")
     parser.add_argument("--builds", default="both", choices=BUILDS + ("both",))
-    parser.add_argument("--random-start", default="sample", choices=RANDOM_START_CHOICES,
-                        help="random-start lines to run: those marked sample (default), all, "
-                             "or only random-start lines (all of them)")
+    parser.add_argument("--random-start", default="all", choices=RANDOM_START_CHOICES,
+                        help="random-start lines to run: all (default), only them, or none")
     parser.add_argument("--first-error", action="store_true",
                         help="end each test at its first error (the planted-fault runs)")
     parser.add_argument("--full", action="store_true",
-                        help="also run the fixed-start lines marked full")
+                        help="run every line in every build it names, not only the CI list")
     parser.add_argument("benches", nargs="*")
     options = parser.parse_args()
 
@@ -189,11 +188,10 @@ def main():
     problems = []
     listed = [test for bench in benches
               for test in read_tests(bench, problems, options.tests_file)]
-    tests = select(listed, options.only, options.builds, options.random_start, options.full)
-    left = len(select(listed, "", options.builds, "only")) - sum(
-        bool(test["random_start"]) for test in tests) if not options.only else 0
-    left_full = sum(left_to_full(test) for test in select(listed, "", options.builds, "sample")) \
-        if not options.only and not options.full and options.random_start != "only" else 0
+    tests = select(listed, options.only, options.builds, options.random_start,
+                   ci=not options.full)
+    left = 0 if options.only or options.full else \
+        len(select(listed, "", options.builds, options.random_start)) - len(tests)
     for problem in problems:
         print(f"FAIL   {problem}")
 
@@ -213,9 +211,7 @@ def main():
         print("run_tests: no test listed")
         failed += 1
     if left:
-        print(f"{left} random-start runs not in the sample, left to make test-random")
-    if left_full:
-        print(f"{left_full} fixed-start runs marked full or ci=, left to make test-full")
+        print(f"{left} runs not in the CI list, left to make test-full")
     if xfailed:
         print(f"{xfailed} expected failures (known issues)")
     print(f"{passed} passed, {failed} failed")
