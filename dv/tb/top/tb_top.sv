@@ -137,6 +137,7 @@ module tb_top;
   // ERRORS
   int errors = 0;
   string test_name;
+  string scenario = "";         // scenario of a suite run, named in its errors
 
   int printed = 0;
 
@@ -145,6 +146,7 @@ module tb_top;
   function automatic void fail(string message);
     errors++;
     printed++;
+    if (scenario != "") message = {scenario, ": ", message};
     if (printed <= MAX_PRINTED) $display("ERROR: cycle %0d: %s", cycle, message);
     if (printed == MAX_PRINTED) $display("ERROR: further errors are counted only");
     if (first_error) $fatal(1, "stopped at the first error");
@@ -882,6 +884,10 @@ module tb_top;
   // RESET AND START
 
   task automatic reset_dut(int hold = 8);
+    if (scenario != "") begin
+      fail("resets the block, so it cannot run as a scenario");
+      finish_test(0);
+    end
     accept_per_mille = 0;
     rst_n <= 0;
     jtag_trst_n <= 0;
@@ -938,6 +944,10 @@ module tb_top;
   endtask
 
   task automatic finish_test(int min_frames);
+    if (scenario != "") begin
+      fail("ends the run, so it cannot run as a scenario");
+      scenario = "";
+    end
     // frames still predicted are left in flight at the end
     if (frames_checked < min_frames)
       fail($sformatf("%0d frames checked, at least %0d expected", frames_checked, min_frames));
@@ -969,6 +979,141 @@ module tb_top;
 `include "tb_top_lrj_tests.svh"
 `include "tb_top_hole_tests.svh"
 
+  // SCENARIOS
+
+  localparam integer SUITE_SETTLE_SLOTS =
+      (LNK_WINDOW_RESET + NUM_ROWS + 2 + LATENCY_FIXED + OFM_FRAME_WORDS) / SLOT_CYCLES + 2;
+  localparam integer SUITE_SCENARIO_CYCLES = 100000;
+
+  bit in_suite = 0;
+
+  // CONFIG_ID only names a bank, so two images that differ in it alone run
+  // the same events and need no commit between them
+  function automatic bit same_bank(amu_bank a, amu_bank b);
+    int unsigned order[$];
+    bank_crc_order(order);
+    foreach (order[i])
+      if (order[i] != reg_address("B_CONFIG_ID") && a.get(order[i]) != b.get(order[i])) return 0;
+    return 1;
+  endfunction
+
+  task automatic suite_commit(amu_bank image);
+    int outcome;
+    fill_shadow(image, 0);
+    commit(number_at(slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 4)));
+    wait_commit_done(outcome);
+    expect_value("outcome of the scenario bank", outcome, OUTCOME_SWITCHED);
+  endtask
+
+  // Bring-up of a standalone test, or the bank of a scenario in a suite
+  task automatic scenario_start(amu_bank image, int skew = -1);
+    if (!in_suite) bring_up(image, skew);
+    else if (!same_bank(image, model.bank[model.active])) suite_commit(image);
+  endtask
+
+  // A suite waits only until the frames carry the scenario's towers and bank
+  task automatic scenario_wait(int slots);
+    wait_slots(in_suite ? SUITE_SETTLE_SLOTS : slots);
+  endtask
+
+  function automatic bit faults_pending();
+    foreach (faults[i]) if (faults[i].slot >= tx_slot) return 1;
+    return 0;
+  endfunction
+
+  // End of a standalone test, or the return of a scenario to the suite state
+  task automatic scenario_end(int min_frames);
+    int slots = 0;
+    if (dbg_error_count != dbg_errors_seen) begin
+      errors += dbg_error_count - dbg_errors_seen;
+      dbg_errors_seen = dbg_error_count;
+    end
+    if (!in_suite) finish_test(min_frames);
+    while (faults_pending()) wait_slots(1);
+    faults.delete();
+    fault_per_mille = 0;
+    accept_per_mille = 20;
+    host_shuffle = 1;
+    clear_grid();
+    wait_slots(SUITE_SETTLE_SLOTS);
+    while (last_header1[0][NUM_LINKS-1:0] != '0 && slots < LNK_RECOVER_FRAMES + SUITE_SETTLE_SLOTS)
+    begin
+      wait_slots(1);
+      slots++;
+    end
+    if (last_header1[0][NUM_LINKS-1:0] != '0)
+      fail($sformatf("links 0x%09h still masked at the end", last_header1[0][NUM_LINKS-1:0]));
+  endtask
+
+  task automatic run_named(string name);
+    if (cov_test(name)) run_cov_test(name);
+    else if (eg_sum_test(name)) run_eg_sum_test(name);
+    else if (orbit_test(name)) run_orbit_test(name);
+    else if (frame_test(name)) run_frame_test(name);
+    else if (plan_test(name)) run_plan_test(name);
+    else if (dbg_wait_test(name)) run_dbg_wait_test(name);
+    else if (tau_test(name)) run_tau_test(name);
+    else if (lrj_test(name)) run_lrj_test(name);
+    else if (hole_test(name)) run_hole_test(name);
+    else run_test(name);
+  endtask
+
+  // SUITE
+  // +test=suite +scenarios=a,b,... brings the block up once and then runs
+  // each named test as a scenario, one after the other, on one run of
+  // events. A scenario starts and must end in this state:
+  // - every link on, locked and unmasked, with its skew of the bring-up
+  // - no fault scheduled, accept strobes at 20 per mille
+  // - towers cleared, the model in step with the design
+  // A scenario sets its own towers and calls scenario_start with its bank,
+  // which commits the bank only where it differs from the active one. It
+  // never resets, resyncs or moves the orbit, and its bank checks are made
+  // relative to the bank active when it starts. scenario_end waits out its
+  // faults and the recovery of any masked link.
+  task automatic run_suite();
+    string list;
+    string names[$];
+    string failed[$];
+    int start;
+    int errors_before;
+    int frames_before;
+
+    if (!$value$plusargs("scenarios=%s", list) || list == "") begin
+      fail("suite without +scenarios");
+      finish_test(0);
+    end
+    start = 0;
+    for (int i = 0; i <= list.len(); i++)
+      if (i == list.len() || list[i] == ",") begin
+        if (i > start) names.push_back(list.substr(start, i - 1));
+        start = i + 1;
+      end
+
+    in_suite = 1;
+    clear_grid();
+    bring_up(identity_bank(15'h0F00, 1, 0));
+    wait_slots(LNK_RECOVER_FRAMES + SUITE_SETTLE_SLOTS);
+
+    foreach (names[i]) begin
+      $display("scenario %s, cycle %0d", names[i], cycle);
+      errors_before = errors;
+      frames_before = frames_checked;
+      watchdog_cycles = cycle + SUITE_SCENARIO_CYCLES;
+      scenario = names[i];
+      run_named(names[i]);
+      if (frames_checked - frames_before < SUITE_SETTLE_SLOTS)
+        fail($sformatf("%0d frames checked", frames_checked - frames_before));
+      scenario = "";
+      if (errors != errors_before) failed.push_back(names[i]);
+      $display("scenario %s %s, %0d frames, cycle %0d", names[i],
+               (errors == errors_before) ? "passed" : "FAILED", frames_checked - frames_before,
+               cycle);
+    end
+
+    foreach (failed[i]) $display("ERROR: scenario %s failed", failed[i]);
+    finish_test(LNK_RECOVER_FRAMES);
+  endtask
+
   initial begin
     int seed;
     foreach (sched_cycle[i]) sched_cycle[i] = -1;
@@ -988,16 +1133,8 @@ module tb_top;
     jtag_trst_n = 1'b0;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
-    if (cov_test(test_name)) run_cov_test(test_name);
-    else if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
-    else if (orbit_test(test_name)) run_orbit_test(test_name);
-    else if (frame_test(test_name)) run_frame_test(test_name);
-    else if (plan_test(test_name)) run_plan_test(test_name);
-    else if (dbg_wait_test(test_name)) run_dbg_wait_test(test_name);
-    else if (tau_test(test_name)) run_tau_test(test_name);
-    else if (lrj_test(test_name)) run_lrj_test(test_name);
-    else if (hole_test(test_name)) run_hole_test(test_name);
-    else run_test(test_name);
+    if (test_name == "suite") run_suite();
+    else run_named(test_name);
   end
 
 endmodule
