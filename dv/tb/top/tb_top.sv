@@ -886,6 +886,7 @@ module tb_top;
   task automatic reset_dut(int hold = 8);
     if (scenario != "") begin
       fail("resets the block, so it cannot run as a scenario");
+      scenario = "";
       finish_test(0);
     end
     accept_per_mille = 0;

@@ -40,7 +40,7 @@
   task automatic test_jtag_pause();
     jtag_bits_t captured;
     jtag_bits_t pattern;
-    bring_up(identity_bank(15'h0D21, 1, 0));
+    scenario_start(identity_bank(15'h0D21, 1, 0));
     jtag_after_reset();
 
     // IDCODE read with a pause inside
@@ -69,7 +69,7 @@
     expect_idcode("after the zero-length passes");
 
     wait_slots(4);
-    dbg_finish(10);
+    scenario_end(10);
   endtask
 
   // Jet calibration at the steepest slope and the largest offset, so that
@@ -80,10 +80,10 @@
       image.set(reg_address("B_JCAL_SEG0", r, 7), amu_regs_jcal_seg0(0, 4095));
       image.set(reg_address("B_JCAL_SEG1", r, 7), 16'hFFFF);
     end
-    bring_up(image);
-    wait_slots(24);
+    scenario_start(image);
+    scenario_wait(24);
     read_registers();
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   function automatic bit cov_test(string name);

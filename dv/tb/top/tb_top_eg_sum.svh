@@ -168,12 +168,12 @@
     put_tower(3, 71, 5);
     put_tower(3, 0, 5);
     image.set(reg_address("B_EG_ISO", 0, 0), 5);
-    bring_up(image);
-    wait_slots(22);
+    scenario_start(image);
+    scenario_wait(22);
     expect_value("clusters", eg_count(latest()), 2);
     expect_eg(latest(), 0, candidate(14, 10, 1, 0, 0));
     expect_eg(latest(), 1, candidate(10, 3, 0, 0, 1));
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // A plateau round the whole ring gives one cluster, at its highest φ
@@ -181,11 +181,11 @@
     amu_bank image = eg_bank(15'h1003, 1, 0, 7, 0);
     clear_grid();
     for (int phi = 0; phi < NUM_PHI; phi++) put_tower(10, phi, 7);
-    bring_up(image);
-    wait_slots(22);
+    scenario_start(image);
+    scenario_wait(22);
     expect_value("clusters", eg_count(latest()), 1);
     expect_eg(latest(), 0, candidate(21, 10, 71, 0, 0));
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // Seed hadronic code at EG_HAD_MAX kept, one above dropped; other towers' codes ignored
@@ -199,8 +199,8 @@
     put_tower(12, 40, 31, 4);
     put_tower(5, 60, 20, 0);
     put_tower(6, 60, 5, 7);
-    bring_up(image);
-    wait_slots(22);
+    scenario_start(image);
+    scenario_wait(22);
     expect_value("clusters", eg_count(latest()), 2);
     expect_eg(latest(), 0, candidate(38, 12, 10, 0, 1));
     expect_eg(latest(), 1, candidate(25, 5, 60, 0, 1));
@@ -215,7 +215,7 @@
     expect_value("clusters with every code kept", eg_count(latest()), 3);
     expect_eg(latest(), 0, candidate(38, 12, 10, 0, 1));
     expect_eg(latest(), 1, candidate(31, 12, 40, 0, 1));
-    finish_test(30);
+    scenario_end(30);
   endtask
 
   // Seed and cluster thresholds at the limit and one LSB below, isolation at the table entry
@@ -247,14 +247,14 @@
     put_tower(4, 60, 9);
     put_tower(3, 60, 9);
     put_tower(3, 61, 2);
-    bring_up(image);
-    wait_slots(22);
+    scenario_start(image);
+    scenario_wait(22);
     expect_value("clusters", eg_count(latest()), 4);
     expect_eg(latest(), 0, candidate(26, 9, 40, 0, 0));
     expect_eg(latest(), 1, candidate(25, 9, 10, 0, 1));
     expect_eg(latest(), 2, candidate(20, 4, 30, 0, 1));
     expect_eg(latest(), 3, candidate(20, 16, 20, 0, 1));
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // Cluster ET on both sides of the ET bin edges, the last bin taking every ET above it
@@ -276,8 +276,8 @@
     end
     // 16 × 8 less one LSB
     put_tower(6, 4 + 8 * 8, 1);
-    bring_up(image);
-    wait_slots(22);
+    scenario_start(image);
+    scenario_wait(22);
     count = (TOP_N < 9) ? TOP_N : 9;
     expect_value("clusters", eg_count(latest()), count);
     for (int i = 0; i < count; i++)
@@ -293,7 +293,7 @@
     for (int i = 0; i < 4; i++)
       expect_eg(latest(), i, candidate(et[order[5+i]], 5, 4 + 8 * order[5+i], 0,
                                        isolated[order[5+i]]));
-    finish_test(24);
+    scenario_end(24);
   endtask
 
   // Clusters in the first and last rows, the 7 × 7 reaching into the padding
@@ -312,12 +312,12 @@
     put_tower(last, 49, 3);
     put_tower(last - 3, 53, 2);
     put_tower(last - 3, 47, 1);
-    bring_up(image);
-    wait_slots(22);
+    scenario_start(image);
+    scenario_wait(22);
     expect_value("clusters", eg_count(latest()), 2);
     expect_eg(latest(), 0, candidate(83, last, 50, 0, 0));
     expect_eg(latest(), 1, candidate(55, 0, 20, 0, 1));
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // A saturated seed beside a masked saturated tower, and a masked one alone
@@ -331,12 +331,12 @@
     put_tower(8, 12, 20);
     put_tower(7, 11, 30);
     put_tower(15, 40, 511);
-    bring_up(image);
-    wait_slots(22);
+    scenario_start(image);
+    scenario_wait(22);
     expect_value("clusters", eg_count(latest()), 1);
     expect_eg(latest(), 0, candidate(16'hFFFF, 8, 11, 1, 1));
     expect_value("saturation flag", last_header0[61], 1);
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // Adjacent events under banks with other thresholds and isolation tables
@@ -354,8 +354,8 @@
     put_tower(11, 43, 4);
     put_tower(2, 60, 3);
     third.set(reg_address("B_EG_ISO", 1, 1), 0);
-    bring_up(first);
-    wait_slots(20);
+    scenario_start(first);
+    scenario_wait(20);
 
     fill_shadow(second, 0);
     number = number_at(slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 4));
@@ -382,7 +382,7 @@
     expect_eg(number, 2, candidate(4, 9, 13, 0, 0));
     expect_eg(number, 3, candidate(4, 11, 43, 0, 0));
     expect_eg(number, 4, candidate(3, 2, 60, 0, 1));
-    finish_test(30);
+    scenario_end(30);
   endtask
 
   // SUM TESTS
@@ -417,8 +417,8 @@
     amu_bank image = sum_bank(15'h2000, 0, 63, 0, 63, 0);
     clear_grid();
     foreach (grid[r, p]) grid[r][p][8:0] = TWR_ET_SAT;
-    bring_up(image);
-    wait_slots(22);
+    scenario_start(image);
+    scenario_wait(22);
     number = latest();
     expect_value("ET", sum_word_of(number, 0), sum_value('hFFFF, 1));
     // one saturated jet at the last seed position
@@ -427,7 +427,7 @@
     expect_value("missing ET", sum_word_of(number, 2), sum_value(0));
     expect_value("saturation flag", last_header0[61], 1);
     read_registers();
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // Towers at 510 under a unit slope: overflow alone sets CRC-word bit 32, not header bit 61
@@ -436,8 +436,8 @@
     amu_bank image = sum_bank(15'h2001, 0, 63, 0, 63, 0);
     clear_grid();
     foreach (grid[r, p]) grid[r][p][8:0] = 510;
-    bring_up(image);
-    wait_slots(22);
+    scenario_start(image);
+    scenario_wait(22);
     number = latest();
     expect_value("ET", sum_word_of(number, 0), sum_value('hFFFF, 1));
     expect_value("no tower saturation flag", last_header0[61], 0);
@@ -453,7 +453,7 @@
     expect_value("no saturation flag", last_header0[61], 0);
     expect_value("no saturation bit", frame_of[number][0][OFM_FRAME_WORDS-1][32], 0);
     read_registers();
-    finish_test(24);
+    scenario_end(24);
   endtask
 
   // One tower of ET r + 1 in each ring r, so the ET word names the rings summed
@@ -468,8 +468,8 @@
     int last = NUM_ROWS - 1;
     clear_grid();
     for (int r = 0; r < NUM_ROWS; r++) put_tower(r, (11 * r) % NUM_PHI, r + 1);
-    bring_up(sum_bank(15'h2010, 0, last, 0, last, 0));
-    wait_slots(20);
+    scenario_start(sum_bank(15'h2010, 0, last, 0, last, 0));
+    scenario_wait(20);
     number = latest();
     expect_value("ET over every ring", sum_word_of(number, 0), sum_value(ring_total(0, last)));
 
@@ -491,7 +491,7 @@
     switch_to(sum_bank(15'h2014, 0, 0, 0, 63, 'hFFFF), number);
     expect_value("ET of ring 0", sum_word_of(number, 0), sum_value(1));
     expect_value("HT over the top threshold", sum_word_of(number, 1), sum_value(0));
-    finish_test(60);
+    scenario_end(60);
   endtask
 
   // Jets of ET 40 and 39 under thresholds 40 and 39
@@ -500,8 +500,8 @@
     clear_grid();
     put_tower(6, 10, 40);
     put_tower(14, 50, 39);
-    bring_up(sum_bank(15'h2020, 0, 63, 0, 63, 40));
-    wait_slots(20);
+    scenario_start(sum_bank(15'h2020, 0, 63, 0, 63, 40));
+    scenario_wait(20);
     number = latest();
     expect_value("jets", jet_count(), 2);
     expect_value("HT at threshold 40", sum_word_of(number, 1), sum_value(40));
@@ -510,7 +510,7 @@
     expect_value("HT of the event before", sum_word_of(number - 1, 1), sum_value(40));
     switch_to(sum_bank(15'h2022, 0, 63, 7, 14, 39), number);
     expect_value("HT of the ring range 7 to 14", sum_word_of(number, 1), sum_value(39));
-    finish_test(40);
+    scenario_end(40);
   endtask
 
   // Adjacent events under banks whose ranges differ
@@ -521,8 +521,8 @@
     for (int r = 0; r < NUM_ROWS; r++) put_tower(r, (11 * r) % NUM_PHI, r + 1);
     put_tower(4, 30, 60);
     put_tower(18, 65, 50);
-    bring_up(sum_bank(15'h2030, 0, 9, 0, 9, 0));
-    wait_slots(20);
+    scenario_start(sum_bank(15'h2030, 0, 9, 0, 9, 0));
+    scenario_wait(20);
     switch_to(sum_bank(15'h2031, 10, last, 10, last, 0), number);
     expect_value("ET before the switch", sum_word_of(number - 1, 0),
                  sum_value(ring_total(0, 9) + 60));
@@ -533,7 +533,7 @@
     switch_to(sum_bank(15'h2032, 0, 9, 0, 9, 0), number);
     expect_value("ET after the switch back", sum_word_of(number, 0),
                  sum_value(ring_total(0, 9) + 60));
-    finish_test(40);
+    scenario_end(40);
   endtask
 
   // SUM ACCURACY

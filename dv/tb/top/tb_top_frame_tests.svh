@@ -57,13 +57,14 @@
     int frames_base;
     longint start;
     amu_bank image;
+    bit bank_before;
     watchdog_cycles = 600000;
 
     // towers at 510 under a unit slope stay below the tower limit, and an empty HT range
     // keeps the missing HT at zero
     clear_grid();
     foreach (grid[r, p]) grid[r][p][8:0] = TWR_ET_SAT - 1;
-    bring_up(sum_bank(15'h2100, 0, 63, 5, 4, 0));
+    scenario_start(sum_bank(15'h2100, 0, 63, 5, 4, 0));
     start_pads('0);
     accept_per_mille = 0;
     for (int p = 0; p < XTRIG_PORTS; p++)
@@ -84,6 +85,7 @@
     snapshot_counts(frames_before, saturations_before);
 
     // commit far enough ahead, INFLIGHT sampled through the drain of the old bank
+    bank_before = model.active;
     image = sum_bank(15'h2101, 0, 63, 5, 4, 0);
     fill_shadow(image, 0);
     start = slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 4);
@@ -96,8 +98,8 @@
     expect_value("outcome", outcome, OUTCOME_SWITCHED);
     wait_slots(4);
 
-    expect_value("bank before the switch", header0_for(number - 1)[HDR0_BANK_BIT], 1);
-    expect_value("bank of the named event", header0_for(number)[HDR0_BANK_BIT], 0);
+    expect_value("bank before the switch", header0_for(number - 1)[HDR0_BANK_BIT], bank_before);
+    expect_value("bank of the named event", header0_for(number)[HDR0_BANK_BIT], !bank_before);
     expect_value("config after the switch", header0_for(number + 1)[58:44], 15'h2101);
     for (int d = -1; d <= 1; d++) expect_overflow_frame(number + d);
 
@@ -117,7 +119,11 @@
       expect_value($sformatf("port %0d triggers", p), pads[p].received, port_sent[p]);
     expect_value("frames with CRC-word bit 32", saturated_frames, frames_checked - frames_base);
     read_registers();
-    dbg_finish(24);
+    if (in_suite) begin
+      clear_routes();
+      write_reg_at("XTRIG_STRETCH", 7);
+    end
+    scenario_end(24);
   endtask
 
   // DISPATCH

@@ -137,8 +137,8 @@
     bit [31:0] data;
     int outcome;
     clear_grid();
-    bring_up(identity_bank(15'h0E20, 1, 0));
-    wait_slots(20);
+    scenario_start(identity_bank(15'h0E20, 1, 0));
+    scenario_wait(20);
     fill_shadow(identity_bank(15'h0E21, 1, 0), 0);
     for (int d = 0; d <= 3; d += 3) begin
       wait_quiet();
@@ -157,7 +157,7 @@
     wait_slots(3);
     expect_value("config of the named event", header0_for(number) [58:44], 15'h0E21);
     read_registers();
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // The first commit names the second event, so the first event runs on the cleared bank
@@ -193,8 +193,8 @@
     bit [31:0] number;
     int outcome;
     clear_grid();
-    bring_up(identity_bank(15'h0E40, 1, 0));
-    wait_slots(4);
+    scenario_start(identity_bank(15'h0E40, 1, 0));
+    scenario_wait(4);
     shadow = reg_address("BANK_SHADOW");
 
     // outside the map
@@ -245,7 +245,7 @@
     wait_slots(3);
     read_reg("STATUS", data);
     read_registers();
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // Spy beats of an entry that held no event, and a re-arm in the middle of a burst
@@ -300,12 +300,12 @@
     bit [31:0] word;
     clear_grid();
     foreach (grid[r, p]) if (p < NUM_PHI / 2) grid[r][p][8:0] = 510;
-    bring_up(sum_bank(15'h0E60, 0, 63, 1, 0, 0));
-    wait_slots(22);
+    scenario_start(sum_bank(15'h0E60, 0, 63, 1, 0, 0));
+    scenario_wait(22);
     word = sum_word_of(latest(), 2);
     expect_value("missing ET value", word[15:0], 16'hFFFF);
     expect_value("missing ET overflow", word[SUM_OVF_BIT], 1);
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // After a switch, BANK_CRC written in the cycle of the CRC word of the old
@@ -319,8 +319,8 @@
     bit old_bank;
     int outcome;
     clear_grid();
-    bring_up(identity_bank(15'h0E70, 1, 0));
-    wait_slots(20);
+    scenario_start(identity_bank(15'h0E70, 1, 0));
+    scenario_wait(20);
     for (int round = 0; round < 3; round++) begin
       fill_shadow(identity_bank(15'h0E71 + 15'(round), 1, 0), 0);
       number = number_at(slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 4));
@@ -351,7 +351,7 @@
       wait_slots(2);
     end
     read_registers();
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   function automatic bit plan_test(string name);

@@ -204,8 +204,10 @@
     int outcome;
     bit [31:0] number;
     bit [31:0] data;
-    bring_up(identity_bank(15'h0001, 1, 0));
-    wait_slots(20);
+    bit bank_before;
+    scenario_start(identity_bank(15'h0001, 1, 0));
+    scenario_wait(20);
+    bank_before = model.active;
 
     // an event already tagged
     fill_shadow(identity_bank(15'h0002, 1, 0));
@@ -225,11 +227,11 @@
     wait_commit_done(outcome);
     expect_value("outcome ahead", outcome, OUTCOME_SWITCHED);
     wait_slots(3);
-    expect_value("bank of the named event", header0_for(number)[59], 0);
+    expect_value("bank of the named event", header0_for(number)[59], !bank_before);
     expect_value("config of the named event", header0_for(number)[58:44], 2);
-    expect_value("bank of the event before", header0_for(number - 1)[59], 1);
+    expect_value("bank of the event before", header0_for(number - 1)[59], bank_before);
     read_registers();
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // Check end placed two cycles before to two cycles after the tag of the named event
@@ -239,8 +241,8 @@
     longint accepted;
     bit [31:0] number;
     int expected;
-    bring_up(identity_bank(15'h0100, 1, 0));
-    wait_slots(18);
+    scenario_start(identity_bank(15'h0100, 1, 0));
+    scenario_wait(18);
     for (int d = -2; d <= 2; d++) begin
       fill_shadow(identity_bank(15'h0101 + 15'(d + 2), 1, 0), 0);
       start = slot_start_ahead((CFG_CHECK_CYCLES + 100) / SLOT_CYCLES + 2);
@@ -257,15 +259,17 @@
                    (expected == OUTCOME_SWITCHED) ? 15'h0101 + 15'(d + 2) :
                                                     header0_for(number - 1)[58:44]);
     end
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   task automatic test_commit_link_drop();
     int outcome;
     longint start;
     bit [31:0] number;
-    bring_up(identity_bank(15'h0200, 1, 0));
-    wait_slots(20);
+    bit bank_before;
+    scenario_start(identity_bank(15'h0200, 1, 0));
+    scenario_wait(20);
+    bank_before = model.active;
     fill_shadow(random_bank(), 0);
     start = slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 6);
     number = number_at(start);
@@ -276,9 +280,9 @@
     wait_commit_done(outcome);
     expect_value("outcome", outcome, OUTCOME_SWITCHED);
     wait_slots(3);
-    expect_value("bank of the named event", header0_for(number)[59], 0);
+    expect_value("bank of the named event", header0_for(number)[59], !bank_before);
     expect_value("link error of the named event", header0_for(number)[62], 1);
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   task automatic test_resync_commit();
@@ -312,8 +316,8 @@
     int outcome;
     longint start;
     bit [31:0] number;
-    bring_up(identity_bank(15'h0400, 1, 0));
-    wait_slots(20);
+    scenario_start(identity_bank(15'h0400, 1, 0));
+    scenario_wait(20);
     fill_shadow(identity_bank(15'h0401, 1, 0), 0);
     start = slot_start_ahead(CFG_CHECK_CYCLES / SLOT_CYCLES + 4);
     number = number_at(start);
@@ -329,7 +333,7 @@
     expect_value("errored links of the named event", header1_for(number)[44:36], 9'h1);
     expect_value("config of the named event", header0_for(number)[58:44], 15'h0401);
     expect_value("masked links after", header1_for(number + 1)[35:0], 36'h0);
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // A resync while a commit for a high event number is armed. The links pause
@@ -393,8 +397,8 @@
   task automatic test_link0_dropout();
     longint start;
     bit [31:0] number;
-    bring_up(identity_bank(15'h0500, 1, 0));
-    wait_slots(20);
+    scenario_start(identity_bank(15'h0500, 1, 0));
+    scenario_wait(20);
     start = slot_start_ahead(2);
     number = number_at(start);
     for (int k = 0; k < 40; k++) add_fault(start + k * SLOT_CYCLES, 0, F_OFF);
@@ -404,7 +408,7 @@
     expect_value("link 0 away, not errored", header1_for(number + 5)[36], 0);
     expect_value("link 0 relocked, masked", header1_for(number + 40 + 15)[0], 1);
     expect_value("link 0 back", header1_for(number + 40 + 16)[0], 0);
-    finish_test(60);
+    scenario_end(60);
   endtask
 
   task automatic test_startup_solo();
@@ -447,8 +451,8 @@
     longint start;
     bit [31:0] number;
     bit [63:0] header;
-    bring_up(identity_bank(15'h0700, 1, 0));
-    wait_slots(4);
+    scenario_start(identity_bank(15'h0700, 1, 0));
+    scenario_wait(4);
     start = slot_start_ahead(20);
     number = number_at(start);
     for (int k = -12; k <= 0; k++) add_fault(start + k * SLOT_CYCLES, 7, F_OFF);
@@ -467,7 +471,7 @@
     expect_value("errored", header1_for(number)[44:36], 9'b0_0111_1111);
     expect_value("masked next", header1_for(number + 1)[8:0], 9'b1_1111_0111);
     expect_value("errored next", header1_for(number + 1)[44:36], 9'b0);
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // JETS
@@ -476,22 +480,22 @@
     clear_grid();
     for (int p = 71; p <= 76; p++) grid[10][p%NUM_PHI][8:0] = 7;
     for (int p = 70; p <= 73; p++) grid[NUM_ROWS-4][p%NUM_PHI][8:0] = 9;
-    bring_up(identity_bank(15'h0800, 1, 0));
-    wait_slots(22);
+    scenario_start(identity_bank(15'h0800, 1, 0));
+    scenario_wait(22);
     expect_value("jets", jet_count(), 2);
     expect_jet(0, 36, NUM_ROWS - 4, 1, 0);
     expect_jet(1, 35, 10, 4, 0);
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   task automatic test_plateau_ring();
     clear_grid();
     for (int p = 0; p < NUM_PHI; p++) grid[5][p][8:0] = 3;
-    bring_up(identity_bank(15'h0801, 1, 0));
-    wait_slots(22);
+    scenario_start(identity_bank(15'h0801, 1, 0));
+    scenario_wait(22);
     expect_value("jets", jet_count(), 1);
     expect_jet(0, 27, 5, 71, 0);
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   task automatic test_saturated_masked();
@@ -502,13 +506,13 @@
     grid[8][10][8:0] = 511;
     grid[8][12][8:0] = 20;
     grid[7][11][8:0] = 30;
-    bring_up(image);
-    wait_slots(22);
+    scenario_start(image);
+    scenario_wait(22);
     expect_value("jets", jet_count(), 1);
     expect_jet(0, 16'hFFFF, 8, 11, 1);
     expect_value("saturation flag", last_header0[61], 1);
     read_registers();
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   task automatic test_subtract_zero();
@@ -520,12 +524,12 @@
     for (int e = 6; e <= 14; e++) grid[e][13][8:0] = 1;
     grid[12][50][8:0] = 40;
     grid[20][60][8:0] = 25;
-    bring_up(identity_bank(15'h0A00, 5, 1));
-    wait_slots(22);
+    scenario_start(identity_bank(15'h0A00, 5, 1));
+    scenario_wait(22);
     expect_value("jets", jet_count(), 2);
     expect_jet(0, 40, 12, 50, 0);
     expect_jet(1, 25, 20, 60, 0);
-    finish_test(20);
+    scenario_end(20);
   endtask
 
   // RESET AND TIMING
