@@ -583,8 +583,55 @@ tests that measure a target (smoke, latency, throughput, reconfig, accuracy,
 sum_accuracy), the reset tests and the tests of a figure that differs
 between the builds (frame length, payload slots, spy entry, CRC words)
 carry no such field and run in both, as do the two expected failures. The
-other 70 directed tests are shared, 36 in the large build and 34 in the
-small one, with about half of their CPU time on each side.
+other directed lines are shared, 27 in the large build and 27 in the small
+one, and two of them are the scenario suites below.
+
+Scenario suites
+^^^^^^^^^^^^^^^
+
+A directed test checks a handful of events, and its bring-up (reset, bank
+sweep, first commit and the 16 frames that unmask the links) often costs
+more than its checks. A directed test that needs no reset of its own can
+therefore also run as a scenario of a suite, ``+test=suite
++scenarios=a,b,...``. The suite brings the block up once, with the links at
+random skews and the towers cleared, and then runs the named tests one after
+the other on the same run of events.
+
+* A scenario starts with every link locked and unmasked, no fault scheduled,
+  accept strobes at 20 per mille, the towers cleared and the model in step.
+* It sets its own towers. Its bank is committed only where it differs from
+  the active bank in more than CONFIG_ID, because CONFIG_ID changes no
+  result. It then waits only until the frames carry its towers and bank.
+* It never resets, resyncs or moves the orbit. A test that resets the block
+  or ends the run fails when it is named as a scenario.
+* A check of the bank index is made against the bank active before the
+  scenario's own commit, because the active bank of a suite alternates.
+* At its end the suite waits for its faults to pass and for every masked
+  link to recover, and the scenario must have checked frames.
+
+Every error carries the name of its scenario, and the suite fails when any
+scenario fails. The same test run standalone does its own bring-up and
+finish as before, and its line stays in the list for ``make test-full``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Suite line (CI build)
+     - Scenarios
+   * - scenarios_large (large)
+     - plateau_wrap, subtract_zero, commit_too_late, commit_link_drop, word1_error_armed, link0_dropout, header_states, eg_et_bins, eg_saturated_masked, sum_ranges, sum_bank_switch, jtag_pause, commit_in_flight, host_slverr, sum_met_overflow, shadow_unlock_meet, sum_overflow_crc_flag
+   * - scenarios_small (small)
+     - plateau_ring, saturated_masked, commit_sweep, header_states, eg_plateau_wrap, eg_plateau_ring, eg_had_max, eg_thresholds, eg_eta_edges, eg_bank_switch, sum_saturated, sum_overflow, sum_ht_threshold, jet_cal_limit, sum_overflow_crc_flag
+
+Each scenario keeps the build it had in CI as a standalone test, and those
+that ran in both builds are in both suites. ``make test-full`` runs both
+suites in both builds, and from a random start. The directed tests that
+stay standalone are those that measure a target (smoke, latency,
+throughput, reconfig, accuracy, sum_accuracy), those that reset or resync
+the block on purpose, window_edges, whose links must never have locked
+since the reset, and spy_burst_meet, which needs an empty frame-spy entry
+that only a fresh bring-up leaves.
 
 Data path and acceptance
 ^^^^^^^^^^^^^^^^^^^^^^^^
