@@ -1103,7 +1103,8 @@ module tb_top;
       scenario = names[i];
       run_named(names[i]);
       if (frames_checked - frames_before < SUITE_SETTLE_SLOTS)
-        fail($sformatf("%0d frames checked", frames_checked - frames_before));
+        fail($sformatf("%0d frames checked, at least %0d expected", frames_checked - frames_before,
+                       SUITE_SETTLE_SLOTS));
       scenario = "";
       if (errors != errors_before) failed.push_back(names[i]);
       $display("scenario %s %s, %0d frames, cycle %0d", names[i],
