@@ -607,7 +607,8 @@ the other on the same run of events.
 * A check of the bank index is made against the bank active before the
   scenario's own commit, because the active bank of a suite alternates.
 * At its end the suite waits for its faults to pass and for every masked
-  link to recover, and the scenario must have checked frames.
+  link to recover. The scenario must have checked at least
+  ``SUITE_SETTLE_SLOTS`` frames of its own (``tb_top.sv``).
 
 Every error carries the name of its scenario, and the suite fails when any
 scenario fails. The same test run standalone does its own bring-up and
