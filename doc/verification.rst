@@ -54,6 +54,10 @@ Benches
      - the reference model alone
      - worked examples from the specification, zlib through DPI-C
      - the model's CRC-32 against zlib (words of 1 to 8 bytes, bank images), calibration, the 1.25-slope jet example, the six-tower plateau, recovery and reload, the e/γ plateau across the wrap, trig table entries, cancelling vectors, missing ET against real arithmetic, the saturation bit of the CRC word, an event cut by a marker that moves the phase (marker in the tag cycle, the last-row cycle and the trailer cycle), slot 0 after such a marker, the first marker after the sweep and the restart marker after a resync
+   * - dbg_access
+     - amu_dbg_access
+     - register-window model behind the configuration port, expected outcomes from the stimulus
+     - TAP instructions and arcs, bridge reads and writes, OKAY and SLVERR answers, the arbiter with the host, debug disable, core reset and TCK reset each alone with an access in flight and an access raised at the release
    * - common_tb
      - CRC and RAM wrappers, synchronizers
      - zlib and plain arrays
@@ -84,8 +88,8 @@ Every fixed-start test has a random-start line, named after it with
 failure. model/model and top/dbg_models have no design to start from random
 values and no such line, and neither have top/reset_midtraffic_seed110,
 top/jtag_busy_passes, top/jtag_late_core_reset and top/jtag_host_w_apart.
-The random-start lines of the top-level bench and of common_tb/sync_reset
-add ``+random_start``, and those of top/accuracy and top/sum_accuracy write
+The random-start lines of the top-level bench, of dbg_access and of
+common_tb/sync_reset add ``+random_start``, and those of top/accuracy and top/sum_accuracy write
 their dumps to files of their own. The random-start lines that
 ``make test`` runs are given under Random start.
 
@@ -198,6 +202,131 @@ mapping, and tb_sync checks the reset and data synchronizers.
      - both
      -
      - Reset before the first edge, release after two edges, a mid-cycle assertion, data delay.
+
+dbg_access
+~~~~~~~~~~
+
+amu_dbg_access is driven at its own pins: the host AXI4-Lite port, the TAP
+pins, ``dbg_disable_i`` and both resets. The core reset reaches it through
+an ``amu_reset_sync``, as in amu_top, so a reset pulse of one cycle at the
+bench is at least two cycles long at the unit. The debugger, the host master
+and the test bodies are those of the top-level bench, so a TCK period costs
+a few flops and not the whole block. The debug access checker
+(``dv/checkers/amu_dbg_access_chk.sv``) is bound to the unit.
+
+The configuration port answers like the CSR window of amu_cfg with random
+ready and response delays. The window model answers as in the table below,
+clears every word at the core reset, and takes a COMMIT by reporting
+SWITCHED in COMMIT_STATUS 300 cycles later. The commit rules, the barrier
+and the locked shadow stay with the cfg and top-level benches.
+
+=======================================================  ==================  ======
+Offsets                                                  Read                Write
+=======================================================  ==================  ======
+ID, BUILD, STATUS, COMMIT_STATUS                         OKAY, model value   SLVERR
+COMMIT, BANK_CRC, SNAPSHOT, LNK_WINDOW                   OKAY, last write    OKAY
+COMPUTED_CRC, INFLIGHT, LNK_LOCKED_LO to LNK_LAST_EVENT  OKAY, 0             SLVERR
+live and snapshot counters                               OKAY, free-running  SLVERR
+BANK_SHADOW view                                         OKAY, last write    OKAY
+BANK_ACTIVE view                                         OKAY, 0             SLVERR
+link registers, unaligned and unmapped offsets           SLVERR              SLVERR
+=======================================================  ==================  ======
+
+The model holds only the part of the map that the tests use, so the link
+registers answer SLVERR here where amu_cfg answers OKAY.
+
+The bench keeps its own list of the writes that the host and the debugger
+have issued. A write that reaches the configuration port must be on that
+list and is taken off it, so a write performed twice, with other data or
+after the core reset that should have dropped it fails at once. A bridge
+write that ends DONE, or a host write that has its response, must have
+reached the port, and one that ends DISABLED must never reach it. Each read
+is compared with every window state from its issue to its answer, and each
+status with the window's answer for the offset. Tests that know the value
+of a register, for example BANK_CRC after a reset, check it as well.
+
+The tests carry the names of the top-level tests they replace. The
+top-level lines stay in ``dv/tb/top/tests`` for ``make test-full``. Every
+line of the bench runs in both builds, and the unit is the same in both, so
+CI runs the small build alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - jtag_tap
+     - both
+     -
+     - IDCODE, BYPASS under unassigned codes, DBG_STATUS after reset, TMS reset and TRST at TCK from 2 to 50 MHz, TRST in a shift, a TMS reset four bits into an access pass.
+   * - jtag_pause
+     - both
+     -
+     - Every TAP arc through Pause and Exit2, and zero-length IR and DR passes.
+   * - jtag_csr
+     - both
+     -
+     - Register and shadow reads and writes through the bridge, a bridge write read by the host and the reverse, refused accesses ending FAILED, counters read while they change.
+   * - jtag_commit
+     - both
+     -
+     - Two rounds of shadow fill, BANK_CRC, COMMIT and COMMIT_STATUS polling over JTAG alone, the shadow read back.
+   * - jtag_host_mix
+     - both
+     -
+     - Host and bridge together on different words, then both writing BANK_CRC around the Update-DR edge, where either order is legal.
+   * - jtag_host_w_apart
+     - both
+     -
+     - Host W and AW 16 to 100 cycles apart in either order, with a bridge write between.
+   * - jtag_busy_passes
+     - both
+     -
+     - TRST while a bridge write waits behind a held host write, then passes of every instruction while the next write is busy.
+   * - jtag_disable
+     - both
+     -
+     - Debug disable before an access and rising during one, ending DISABLED with nothing performed or with the access's own outcome.
+   * - jtag_core_reset
+     - both
+     -
+     - Core reset during a bridge write, which is never performed after the reset, then a bridge write and a host read raised in the first cycle after the pin rises.
+   * - jtag_answer_reset
+     - both
+     -
+     - Core reset while the answer to a bridge read crosses to TCK, one cycle later each round.
+   * - jtag_stopped_reset
+     - both
+     -
+     - Core reset with TCK stopped after a bridge write was raised, and the next write taken.
+   * - jtag_late_core_reset
+     - both
+     -
+     - A short core reset seen late by TCK, and a second write raised behind a held host write.
+   * - jtag_tck_reset
+     - both
+     -
+     - TRST at a random point of a bridge write, then a read at once, which waits for the cut write and gets its own outcome.
+   * - jtag_wait_meet_disable
+     - both
+     -
+     - Debug disable from one TCK period before a bridge write's Update-DR to 17.5 ns after, and behind a held host write.
+   * - jtag_wait_meet_reset
+     - both
+     -
+     - Core reset from one TCK period before a bridge write's Update-DR to 17.5 ns after, with TCK stopped.
+
+The cover groups ``cg_tap`` and ``cg_bridge_meet`` of the top-level bench
+are repeated in this bench with the same names and bins, sampled at the same
+points, so the coverage check can count either bench for them.
+
+Verilator fails with an internal error on a ``disable`` of a forked block
+in this bench. jtag_tap and jtag_tck_reset therefore cut their scans by
+clocking the steps of the scan one at a time up to a deadline, in place of
+the top-level bench's disabled fork.
 
 jet
 ~~~
@@ -560,6 +689,13 @@ reference model.
 
 top
 ~~~
+
+The JTAG, bridge, arbiter, debug-disable and TCK-reset cases run in CI in
+the dbg_access bench, under the same names. Of them the top level keeps in
+CI jtag_csr in the large build, for one bridge access through amu_cfg, and
+jtag_core_reset (large) and jtag_tck_reset (small), each reset alone in
+traffic with an access raised in the first cycle after it. The other JTAG
+lines of the top level run in ``make test-full``.
 
 Every top-level test except dbg_models compares each frame the sink receives
 with the reference model bit for bit, and every host or bridge read with the
@@ -1223,6 +1359,9 @@ and ``make test-random`` runs every random-start line.
    * - common_tb
      - 5 (9 runs)
      - crc32_random, ram_random, sync_reset
+   * - dbg_access
+     - 15 (30 runs)
+     - jtag_tck_reset (small build)
    * - jet
      - 8 (16 runs)
      - jet_directed, jet_mixed
@@ -1246,7 +1385,7 @@ and ``make test-random`` runs every random-start line.
      - sum_overflow, sum_banks_gap14
    * - top
      - 97 (194 runs)
-     - smoke, reset_noclk, jtag_tck_reset, spy_reset
+     - smoke, reset_noclk, spy_reset
 
 Every reset pin (``rst_ni``, ``jtag_trst_ni`` and the reset of each unit
 bench) starts high and falls 1 ns after time zero, before the first clock
