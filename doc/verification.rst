@@ -248,9 +248,9 @@ of a register, for example BANK_CRC after a reset, check it as well.
 The tests carry the names of the top-level tests they replace. The
 top-level lines stay in ``dv/tb/top/tests`` for ``make test-full``. Every
 line of the bench runs in both builds, and the unit is the same in both, so
-CI runs the small build alone. Its 16 CI runs took 16 CPU-seconds in all
-under ``make test BENCH=dbg_access``, where top/jtag_csr alone took 66 in
-the large build.
+CI runs the small build alone. Its 16 CI runs took 14 to 16 CPU-seconds
+in all over two runs of ``make test BENCH=dbg_access``, where top/jtag_csr
+alone took 66 in the large build.
 
 .. list-table::
    :header-rows: 1
