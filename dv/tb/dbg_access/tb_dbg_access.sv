@@ -20,7 +20,6 @@ module tb_dbg_access;
   logic jtag_trst_n = 1'b1;
   logic dbg_disable = 1'b0;
   longint cycle = 0;
-  longint reset_release = 0;
   longint watchdog_cycles = 400000;
   int errors = 0;
   int printed = 0;
@@ -483,14 +482,12 @@ module tb_dbg_access;
     rst_n <= 1;
     jtag_trst_n <= 1;
     @(posedge clk);
-    reset_release = cycle;
   endtask
 
   task automatic core_reset(int hold);
     rst_n <= 0;
     repeat (hold) @(posedge clk);
     rst_n <= 1;
-    reset_release = cycle + 1;
   endtask
 
   task automatic finish_test();

@@ -644,7 +644,6 @@
       debugger.move(1'b1);
       @(posedge clk);
       rst_n <= 1;
-      reset_release = cycle + 1;
       @(posedge clk);
 
       host_aw_hold = 1;
