@@ -243,9 +243,13 @@ WINDOW value in force when the event's arrival window opened.
   as usual. The same holds for the slot that begins at the first marker
   after the bank-clear sweep, whether or not that marker moves the phase,
   because the block has no slot timing before it and no earlier slot
-  exists. A marker that restarts events after a resync without moving the
-  phase does not limit the window, which may begin in the previous slot
-  as under Arrival window.
+  exists. Until then the windows follow the phase kept from reset. When
+  that marker moves the phase before the slot start of a window opened in
+  the previous slot, the window is closed and the words it took are
+  dropped. No link votes, locks or is checked on them, so none is errored
+  or masked and every recovery count is kept. A marker that restarts
+  events after a resync without moving the phase does not limit the
+  window, which may begin in the previous slot as under Arrival window.
 * The first marker after the bank-clear sweep is exempt from Slot 0 starts
   no event, and the first event starts in the slot that begins at it. The
   marker that restarts events after a resync is not exempt. When it moves
