@@ -817,6 +817,10 @@ Links and orbit
      - both
      -
      - The same with a restart marker that moves the phase, the links locking in the slot after it.
+   * - first_marker_lead_cut
+     - both
+     -
+     - WINDOW 12, the first marker after the sweep two or three cycles before a slot start of the phase kept from reset, closing that slot's window while links 0 to 17 have start-of-frame words with its crossing ID in the early part. The words are dropped, so every link locks in slot 0 of the marker and is unmasked from the 17th frame. The phase before the marker is read from the timing unit, because the ports do not show it.
 
 Resets
 ^^^^^^

@@ -968,6 +968,7 @@ module tb_top;
 `include "tb_top_tau_tests.svh"
 `include "tb_top_lrj_tests.svh"
 `include "tb_top_hole_tests.svh"
+`include "tb_top_marker_tests.svh"
 
   initial begin
     int seed;
@@ -997,6 +998,7 @@ module tb_top;
     else if (tau_test(test_name)) run_tau_test(test_name);
     else if (lrj_test(test_name)) run_lrj_test(test_name);
     else if (hole_test(test_name)) run_hole_test(test_name);
+    else if (test_name == "first_marker_lead_cut") test_first_marker_lead_cut();
     else run_test(test_name);
   end
 
