@@ -373,15 +373,19 @@ doc/microarchitecture.rst ("Layout runs").
 - Early start-of-frame words (a window of WINDOW below 16 that opens in the
   previous slot) are settled at the slot start. After a restart marker in
   phase they are taken with crossing ID 0, and before the first marker
-  after the sweep they are held and dropped at that marker, as the
-  specification says (top/first_marker_lead, top/first_marker_lead_in_phase,
-  lnk/first_marker_early). A locked link whose early word misses its
-  position or crossing ID is therefore counted as an alignment loss at the
-  slot start, up to 16 cycles later than before, and ALIGN_LOSSES moves one
-  cycle after the loss. A window closed by a marker that moves the phase
-  before the first marker after the sweep drops its held words, a case the
-  specification does not cover. The restart handling holds a spare word 1
-  and position per link, about 1,600 flops in all.
+  after the sweep they are held and dropped at that marker, also when it
+  moves the phase and closes their window, as the specification says
+  (top/first_marker_lead, top/first_marker_lead_in_phase,
+  top/first_marker_lead_cut, lnk/first_marker_early). A locked link whose
+  early word misses its position or crossing ID is therefore counted as an
+  alignment loss at the slot start, up to 16 cycles later than before, and
+  ALIGN_LOSSES moves one cycle after the loss. The restart handling holds a
+  spare word 1 and position per link, about 1,600 flops in all.
+- top/first_marker_lead_cut drives the closed window with scanning links
+  only. A link locked on the phase kept from reset is not exercised there,
+  because the reference model has no slots before the first marker, and
+  the link unit bench never moves the phase. That part of the rule (no
+  alignment loss and the recovery count kept) rests on reading amu_lnk.
 - From a random start, a reset synchronizer output drawn at its asserted
   value gives the simulator no edge, so the flops behind it take their reset
   value only at the first clock edge. The random-start lines therefore check
