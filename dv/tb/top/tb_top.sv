@@ -979,6 +979,7 @@ module tb_top;
 `include "tb_top_tau_tests.svh"
 `include "tb_top_lrj_tests.svh"
 `include "tb_top_hole_tests.svh"
+`include "tb_top_marker_tests.svh"
 
   // SCENARIOS
 
@@ -1056,6 +1057,7 @@ module tb_top;
     else if (tau_test(name)) run_tau_test(name);
     else if (lrj_test(name)) run_lrj_test(name);
     else if (hole_test(name)) run_hole_test(name);
+    else if (name == "first_marker_lead_cut") test_first_marker_lead_cut();
     else run_test(name);
   endtask
 
