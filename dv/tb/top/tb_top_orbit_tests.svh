@@ -1,3 +1,22 @@
+  // SHARED BRING-UP
+
+  bit case_shared = 0;          // the case runs on traffic brought up before it
+
+  // A case brings the block up under its bank when it runs alone. Inside a
+  // suite, where traffic already runs, it switches to its bank instead, and
+  // the switching event is the first under its grid and bank.
+  task automatic begin_case(amu_bank image, int settle = 22);
+    bit [31:0] number;
+    case_shared = tx_anchored;
+    if (!case_shared) begin
+      bring_up(image);
+      wait_slots(settle);
+      return;
+    end
+    if (watchdog_cycles < cycle + 400000) watchdog_cycles = cycle + 400000;
+    switch_to(image, number);
+  endtask
+
   // ORBIT MARKER HELPERS
 
   localparam bit [15:0] ROWS_CUT_LIVE = 16'h0070;
@@ -153,10 +172,10 @@
     bit cut;
     bit [NUM_LINKS-1:0] recovering;
     striped_grid();
-    bring_up(random_bank());
-    wait_slots(20);
+    begin_case(random_bank(), 20);
     read_rows_cut(rows_cut_before);
-    expect_value("ROWS_CUT before any cut", rows_cut_before, 0);
+    // zero only when no earlier case of the run has cut an event
+    if (!case_shared) expect_value("ROWS_CUT before any cut", rows_cut_before, 0);
     for (int round = 0; round < 4; round++) begin
       tx_finish_frames = (round != 1);
       striped_grid();
@@ -223,9 +242,9 @@
     read_at(ROWS_CUT_SNAPSHOT, data);
     expect_value("ROWS_CUT snapshot", data, rows_cut);
     fixed_grid = 0;
+    tx_finish_frames = 0;
     wait_slots(4);
     read_registers();
-    finish_test(60);
   endtask
 
   // A marker at tag + 10 of event n. Under WINDOW 16 it starts slot 0 32
@@ -663,7 +682,7 @@
   // nothing. With +after_tag it comes WINDOW + 9 cycles later instead, once
   // that slot has used up a number, and in the large build still in the
   // rows of n. The rows of n stay cut at the first marker.
-  task automatic test_orbit_two_markers();
+  task automatic test_orbit_two_markers(bit after_tag);
     longint start;
     longint first;
     longint second;
@@ -675,11 +694,10 @@
     int losses[NUM_LINKS];
     int crc_errors[NUM_LINKS];
     int gap[$];
-    if ($test$plusargs("after_tag")) gap = '{LNK_WINDOW_RESET + 9, LNK_WINDOW_RESET + 9};
+    if (after_tag) gap = '{LNK_WINDOW_RESET + 9, LNK_WINDOW_RESET + 9};
     else gap = '{4, 9};
     striped_grid();
-    bring_up(random_bank());
-    wait_slots(20);
+    begin_case(random_bank(), 20);
     foreach (gap[round]) begin
       tx_finish_frames = (round == 0);
       striped_grid();
@@ -712,9 +730,9 @@
       expect_unmasked();
     end
     fixed_grid = 0;
+    tx_finish_frames = 0;
     wait_slots(4);
     read_registers();
-    finish_test(40);
   endtask
 
   // WINDOW 12 and transmitters run ahead, so that a link may lead by 16. A
@@ -815,15 +833,38 @@
 
   task automatic run_orbit_test(string name);
     case (name)
-      "orbit_cut": test_orbit_cut();
+      "orbit_cut": begin
+        test_orbit_cut();
+        finish_test(60);
+      end
       "orbit_move_numbering": test_orbit_move_numbering();
       "sweep_first_marker": test_sweep_first_marker();
       "resync_then_phase_marker": test_resync_then_phase_marker();
       "ispy_cut_record": test_ispy_cut_record();
       "cut_then_resync": test_cut_then_resync();
       "marker_in_tag_cycle": test_marker_in_tag_cycle();
-      "orbit_two_markers": test_orbit_two_markers();
+      "orbit_two_markers": begin
+        test_orbit_two_markers($test$plusargs("after_tag"));
+        finish_test(40);
+      end
       "orbit_move_window_early": test_orbit_move_window_early();
+      default: ;
+    endcase
+  endtask
+
+  // Cases that run on a shared bring-up
+  function automatic bit orbit_case(string name);
+    case (name)
+      "orbit_cut", "orbit_two_markers", "orbit_two_markers_after_tag": return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic run_orbit_case(string name);
+    case (name)
+      "orbit_cut": test_orbit_cut();
+      "orbit_two_markers": test_orbit_two_markers(0);
+      "orbit_two_markers_after_tag": test_orbit_two_markers(1);
       default: ;
     endcase
   endtask
