@@ -586,6 +586,56 @@ carry no such field and run in both, as do the two expected failures. The
 other 70 directed tests are shared, 36 in the large build and 34 in the
 small one, with about half of their CPU time on each side.
 
+Shared bring-up
+^^^^^^^^^^^^^^^
+
+A top-level run spends 10 to 15 CPU seconds on reset, the bank sweep, the
+first commit and the 16 events that unmask the links before its first
+checked frame. The directed τ, large-radius, bank and orbit tests below
+need no reset of their own, so ``make test`` runs them as scenarios of four
+suite lines (``+test=suite``), which bring the block up once and play the
+scenarios one after the other. Each scenario sets its towers, commits its
+bank where it differs from the active one in more than CONFIG_ID, and is
+checked against the model as in its own test. Its errors carry its name.
+The bank checks of tau_bank_switch and lrj_bank_switch take the
+configuration ID of the bank active before the switch from the model, and
+orbit_cut checks ROWS_CUT at zero before the first cut only when it runs
+alone. Every test keeps its own line, which ``make test-full`` runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 14 68
+
+   * - Suite
+     - CI build
+     - Scenarios
+   * - suite_tau
+     - small
+     - tau_tie_wrap, tau_strips, tau_had_min, tau_iso_bins, tau_masked_edges, tau_top_n, tau_bank_switch, tau_commit_crc
+   * - suite_lrj
+     - large
+     - lrj_one_deposit, lrj_tie_columns, lrj_plateau_wrap, lrj_eta_edges, lrj_thresholds, lrj_saturation, lrj_masked_cut, lrj_top_n, lrj_bank_switch, lrj_scalar_views, lrj_commit_crc
+   * - suite_bank
+     - small
+     - commit_write_pending, bank_read_meet
+   * - suite_orbit
+     - both
+     - orbit_close_markers_gap1, orbit_close_markers_gap2, orbit_close_markers_gap3, orbit_cut, orbit_two_markers, orbit_two_markers_after_tag
+
+The orbit scenarios move the slot phase, which the links follow without
+losing lock, and they restore the transmitters before they end. suite_orbit
+runs in both builds because the second marker of orbit_two_markers_after_tag
+falls inside the cut event's rows only in the large build. The tests
+of these groups that reset or resync on purpose run alone:
+tau_cleared_bank and lrj_cleared_bank (the first events on the cleared
+bank), lrj_first_event, first_marker_lead, orbit_move_numbering,
+sweep_first_marker, orbit_move_window_early, resync_then_phase_marker and
+cut_then_resync. So do lrj_frame_spy, ispy_cut_record and
+marker_in_tag_cycle, which freeze a spy or route a cross-trigger lane, and
+the spy and cross-trigger tests, whose spy references start at the reset.
+The suites have no random-start line, because each scenario's own test has
+one.
+
 Data path and acceptance
 ^^^^^^^^^^^^^^^^^^^^^^^^
 

@@ -58,7 +58,8 @@
     bit [15:0] write_address;
     int outcome;
     fixed_grid = 0;
-    begin_case(random_bank(), 6);
+    scenario_start(random_bank());
+    scenario_wait(6);
     for (int round = 0; round < 3; round++) begin
       int ring = NUM_ROWS / 2 + round;
       image = next_image(1);
@@ -103,6 +104,7 @@
     end
     read_registers();
     $display("cycles simulated %0d", cycle);
+    scenario_end(20);
   endtask
 
   // Host reads of the calibration and jet calibration words timed into the
@@ -122,7 +124,8 @@
     int outcome;
     string words[4] = '{"B_CAL_SEG", "B_TOWER_MASK", "B_JCAL_SEG0", "B_JCAL_SEG1"};
     fixed_grid = 0;
-    begin_case(random_bank(), 6);
+    scenario_start(random_bank());
+    scenario_wait(6);
     if (!table_mon_bound) fail("table bus monitor not bound");
     meets_before = table_read_meets;
     foreach (words[w])
@@ -162,6 +165,7 @@
     if (active_meets[1] == 0) fail("no active-view read met the rows in amu_pus");
     read_registers();
     $display("cycles simulated %0d", cycle);
+    scenario_end(20);
   endtask
 
   // Two markers that move the phase, +gap=G cycles apart, the first at tag +
@@ -179,9 +183,9 @@
     int losses[NUM_LINKS];
     int crc_errors[NUM_LINKS];
     striped_grid();
-    begin_case(random_bank(), 0);
+    scenario_start(random_bank());
     tx_finish_frames = 1;
-    wait_slots(20);
+    scenario_wait(20);
     read_link_counters(losses, crc_errors);
     read_rows_cut(rows_cut_before);
     start  = slot_start_ahead(3);
@@ -216,6 +220,7 @@
     tx_finish_frames = 0;
     read_registers();
     $display("cycles simulated %0d", cycle);
+    scenario_end(20);
   endtask
 
   // WINDOW 12 with links 0 to 8 leading by 16 and links 9 to 17 by 14, so
@@ -425,7 +430,8 @@
 
   function automatic bit hole_test(string name);
     case (name)
-      "commit_write_pending", "bank_read_meet", "orbit_close_markers", "first_marker_lead",
+      "commit_write_pending", "bank_read_meet", "orbit_close_markers", "orbit_close_markers_gap1",
+          "orbit_close_markers_gap2", "orbit_close_markers_gap3", "first_marker_lead",
           "jtag_wait_meet":
       return 1;
       default: return 0;
@@ -435,42 +441,17 @@
   task automatic run_hole_test(string name);
     int gap = 1;
     case (name)
-      "commit_write_pending": begin
-        test_commit_write_pending();
-        finish_test(20);
-      end
-      "bank_read_meet": begin
-        test_bank_read_meet();
-        finish_test(20);
-      end
+      "commit_write_pending": test_commit_write_pending();
+      "bank_read_meet": test_bank_read_meet();
       "orbit_close_markers": begin
         void'($value$plusargs("gap=%d", gap));
         test_orbit_close_markers(gap);
-        finish_test(20);
       end
-      "first_marker_lead": test_first_marker_lead();
-      "jtag_wait_meet": test_jtag_wait_meet();
-      default: ;
-    endcase
-  endtask
-
-  // Cases that run on a shared bring-up
-  function automatic bit hole_case(string name);
-    case (name)
-      "commit_write_pending", "bank_read_meet", "orbit_close_markers_gap1",
-          "orbit_close_markers_gap2", "orbit_close_markers_gap3":
-      return 1;
-      default: return 0;
-    endcase
-  endfunction
-
-  task automatic run_hole_case(string name);
-    case (name)
-      "commit_write_pending": test_commit_write_pending();
-      "bank_read_meet": test_bank_read_meet();
       "orbit_close_markers_gap1": test_orbit_close_markers(1);
       "orbit_close_markers_gap2": test_orbit_close_markers(2);
       "orbit_close_markers_gap3": test_orbit_close_markers(3);
+      "first_marker_lead": test_first_marker_lead();
+      "jtag_wait_meet": test_jtag_wait_meet();
       default: ;
     endcase
   endtask

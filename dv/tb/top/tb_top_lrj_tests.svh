@@ -97,10 +97,12 @@
     put_tower(6, 8, 10);
     put_tower(6, 9, 10);
     put_tower(15, 47, 33);
-    begin_case(lrj_bank(15'h5000, 1, 0));
+    scenario_start(lrj_bank(15'h5000, 1, 0));
+    scenario_wait(22);
     expected.push_back(lrj(40, 2, 3));
     expected.push_back(lrj(33, 5, 15));
     check_lrjs(latest(), expected);
+    scenario_end(20);
   endtask
 
   // Equal blocks two block columns apart give one jet at the higher column,
@@ -114,12 +116,14 @@
     put_block(2, 13, 10);
     put_block(5, 23, 10);
     put_block(5, 1, 10);
-    begin_case(lrj_bank(15'h5001, 1, 0));
+    scenario_start(lrj_bank(15'h5001, 1, 0));
+    scenario_wait(22);
     expected.push_back(lrj(20, 2, 4));
     expected.push_back(lrj(10, 2, 10));
     expected.push_back(lrj(10, 2, 13));
     expected.push_back(lrj(20, 5, 1));
     check_lrjs(latest(), expected);
+    scenario_end(20);
   endtask
 
   // Plateaus across block column 23/0: two and three equal blocks seed at
@@ -133,11 +137,13 @@
     put_block(3, 0, 10);
     put_block(3, 1, 10);
     for (int c = 0; c < LRJ_BLOCK_COLS; c++) put_block(6, c, 4);
-    begin_case(lrj_bank(15'h5002, 1, 0));
+    scenario_start(lrj_bank(15'h5002, 1, 0));
+    scenario_wait(22);
     expected.push_back(lrj(14, 0, 0));
     expected.push_back(lrj(30, 3, 1));
     expected.push_back(lrj(20, 6, 23));
     check_lrjs(latest(), expected);
+    scenario_end(20);
   endtask
 
   // Seeds in block rows 0, 1 and the last two, each with smaller blocks in
@@ -162,12 +168,14 @@
     put_block(last - 1, 21, 20);
     put_tower(NUM_ROWS - 1, 70, 6);
     put_block(last - 3, 19, 2);
-    begin_case(lrj_bank(15'h5003, 1, 0));
+    scenario_start(lrj_bank(15'h5003, 1, 0));
+    scenario_wait(22);
     expected.push_back(lrj(29, 0, 3));
     expected.push_back(lrj(29, 1, 10));
     expected.push_back(lrj(27, last, 16));
     expected.push_back(lrj(28, last - 1, 21));
     check_lrjs(latest(), expected);
+    scenario_end(20);
   endtask
 
   // Every link is masked in the first 16 events after a core reset, so the
@@ -256,10 +264,12 @@
     put_tower(7, 64, 7);
     put_tower(7, 67, 6);
     put_tower(8, 67, 1);
-    begin_case(image);
+    scenario_start(image);
+    scenario_wait(22);
     expected.push_back(lrj(68, 2, 2));
     expected.push_back(lrj(60, 2, 14));
     check_lrjs(latest(), expected);
+    scenario_end(20);
   endtask
 
   // S past 0xFFFF with no saturated tower, clamped with the flag set; then
@@ -271,7 +281,8 @@
     clear_grid();
     for (int eta = 3; eta < 18; eta++) for (int phi = 6; phi < 21; phi++) put_tower(eta, phi, 300);
     for (int eta = 9; eta < 12; eta++) for (int phi = 12; phi < 15; phi++) put_tower(eta, phi, 310);
-    begin_case(lrj_bank(15'h5030, 10, 3000));
+    scenario_start(lrj_bank(15'h5030, 10, 3000));
+    scenario_wait(22);
     number = latest();
     expected.push_back(lrj('hFFFF, 3, 4, 1));
     check_lrjs(number, expected);
@@ -290,6 +301,7 @@
     expected.push_back(lrj('hFFFF, 5, 4, 1));
     check_lrjs(number, expected);
     expect_value("tower saturation flag", header0_for(number)[HDR0_SAT_BIT], 1);
+    scenario_end(24);
   endtask
 
   // A link lost for one event, a masked tower and an event cut by a marker
@@ -318,7 +330,8 @@
     put_tower(3 * r + 2, 31, 30);
     put_tower(3 * r + 3, 34, 40);
     common.push_back(lrj(10, 1, 5));
-    begin_case(image, 20);
+    scenario_start(image);
+    scenario_wait(20);
 
     start = slot_start_ahead(3);
     number = number_at(start);
@@ -357,6 +370,7 @@
     expected.push_back(lrj(20, r, 10));
     check_lrjs(number, expected);
     tx_finish_frames = 0;
+    scenario_end(40);
   endtask
 
   // TOP_N + 3 single-block jets, five of equal ET across the end of the
@@ -376,8 +390,10 @@
       put_block(rows[place%3], 3 * (place / 3), et);
       expected.push_back(lrj(et, rows[place%3], 3 * (place / 3)));
     end
-    begin_case(lrj_bank(15'h5050, 1, 0));
+    scenario_start(lrj_bank(15'h5050, 1, 0));
+    scenario_wait(22);
     check_lrjs(latest(), expected);
+    scenario_end(20);
   endtask
 
   // Raw 511 towers before the first commit: only the blocks of saturated
@@ -440,10 +456,14 @@
   // Adjacent events under banks with other large-radius thresholds
   task automatic test_lrj_bank_switch();
     bit [31:0] number;
+    bit [14:0] config_before;
     lrj_bank_grid();
-    begin_case(lrj_bank(15'h5060, 10, 40), 20);
+    scenario_start(lrj_bank(15'h5060, 10, 40));
+    scenario_wait(20);
+    // a suite commits no bank that differs from the active one in CONFIG_ID alone
+    config_before = model.bank[model.active].get(reg_address("B_CONFIG_ID"));
     switch_to(lrj_bank(15'h5061, 5, 0), number);
-    expect_value("config before the switch", header0_for(number - 1)[58:44], 15'h5060);
+    expect_value("config before the switch", header0_for(number - 1)[58:44], config_before);
     expect_value("config after the switch", header0_for(number)[58:44], 15'h5061);
     expect_bank_a_lrjs(number - 1);
     expect_bank_b_lrjs(number);
@@ -451,6 +471,7 @@
     expect_value("config after the second switch", header0_for(number)[58:44], 15'h5062);
     expect_bank_b_lrjs(number - 1);
     expect_bank_c_lrjs(number);
+    scenario_end(30);
   endtask
 
   // LRJ_SEED_THR and LRJ_THR in the shadow and active views, with their
@@ -467,7 +488,8 @@
     expect_value("active LRJ_SEED_THR address", active + seed_offset, 16'hC030);
     expect_value("active LRJ_THR address", active + thr_offset, 16'hC034);
     clear_grid();
-    begin_case(lrj_bank(15'h5070, 'h1234, 'hA5C3), 4);
+    scenario_start(lrj_bank(15'h5070, 'h1234, 'hA5C3));
+    scenario_wait(4);
     fill_shadow(lrj_bank(15'h5071, 'h2ABC, 'h5A3C), 0);
 
     axil_read(16'hC030, data, resp);
@@ -501,6 +523,7 @@
     expect_value("active LRJ_SEED_THR after the refused write", data, 'h1234);
     axil_read(16'h8038, data, resp);
     expect_value("read after LRJ_THR", resp, RESP_SLVERR);
+    scenario_end(4);
   endtask
 
   // A BANK_CRC that differs from the shadow's only in LRJ_SEED_THR, then
@@ -515,7 +538,7 @@
     amu_bank second = lrj_bank(15'h5081, 5, 0);
     amu_bank altered;
     lrj_bank_grid();
-    begin_case(lrj_bank(15'h5080, 10, 40), 0);
+    scenario_start(lrj_bank(15'h5080, 10, 40));
     fill_shadow(second, 0);
     foreach (offsets[i]) begin
       altered = second.copy();
@@ -541,6 +564,7 @@
     wait_slots(3);
     expect_bank_a_lrjs(number - 1);
     expect_bank_b_lrjs(number);
+    scenario_end(30);
   endtask
 
   // A frozen frame spy entry read whole over the spy port, every word of
@@ -606,81 +630,20 @@
 
   task automatic run_lrj_test(string name);
     case (name)
-      "lrj_one_deposit": begin
-        test_lrj_one_deposit();
-        finish_test(20);
-      end
-      "lrj_tie_columns": begin
-        test_lrj_tie_columns();
-        finish_test(20);
-      end
-      "lrj_plateau_wrap": begin
-        test_lrj_plateau_wrap();
-        finish_test(20);
-      end
-      "lrj_eta_edges": begin
-        test_lrj_eta_edges();
-        finish_test(20);
-      end
-      "lrj_first_event": test_lrj_first_event();
-      "lrj_thresholds": begin
-        test_lrj_thresholds();
-        finish_test(20);
-      end
-      "lrj_saturation": begin
-        test_lrj_saturation();
-        finish_test(24);
-      end
-      "lrj_masked_cut": begin
-        test_lrj_masked_cut();
-        finish_test(40);
-      end
-      "lrj_top_n": begin
-        test_lrj_top_n();
-        finish_test(20);
-      end
-      "lrj_cleared_bank": test_lrj_cleared_bank();
-      "lrj_bank_switch": begin
-        test_lrj_bank_switch();
-        finish_test(30);
-      end
-      "lrj_scalar_views": begin
-        test_lrj_scalar_views();
-        finish_test(4);
-      end
-      "lrj_commit_crc": begin
-        test_lrj_commit_crc();
-        finish_test(30);
-      end
-      "lrj_frame_spy": test_lrj_frame_spy();
-      default: ;
-    endcase
-  endtask
-
-  // Cases that run on a shared bring-up
-  function automatic bit lrj_case(string name);
-    case (name)
-      "lrj_one_deposit", "lrj_tie_columns", "lrj_plateau_wrap", "lrj_eta_edges",
-          "lrj_thresholds", "lrj_saturation", "lrj_masked_cut", "lrj_top_n", "lrj_bank_switch",
-          "lrj_scalar_views", "lrj_commit_crc":
-      return 1;
-      default: return 0;
-    endcase
-  endfunction
-
-  task automatic run_lrj_case(string name);
-    case (name)
       "lrj_one_deposit": test_lrj_one_deposit();
       "lrj_tie_columns": test_lrj_tie_columns();
       "lrj_plateau_wrap": test_lrj_plateau_wrap();
       "lrj_eta_edges": test_lrj_eta_edges();
+      "lrj_first_event": test_lrj_first_event();
       "lrj_thresholds": test_lrj_thresholds();
       "lrj_saturation": test_lrj_saturation();
       "lrj_masked_cut": test_lrj_masked_cut();
       "lrj_top_n": test_lrj_top_n();
+      "lrj_cleared_bank": test_lrj_cleared_bank();
       "lrj_bank_switch": test_lrj_bank_switch();
       "lrj_scalar_views": test_lrj_scalar_views();
       "lrj_commit_crc": test_lrj_commit_crc();
+      "lrj_frame_spy": test_lrj_frame_spy();
       default: ;
     endcase
   endtask

@@ -1,22 +1,3 @@
-  // SHARED BRING-UP
-
-  bit case_shared = 0;          // the case runs on traffic brought up before it
-
-  // A case brings the block up under its bank when it runs alone. Inside a
-  // suite, where traffic already runs, it switches to its bank instead, and
-  // the switching event is the first under its grid and bank.
-  task automatic begin_case(amu_bank image, int settle = 22);
-    bit [31:0] number;
-    case_shared = tx_anchored;
-    if (!case_shared) begin
-      bring_up(image);
-      wait_slots(settle);
-      return;
-    end
-    if (watchdog_cycles < cycle + 400000) watchdog_cycles = cycle + 400000;
-    switch_to(image, number);
-  endtask
-
   // ORBIT MARKER HELPERS
 
   localparam bit [15:0] ROWS_CUT_LIVE = 16'h0070;
@@ -172,10 +153,11 @@
     bit cut;
     bit [NUM_LINKS-1:0] recovering;
     striped_grid();
-    begin_case(random_bank(), 20);
+    scenario_start(random_bank());
+    scenario_wait(20);
     read_rows_cut(rows_cut_before);
-    // zero only when no earlier case of the run has cut an event
-    if (!case_shared) expect_value("ROWS_CUT before any cut", rows_cut_before, 0);
+    // an earlier scenario of a suite may have cut events
+    if (scenario == "") expect_value("ROWS_CUT before any cut", rows_cut_before, 0);
     for (int round = 0; round < 4; round++) begin
       tx_finish_frames = (round != 1);
       striped_grid();
@@ -245,6 +227,7 @@
     tx_finish_frames = 0;
     wait_slots(4);
     read_registers();
+    scenario_end(60);
   endtask
 
   // A marker at tag + 10 of event n. Under WINDOW 16 it starts slot 0 32
@@ -697,7 +680,8 @@
     if (after_tag) gap = '{LNK_WINDOW_RESET + 9, LNK_WINDOW_RESET + 9};
     else gap = '{4, 9};
     striped_grid();
-    begin_case(random_bank(), 20);
+    scenario_start(random_bank());
+    scenario_wait(20);
     foreach (gap[round]) begin
       tx_finish_frames = (round == 0);
       striped_grid();
@@ -733,6 +717,7 @@
     tx_finish_frames = 0;
     wait_slots(4);
     read_registers();
+    scenario_end(40);
   endtask
 
   // WINDOW 12 and transmitters run ahead, so that a link may lead by 16. A
@@ -825,6 +810,7 @@
     case (name)
       "orbit_cut", "orbit_move_numbering", "sweep_first_marker", "resync_then_phase_marker",
           "ispy_cut_record", "cut_then_resync", "marker_in_tag_cycle", "orbit_two_markers",
+          "orbit_two_markers_after_tag",
           "orbit_move_window_early":
       return 1;
       default: return 0;
@@ -833,38 +819,16 @@
 
   task automatic run_orbit_test(string name);
     case (name)
-      "orbit_cut": begin
-        test_orbit_cut();
-        finish_test(60);
-      end
+      "orbit_cut": test_orbit_cut();
       "orbit_move_numbering": test_orbit_move_numbering();
       "sweep_first_marker": test_sweep_first_marker();
       "resync_then_phase_marker": test_resync_then_phase_marker();
       "ispy_cut_record": test_ispy_cut_record();
       "cut_then_resync": test_cut_then_resync();
       "marker_in_tag_cycle": test_marker_in_tag_cycle();
-      "orbit_two_markers": begin
-        test_orbit_two_markers($test$plusargs("after_tag"));
-        finish_test(40);
-      end
-      "orbit_move_window_early": test_orbit_move_window_early();
-      default: ;
-    endcase
-  endtask
-
-  // Cases that run on a shared bring-up
-  function automatic bit orbit_case(string name);
-    case (name)
-      "orbit_cut", "orbit_two_markers", "orbit_two_markers_after_tag": return 1;
-      default: return 0;
-    endcase
-  endfunction
-
-  task automatic run_orbit_case(string name);
-    case (name)
-      "orbit_cut": test_orbit_cut();
-      "orbit_two_markers": test_orbit_two_markers(0);
+      "orbit_two_markers": test_orbit_two_markers($test$plusargs("after_tag"));
       "orbit_two_markers_after_tag": test_orbit_two_markers(1);
+      "orbit_move_window_early": test_orbit_move_window_early();
       default: ;
     endcase
   endtask

@@ -112,12 +112,14 @@
     put_tower(10, 38, 3);
     put_strips(12, 71, 40, small_north, none, small_east, none);
     put_tower(10, 69, 3);
-    begin_case(tau_bank(15'h3000, 1, 0, 0, 100));
+    scenario_start(tau_bank(15'h3000, 1, 0, 0, 100));
+    scenario_wait(22);
     expected.push_back(tau(20, 4, 22));
     expected.push_back(tau(20, 4, 1));
     expected.push_back(tau(46, 12, 40));
     expected.push_back(tau(46, 12, 71));
     check_taus(latest(), expected);
+    scenario_end(20);
   endtask
 
   // Each strip side the largest once, then four equal strips and two equal largest
@@ -150,7 +152,8 @@
     put_strips(5, 48, 30, n4, s4, e4, w4);
     put_strips(16, 10, 30, six, six, six, six);
     put_strips(16, 30, 30, eight, two, two, eight);
-    begin_case(tau_bank(15'h3001, 1, 0, 0, 100));
+    scenario_start(tau_bank(15'h3001, 1, 0, 0, 100));
+    scenario_wait(22);
     expected.push_back(tau(39, 5, 6));
     expected.push_back(tau(39, 5, 20));
     expected.push_back(tau(39, 5, 34));
@@ -158,6 +161,7 @@
     expected.push_back(tau(36, 16, 10));
     expected.push_back(tau(38, 16, 30));
     check_taus(latest(), expected);
+    scenario_end(20);
   endtask
 
   // Seed hadronic codes one below TAU_HAD_MIN, at it and above; a refused
@@ -172,10 +176,12 @@
     put_tower(6, 50, 25, 7);
     put_tower(16, 20, 20, 0);
     put_tower(16, 21, 5, 7);
-    begin_case(tau_bank(15'h3002, 1, 0, 3, 100));
+    scenario_start(tau_bank(15'h3002, 1, 0, 3, 100));
+    scenario_wait(22);
     expected.push_back(tau(40, 6, 30));
     expected.push_back(tau(25, 6, 50));
     check_taus(latest(), expected);
+    scenario_end(20);
   endtask
 
   // Isolation at the limit and one fraction LSB above, ET bins 14 and 15,
@@ -205,7 +211,8 @@
     put_tower(20, 39, 5);
     put_tower(17, 52, 511);
     put_tower(20, 55, 5);
-    begin_case(image);
+    scenario_start(image);
+    scenario_wait(22);
     expected.push_back(tau(20, 9, 10, 1));
     expected.push_back(tau(20, 9, 40, 0));
     expected.push_back(tau(239, 17, 4, 0));
@@ -213,6 +220,7 @@
     expected.push_back(tau(400, 17, 36, 1));
     expected.push_back(tau('hFFFF, 17, 52, 1, 1));
     check_taus(latest(), expected);
+    scenario_end(20);
   endtask
 
   // A masked tower above the seed inside the N strip, and seeds in rows 0, 1
@@ -242,13 +250,15 @@
     put_tower(last - 3, 55, 7);
     put_tower(last, 57, 5);
     put_tower(last - 4, 52, 2);
-    begin_case(image);
+    scenario_start(image);
+    scenario_wait(22);
     expected.push_back(tau(38, 10, 30, 1));
     expected.push_back(tau(31, 0, 10, 1));
     expected.push_back(tau(32, 1, 40, 0));
     expected.push_back(tau(31, last, 20, 1));
     expected.push_back(tau(32, last - 1, 55, 0));
     check_taus(latest(), expected);
+    scenario_end(20);
   endtask
 
   // TOP_N + 3 single-tower τs, five of them tied across the end of the list
@@ -268,8 +278,10 @@
       put_tower(rows[place%3], 6 * (place / 3), et);
       expected.push_back(tau(et, rows[place%3], 6 * (place / 3)));
     end
-    begin_case(tau_bank(15'h3005, 1, 0, 0, 0));
+    scenario_start(tau_bank(15'h3005, 1, 0, 0, 0));
+    scenario_wait(22);
     check_taus(latest(), expected);
+    scenario_end(20);
   endtask
 
   // Raw 511 towers before the first commit: only the saturated seeds give τs
@@ -352,10 +364,14 @@
     int et_bins[3] = '{0, 2, 15};
     amu_bank first = tau_bank_a();
     amu_bank second = tau_bank_b();
+    bit [14:0] config_before;
     tau_bank_grid();
-    begin_case(first, 20);
+    scenario_start(first);
+    scenario_wait(20);
+    // a suite commits no bank that differs from the active one in CONFIG_ID alone
+    config_before = model.bank[model.active].get(reg_address("B_CONFIG_ID"));
     switch_to(second, number);
-    expect_value("config before the switch", header0_for(number - 1)[58:44], 15'h3010);
+    expect_value("config before the switch", header0_for(number - 1)[58:44], config_before);
     expect_value("config after the switch", header0_for(number)[58:44], 15'h3011);
     expect_bank_a_taus(number - 1);
     expect_bank_b_taus(number);
@@ -378,6 +394,7 @@
     expect_value("active TAU_HAD_MIN", data, 2);
     axil_read(reg_address("BANK_SHADOW") + reg_address("B_TAU_SEED_THR"), data, resp);
     expect_value("shadow TAU_SEED_THR", data, 5);
+    scenario_end(30);
   endtask
 
   // Writes to the τ table and a τ scalar of a locked shadow, a CRC that
@@ -392,7 +409,7 @@
     amu_bank second = tau_bank_b();
     amu_bank altered;
     tau_bank_grid();
-    begin_case(tau_bank_a(), 0);
+    scenario_start(tau_bank_a());
     fill_shadow(second, 0);
     altered = second.copy();
     altered.set(last_word, second.get(last_word) + 1);
@@ -421,6 +438,7 @@
     wait_slots(3);
     expect_bank_a_taus(number - 1);
     expect_bank_b_taus(number);
+    scenario_end(30);
   endtask
 
   // DISPATCH
@@ -436,61 +454,13 @@
 
   task automatic run_tau_test(string name);
     case (name)
-      "tau_tie_wrap": begin
-        test_tau_tie_wrap();
-        finish_test(20);
-      end
-      "tau_strips": begin
-        test_tau_strips();
-        finish_test(20);
-      end
-      "tau_had_min": begin
-        test_tau_had_min();
-        finish_test(20);
-      end
-      "tau_iso_bins": begin
-        test_tau_iso_bins();
-        finish_test(20);
-      end
-      "tau_masked_edges": begin
-        test_tau_masked_edges();
-        finish_test(20);
-      end
-      "tau_top_n": begin
-        test_tau_top_n();
-        finish_test(20);
-      end
-      "tau_cleared_bank": test_tau_cleared_bank();
-      "tau_bank_switch": begin
-        test_tau_bank_switch();
-        finish_test(30);
-      end
-      "tau_commit_crc": begin
-        test_tau_commit_crc();
-        finish_test(30);
-      end
-      default: ;
-    endcase
-  endtask
-
-  // Cases that run on a shared bring-up
-  function automatic bit tau_case(string name);
-    case (name)
-      "tau_tie_wrap", "tau_strips", "tau_had_min", "tau_iso_bins", "tau_masked_edges",
-          "tau_top_n", "tau_bank_switch", "tau_commit_crc":
-      return 1;
-      default: return 0;
-    endcase
-  endfunction
-
-  task automatic run_tau_case(string name);
-    case (name)
       "tau_tie_wrap": test_tau_tie_wrap();
       "tau_strips": test_tau_strips();
       "tau_had_min": test_tau_had_min();
       "tau_iso_bins": test_tau_iso_bins();
       "tau_masked_edges": test_tau_masked_edges();
       "tau_top_n": test_tau_top_n();
+      "tau_cleared_bank": test_tau_cleared_bank();
       "tau_bank_switch": test_tau_bank_switch();
       "tau_commit_crc": test_tau_commit_crc();
       default: ;
