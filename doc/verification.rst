@@ -636,6 +636,13 @@ the spy and cross-trigger tests, whose spy references start at the reset.
 The suites have no random-start line, because each scenario's own test has
 one.
 
+Each spy and cross-trigger feature runs in CI in one build. The input spy
+entry is read whole in the large build by spy_link_error and in the small
+build by ispy_cut_record, and the frame spy entry, whose length differs
+between the builds, by lrj_frame_spy in both. spy_commit and
+marker_in_tag_cycle freeze the frame spy from the commit lane, one in each
+build. spy_reset runs in both builds as a reset test.
+
 Data path and acceptance
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
