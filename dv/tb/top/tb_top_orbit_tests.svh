@@ -153,10 +153,11 @@
     bit cut;
     bit [NUM_LINKS-1:0] recovering;
     striped_grid();
-    bring_up(random_bank());
-    wait_slots(20);
+    scenario_start(random_bank());
+    scenario_wait(20);
     read_rows_cut(rows_cut_before);
-    expect_value("ROWS_CUT before any cut", rows_cut_before, 0);
+    // an earlier scenario of a suite may have cut events
+    if (scenario == "") expect_value("ROWS_CUT before any cut", rows_cut_before, 0);
     for (int round = 0; round < 4; round++) begin
       tx_finish_frames = (round != 1);
       striped_grid();
@@ -223,9 +224,10 @@
     read_at(ROWS_CUT_SNAPSHOT, data);
     expect_value("ROWS_CUT snapshot", data, rows_cut);
     fixed_grid = 0;
+    tx_finish_frames = 0;
     wait_slots(4);
     read_registers();
-    finish_test(60);
+    scenario_end(60);
   endtask
 
   // A marker at tag + 10 of event n. Under WINDOW 16 it starts slot 0 32
@@ -663,7 +665,7 @@
   // nothing. With +after_tag it comes WINDOW + 9 cycles later instead, once
   // that slot has used up a number, and in the large build still in the
   // rows of n. The rows of n stay cut at the first marker.
-  task automatic test_orbit_two_markers();
+  task automatic test_orbit_two_markers(bit after_tag);
     longint start;
     longint first;
     longint second;
@@ -675,11 +677,11 @@
     int losses[NUM_LINKS];
     int crc_errors[NUM_LINKS];
     int gap[$];
-    if ($test$plusargs("after_tag")) gap = '{LNK_WINDOW_RESET + 9, LNK_WINDOW_RESET + 9};
+    if (after_tag) gap = '{LNK_WINDOW_RESET + 9, LNK_WINDOW_RESET + 9};
     else gap = '{4, 9};
     striped_grid();
-    bring_up(random_bank());
-    wait_slots(20);
+    scenario_start(random_bank());
+    scenario_wait(20);
     foreach (gap[round]) begin
       tx_finish_frames = (round == 0);
       striped_grid();
@@ -712,9 +714,10 @@
       expect_unmasked();
     end
     fixed_grid = 0;
+    tx_finish_frames = 0;
     wait_slots(4);
     read_registers();
-    finish_test(40);
+    scenario_end(40);
   endtask
 
   // WINDOW 12 and transmitters run ahead, so that a link may lead by 16. A
@@ -807,6 +810,7 @@
     case (name)
       "orbit_cut", "orbit_move_numbering", "sweep_first_marker", "resync_then_phase_marker",
           "ispy_cut_record", "cut_then_resync", "marker_in_tag_cycle", "orbit_two_markers",
+          "orbit_two_markers_after_tag",
           "orbit_move_window_early":
       return 1;
       default: return 0;
@@ -822,7 +826,8 @@
       "ispy_cut_record": test_ispy_cut_record();
       "cut_then_resync": test_cut_then_resync();
       "marker_in_tag_cycle": test_marker_in_tag_cycle();
-      "orbit_two_markers": test_orbit_two_markers();
+      "orbit_two_markers": test_orbit_two_markers($test$plusargs("after_tag"));
+      "orbit_two_markers_after_tag": test_orbit_two_markers(1);
       "orbit_move_window_early": test_orbit_move_window_early();
       default: ;
     endcase
