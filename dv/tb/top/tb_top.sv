@@ -1070,9 +1070,11 @@ module tb_top;
   // - towers cleared, the model in step with the design
   // A scenario sets its own towers and calls scenario_start with its bank,
   // which commits the bank only where it differs from the active one. It
-  // never resets, resyncs or moves the orbit, and its bank checks are made
-  // relative to the bank active when it starts. scenario_end waits out its
-  // faults and the recovery of any masked link.
+  // never resets or resyncs, and its bank checks are made relative to the
+  // bank active when it starts. A scenario that moves the slot phase with
+  // an orbit marker leaves the links locked and the transmitters' frame
+  // timing as it found them. scenario_end waits out its faults and the
+  // recovery of any masked link.
   task automatic run_suite();
     string list;
     string names[$];
