@@ -30,9 +30,19 @@ mkdir -p "$out"
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 bench=$7
-  local folder=$out/$id start=$SECONDS
+  local folder=$out/$id start=$SECONDS verdict
   rm -rf "$folder"
   mkdir -p "$folder"
+  verdict=$(judge "$id" "$unit" "$file" "$line" "$old" "$new" "$bench")
+  # times counts this shell and every child it waited for, which is the row.
+  times >"$folder/times"
+  echo "$verdict ($((SECONDS - start)) s, $(awk '{ for (i = 1; i <= 2; i++) { split($i, part, "m"); sum += part[1] * 60 + part[2] } }
+    END { printf "%.0f", sum }' "$folder/times") s CPU)"
+}
+
+judge() {
+  local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 bench=$7
+  local folder=$out/$id
   # A line that moved is found again by its text, if it is unique.
   if [ "$(sed -n "${line}p" "$file")" != "$old" ]; then
     local found
@@ -53,16 +63,41 @@ assert lines[number] == os.environ["OLD"]
 lines[number] = os.environ["NEW"]
 open(path, "w").write("\n".join(lines))
 PY
-  for build in large small; do
-    sed -E "s#^(\+incdir\+)?rtl/#\1$folder/rtl/#" "rtl/amu_$build.f" > "$folder/amu_$build.f"
+  for list in large small; do
+    sed -E "s#^(\+incdir\+)?rtl/#\1$folder/rtl/#" "rtl/amu_$list.f" > "$folder/amu_$list.f"
   done
-  # slang elaborates the whole design in about a second, where Verilator took
-  # half a minute of CPU a row. Warnings are no build error.
-  if ! slang --quiet -f "$folder/amu_large.f" -f dv/models/macros.f --top amu_top \
-    >"$folder/build.log" 2>&1; then
-    echo "NOBUILD  $id $file:$line"
-    return
+
+  # TEST COLUMN
+  # bench, bench/name[,name] or bench/build/name[,name]. The build is large
+  # unless named.
+  local build=large only=
+  if [[ $bench == */*/* ]]; then
+    build=${bench#*/}
+    only=${build#*/}
+    build=${build%%/*}
+    bench=${bench%%/*}
+  elif [[ $bench == */* ]]; then
+    only=${bench#*/}
+    bench=${bench%%/*}
   fi
+  case $build in
+    large | small) ;;
+    *) echo "BADROW   $id names build $build"; return ;;
+  esac
+
+  # slang elaborates the whole design in about a second, where Verilator took
+  # half a minute of CPU a row. Warnings are no build error. The large build
+  # decides whether the row builds at all, and a row run in the small build
+  # must build there as well, because a failed compile is no kill.
+  local list
+  for list in $(printf '%s\n' large "$build" | sort -u); do
+    if ! slang --quiet -f "$folder/amu_$list.f" -f dv/models/macros.f --top amu_top \
+      >"$folder/build.$list.log" 2>&1; then
+      echo "NOBUILD  $id $file:$line ($list build)"
+      return
+    fi
+  done
+
   local name result module
   module=$(awk -F'\t' -v id="$id" '$1 == id { print $2, $3 }' dv/mutants/equivalent 2>/dev/null)
   if [ -n "$module" ]; then
@@ -70,29 +105,27 @@ PY
     dv/mutants/prove.sh "$id" $module | tail -n 1
     return
   fi
-  # A test column of the form bench/name[,name] runs only the named tests.
-  local only=
-  if [[ $bench == */* ]]; then
-    only=${bench#*/}
-    bench=${bench%%/*}
-  fi
+
+  # Only the result line of the test itself decides. A problem in a tests
+  # list is no kill.
   while read -r name _; do
     result=$(tools/run_tests.py -j 1 --timeout 600 --first-error --rtl-dir "$folder" --out "$folder/test" \
-      --only "$name" --builds large "$bench" || true)
-    result=$(head -n 1 <<<"$result")
+      --only "$name" --builds "$build" "$bench" || true)
+    result=$(grep -E "^(PASS|FAIL|XPASS|XFAIL) +$bench/$build/$name " <<<"$result" | head -n 1 || true)
     case $result in
-      FAIL*time-out*) echo "TIMEOUT  $id $bench/$name (wall clock, no kill)"; return ;;
-      FAIL*) echo "KILLED   $id by $bench/$name ($((SECONDS - start)) s)"; return ;;
+      FAIL*time-out*) echo "TIMEOUT  $id $bench/$build/$name (wall clock, no kill)"; return ;;
+      FAIL*) echo "KILLED   $id by $bench/$build/$name"; return ;;
+      "") echo "NOTEST   $id $bench/$build/$name is not in dv/tb/$bench/tests"; return ;;
     esac
   done < <(if [ -n "$only" ]; then
     tr ',' '\n' <<<"$only"
   else
     sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e '/xfail:/d' "dv/tb/$bench/tests" \
-      | awk '$2 != "small"'
+      | awk -v build="$build" '$2 == build || $2 == "both"'
   fi)
-  echo "SURVIVED $id $unit $file:$line ($((SECONDS - start)) s)"
+  echo "SURVIVED $id $unit $file:$line"
 }
-export -f run_one
+export -f run_one judge
 export out
 
 # ROW ORDER
