@@ -24,8 +24,10 @@ WRAPPER_SHAPES := \
 
 all: lint test elab
 
+# Verilator -Wall and slang on the three builds and the wrapper shapes. The
+# Verilator reads of the bench tops are left to test-full.
 lint:
-	scripts/lint.sh -j $(JOBS) "$(WRAPPER_SHAPES)" $(BENCH)
+	scripts/lint.sh -j $(JOBS) "$(WRAPPER_SHAPES)"
 
 # The CI list: the lines of each bench marked ci or ci=<build>. The planted
 # faults of units whose own tests pass follow, each on the test that kills
@@ -37,9 +39,10 @@ ifeq ($(BENCH),)
 	dv/mutants/run.sh -j $(JOBS) --joined --no-waived
 endif
 
-# every line of every bench in every build it names, and every planted fault
-# of the joined units
+# every line of every bench in every build it names, the lint checks that
+# make lint leaves out, and every planted fault of the joined units
 test-full:
+	scripts/lint.sh -j $(JOBS) --extra "$(WRAPPER_SHAPES)" $(BENCH)
 	$(TEST_RUNNER) -j $(JOBS) --full $(BENCH)
 ifeq ($(BENCH),)
 	dv/mutants/run.sh -j $(JOBS) --joined

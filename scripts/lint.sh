@@ -1,19 +1,30 @@
 #!/usr/bin/env bash
 # Lint of the three builds with Verilator and slang, and a Verilator read of every testbench.
-# Usage: scripts/lint.sh [-j JOBS] "SHAPES" [BENCH...]   (from the repository root)
+# Usage: scripts/lint.sh [-j JOBS] [--extra | --all] "SHAPES" [BENCH...]   (from the repository root)
+# Without an option the checks of make lint run, with --extra the checks left
+# to make test-full, and with --all both.
 set -euo pipefail
 
 jobs=1
-if [ "${1:-}" = -j ]; then
-  jobs=${2:?lint: -j needs a count}
-  shift 2
-fi
+checks=ci
+while [ $# -gt 0 ]; do
+  case $1 in
+    -j)
+      jobs=${2:?lint: -j needs a count}
+      shift 2
+      ;;
+    --extra) checks=extra; shift ;;
+    --all) checks=all; shift ;;
+    *) break ;;
+  esac
+done
 shapes=${1:-}
 shift || true
 benches=("$@")
 builds=(large small layout)
 failures=0
 out=build/lint
+[ $checks = extra ] && out=build/lint-extra
 rm -rf "$out"
 mkdir -p "$out"
 
@@ -40,8 +51,11 @@ slow=()
 fast=()
 count=0
 add() {
-  local queue=$1 label=$2
-  shift 2
+  local set=$1 queue=$2 label=$3
+  shift 3
+  if [ "$checks" != all ] && [ "$checks" != "$set" ]; then
+    return
+  fi
   count=$((count + 1))
   printf '%s\n' "$label" >"$out/$count.label"
   printf '%q ' "$@" >"$out/$count.command"
@@ -71,9 +85,9 @@ for build in "${builds[@]}"; do
 
   # RTL
   for top in $tops; do
-    add slow "verilator $build $top" verilator --lint-only -Wall -f "$list" -f dv/models/macros.f \
+    add ci slow "verilator $build $top" verilator --lint-only -Wall -f "$list" -f dv/models/macros.f \
       --top-module "$top"
-    add fast "slang $build $top" slang --quiet -Werror -f "$list" -f dv/models/macros.f --top "$top"
+    add ci fast "slang $build $top" slang --quiet -Werror -f "$list" -f dv/models/macros.f --top "$top"
   done
 
   # WRAPPER SHAPES
@@ -82,15 +96,17 @@ for build in "${builds[@]}"; do
   if [ "$build" = "${builds[0]}" ]; then
     for shape in $shapes; do
       IFS=: read -r top depth width <<<"$shape"
-      add fast "verilator $build $top ${depth}x$width" verilator --lint-only -Wall -f "$list" \
+      add ci fast "verilator $build $top ${depth}x$width" verilator --lint-only -Wall -f "$list" \
         -f dv/models/macros.f --top-module "$top" -GDEPTH="$depth" -GWIDTH="$width"
-      add fast "slang $build $top ${depth}x$width" slang --quiet -Werror -f "$list" -f dv/models/macros.f \
+      add ci fast "slang $build $top ${depth}x$width" slang --quiet -Werror -f "$list" -f dv/models/macros.f \
         --top "$top" -GDEPTH="$depth" -GWIDTH="$width"
     done
   fi
 
   # TESTBENCHES
-  # Verilator runs the benches later for coverage, so it must accept them now.
+  # Verilator runs the benches for coverage and in make test-verilator, so it
+  # must accept them. The reads take five sixths of the lint time and are
+  # left to make test-full, because make coverage builds the benches it runs.
   # Style and width warnings of testbench code are not a failure here. The
   # dead-assignment passes (life) are turned off because they took half of
   # the read of the top-level bench and can neither warn nor fail. The
@@ -109,7 +125,7 @@ for build in "${builds[@]}"; do
       'NF >= 4 && ($2 == build || $2 == "both") { print $4 }' | sort -u); do
       queue=slow
       [ "$bench_dir" = dv/tb/top ] && queue=first
-      add "$queue" "verilator $build $(basename "$bench_dir")/$top" verilator --lint-only --timing \
+      add extra "$queue" "verilator $build $(basename "$bench_dir")/$top" verilator --lint-only --timing \
         --timescale 1ns/1ps -fno-life -fno-life-post -Wno-fatal -Wno-lint -Wno-style \
         -f "$list" -f dv/models/macros.f dv/common/amu_dpi_pkg.sv -f "$bench_dir/bench.f" \
         --top-module "$top"
@@ -121,13 +137,16 @@ done
 # The slow checks start first, the top-level bench ahead of all, so that the
 # run does not end on one of them.
 run_check() {
-  local index=$1
-  if bash "$out/$index.command" >"$out/$index.log" 2>&1; then
-    echo "ok     $(cat "$out/$index.label")"
-  else
-    echo "FAIL   $(cat "$out/$index.label")"
+  local index=$1 verdict=ok
+  if ! bash "$out/$index.command" >"$out/$index.log" 2>&1; then
+    verdict=FAIL
     touch "$out/$index.failed"
   fi
+  # times counts this shell and the check it waited for.
+  times >"$out/$index.times"
+  printf '%-6s %s (%s s CPU)\n' "$verdict" "$(cat "$out/$index.label")" \
+    "$(awk '{ for (i = 1; i <= 2; i++) { split($i, part, "m"); sum += part[1] * 60 + part[2] } }
+      END { printf "%.1f", sum }' "$out/$index.times")"
   touch "$out/$index.done"
 }
 export -f run_check
