@@ -1270,6 +1270,30 @@ stopped in the middle of traffic, where the synchronizer output is high, and
 checks every output port at its reset value before the clock runs again. It
 holds from the random start as well.
 
+Lint
+----
+
+``make lint`` runs Verilator (``--lint-only -Wall``) and slang
+(``-Werror``) on the large, small and layout builds with ``amu_top`` as the
+top, and on the RAM wrapper shapes of ``WRAPPER_SHAPES`` in the Makefile. A
+Verilator waiver in ``rtl/`` is a ``lint_off`` and ``lint_on`` pair around
+the lines it covers, with its reason in the comment above it. ``make elab``
+elaborates the three builds in synthesis and fails on latches,
+combinational loops and undriven or multiply driven nets.
+
+The Verilator read of every bench top in both builds (``--lint-only
+--timing``) runs in ``make test-full`` (``scripts/lint.sh --extra``). It
+catches a bench construct that Verilator refuses before ``make
+test-verilator`` builds the bench. ``make coverage`` builds the top, cfg,
+sum, lnk, lrj and RAM benches of the large build in Verilator in CI, so a
+construct of those benches that Verilator refuses still fails CI there.
+The small build's benches and the other unit benches are read only in
+``make test-full``.
+
+Each check line of ``scripts/lint.sh`` gives its CPU time. The bench reads
+took 379 of the 453 CPU-seconds of the former ``make lint`` (``scripts/lint.sh
+--all``, one job), the two reads of tb_top 189 of them.
+
 Verilator
 ---------
 
@@ -1431,6 +1455,20 @@ equivalence (``dv/mutants/prove.sh``). A fault of the bridge's core side
 can also be proved equivalent inside the crossing proof, where the copy
 runs in lockstep with the design and every synchronizer may take two or
 three edges per change (method ``crossing``).
+
+In ``make test`` every row that is not waived runs on the one test that
+kills it, named in its last column, and that test ends at its first
+error. Where a unit bench kills the row, the unit bench is named. The
+top-level rows name the small build (``top/small/<test>``) wherever their
+test kills there too, because its 40-cycle slot reaches the first frame
+and the first debug access in fewer and cheaper cycles. m39, m41, m49
+and m52 moved to jtag_csr, which meets their faults sooner than the
+JTAG test of each.
+m54, m55 and m56 stay on the large build: tau_iso_bins does not kill m55
+or m56 in the small build, and m54 costs the same in both. m13 is proved
+by elaboration (its compare feeds only a bound checker, so amu_cfg drops
+it) in place of the signal-by-signal match, at a twentieth of the CPU
+time. The waived row m33 is left to ``make test-full``.
 
 The table holds 64 rows. Seven are proved equivalent in
 ``dv/mutants/equivalent`` and m33 is waived, and every other row names the

@@ -106,9 +106,9 @@ make lint test elab coverage formal
 
 | Target | In CI | What it runs |
 |---|---|---|
-| `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes, and a Verilator read of every bench top (large and small) |
+| `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes (the Verilator read of every bench top runs in `make test-full`) |
 | `make test` | yes | every fixed-start test of every bench in `dv/tb/`, with assertions on, in both builds, except the lines marked `full` and, for a line marked `ci=large` or `ci=small`, the other build; the random-start lines marked `sample` (top smoke, reset_noclk, jtag_tck_reset, spy_reset and lrj_first_event, and two or three a unit bench); then the planted faults of the units in `dv/mutants/joined`, each on the test that kills it and ending at its first error, except the waived row |
-| `make test-full` | no | `make test` with the fixed-start lines marked `full` (second seeds and the long CRC run of the unit benches, a second seed of top reset_midtraffic), the other build of the lines marked `ci=`, and the waived planted faults |
+| `make test-full` | no | `make test` with the fixed-start lines marked `full` (second seeds and the long CRC run of the unit benches, a second seed of top reset_midtraffic), the other build of the lines marked `ci=`, the waived planted faults, and the Verilator read of every bench top in both builds |
 | `make elab` | yes | the whole design of each build in synthesis, for latches, loops and undriven or multiply driven nets |
 | `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (large build); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
 | `make formal` | yes | every SymbiYosys task of `FORMAL_JOBS`; an undecided or timed-out proof fails it |
