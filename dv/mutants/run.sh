@@ -86,17 +86,14 @@ PY
   esac
 
   # slang elaborates the whole design in about a second, where Verilator took
-  # half a minute of CPU a row. Warnings are no build error. The large build
-  # decides whether the row builds at all, and a row run in the small build
-  # must build there as well, because a failed compile is no kill.
-  local list
-  for list in $(printf '%s\n' large "$build" | sort -u); do
-    if ! slang --quiet -f "$folder/amu_$list.f" -f dv/models/macros.f --top amu_top \
-      >"$folder/build.$list.log" 2>&1; then
-      echo "NOBUILD  $id $file:$line ($list build)"
-      return
-    fi
-  done
+  # half a minute of CPU a row. Warnings are no build error. The copy is
+  # elaborated in the build that its tests run in, because a failed compile
+  # there would read as a kill.
+  if ! slang --quiet -f "$folder/amu_$build.f" -f dv/models/macros.f --top amu_top \
+    >"$folder/build.log" 2>&1; then
+    echo "NOBUILD  $id $file:$line ($build build)"
+    return
+  fi
 
   local name result module
   module=$(awk -F'\t' -v id="$id" '$1 == id { print $2, $3 }' dv/mutants/equivalent 2>/dev/null)
@@ -105,6 +102,12 @@ PY
     dv/mutants/prove.sh "$id" $module | tail -n 1
     return
   fi
+
+  # top/accuracy writes its dump under build/test and fails at cycle 0 where
+  # the folder is missing, as on a clean tree, which would count as a kill.
+  # The mutant's dump replaces the last one there, and make accuracy runs
+  # its tests again before it reads the dumps.
+  mkdir -p "build/test/$bench/$build"
 
   # Only the result line of the test itself decides. A problem in a tests
   # list is no kill.
