@@ -1457,18 +1457,35 @@ runs in lockstep with the design and every synchronizer may take two or
 three edges per change (method ``crossing``).
 
 In ``make test`` every row that is not waived runs on the one test that
-kills it, named in its last column, and that test ends at its first
-error. Where a unit bench kills the row, the unit bench is named. The
-top-level rows name the small build (``top/small/<test>``) wherever their
-test kills there too, because its 40-cycle slot reaches the first frame
-and the first debug access in fewer and cheaper cycles. m39, m41, m49
-and m52 moved to jtag_csr, which meets their faults sooner than the
-JTAG test of each.
-m54, m55 and m56 stay on the large build: tau_iso_bins does not kill m55
-or m56 in the small build, and m54 costs the same in both. m13 is proved
-by elaboration (its compare feeds only a bound checker, so amu_cfg drops
-it) in place of the signal-by-signal match, at a twentieth of the CPU
-time. The waived row m33 is left to ``make test-full``.
+kills it, named in its last column, and that test ends at its first error.
+Where a unit bench kills the row, the unit bench is named. The top-level
+rows name the small build (``top/small/<test>``) wherever their test kills
+there too, because its 40-cycle slot reaches the first frame and the first
+debug access in fewer and cheaper cycles. m39, m41, m49 and m52 moved to
+jtag_csr and m45 to spy_freeze_between, which meet their faults sooner than
+the tests they had before.
+
+A few rows stay on the large build. Neither tau_iso_bins nor tau_top_n
+kills m55 or m56 in the small build, m54 costs the same in both builds, and
+m20 is killed by accuracy in the large build but by neither smoke nor
+jet_cal_limit in the small build. m13 is proved by elaboration in place of
+the signal-by-signal match, at a twentieth of its CPU time. Its compare
+feeds only a bound checker, so amu_cfg drops it and elaborates as the
+design in both shipped builds. The waived row m33 is left to ``make
+test-full``.
+
+``dv/mutants/run.sh -j 2 --joined --no-waived``, the planted-fault part
+of ``make test``, took 1,142 CPU-seconds (19 minutes wall) on the former
+test column and 834 CPU-seconds (4 minutes wall) after these changes, both
+on a machine shared with other work, the first at a load average of 30 to
+60. The share of 12 CPU-minutes (720 CPU-seconds) is not met. The 30
+top-level rows cost 580 of the 834 seconds, the seven proofs 138 (m51
+alone 60) and the 26 unit-bench rows the rest.
+
+The accuracy test writes its dump to ``build/test/top/<build>/``. On a
+clean tree the folder was missing, the test failed at cycle 0 and m20 read
+as killed without its fault being seen. ``run.sh`` now makes the folder
+before it runs a test, and m20 fails on a frame word at cycle 16,315.
 
 The table holds 64 rows. Seven are proved equivalent in
 ``dv/mutants/equivalent`` and m33 is waived, and every other row names the

@@ -144,7 +144,7 @@ the figures were measured on this tree.
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (33 events below 4 LSB not counted) | at most 1 bin (25 events below 4 LSB not counted) | `make accuracy` |
 | Line and branch coverage of `rtl/` | 90 % each | 96.7 % of lines (726 of 751), 97.7 % of branches (960 of 983), large build, points excluded with their reasons | | `make coverage` |
 | Cover points of the test plan | every point hit | 148 of 148 hit (7 of them the large-radius finder's, and the frame spy gap again) | | `make coverage` |
-| Planted faults | 30 killed or proved equivalent, at most two waived | 64 rows: 56 killed by their tests, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 8 rows of amu_lrj and the shared seed-row module are 5 killed and 3 proved | not run (the faults run on the large build) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 63 rows not waived) |
+| Planted faults | 30 killed or proved equivalent, at most two waived | 64 rows: 56 killed by their tests, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 8 rows of amu_lrj and the shared seed-row module are 5 killed and 3 proved | 26 of the killed rows run their killing test in the small build (`top/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 63 rows not waived) |
 | Formal proofs | every job proved or passed at its stated depth | 25 tasks pass: 14 proved for all depths (7 by k-induction, the spy control now also at the large build's frame length, 7 by PDR, the bridge crossing on the synchronizer model among them), 7 bounded checks of the sorter at depth 31 or 24, 4 cover runs reached; 22 minutes on three jobs of a loaded machine | | `make formal JOBS=3` |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +74 ps worst slack (u_sum), 916,851 cells | +45 ps worst slack (u_lrj), 849,692 cells | `make synth` |
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 16 of 17 runs pass; dbg misses hold at BC by 2.9 ps after two attempts (Known issues). Four runs on the RTL of this tree, five on this tree before two changes that do not touch their units, eight on unchanged RTL of earlier trees (Layout) | | `make pnr`, `make pnr RUN=<run>` |
