@@ -1292,7 +1292,9 @@ The small build's benches and the other unit benches are read only in
 
 Each check line of ``scripts/lint.sh`` gives its CPU time. The bench reads
 took 379 of the 453 CPU-seconds of the former ``make lint`` (``scripts/lint.sh
---all``, one job), the two reads of tb_top 189 of them.
+--all``, one job), the two reads of tb_top 189 of them. ``make lint JOBS=2``
+now takes 85 CPU-seconds (43 s wall) and ``make elab`` 11 CPU-seconds, both
+on a shared machine.
 
 Verilator
 ---------
