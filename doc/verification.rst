@@ -1713,13 +1713,15 @@ kills it, named in its last column, and that test ends at its first error.
 Where a unit bench kills the row, the unit bench is named. The top-level
 rows name the small build (``top/small/<test>``) wherever their test kills
 there too, because its 40-cycle slot reaches the first frame and the first
-debug access in fewer and cheaper cycles. m39, m41, m49 and m52 moved to
-jtag_csr and m45 to spy_freeze_between, which meet their faults sooner than
-the tests they had before.
+debug access in fewer and cheaper cycles. The eleven rows of the TAP, the
+bridge and the arbiter run on the debug access bench (m39 to m42, m47,
+m49, m52 and m53 on jtag_tap, m48 on jtag_busy_passes, m50 on
+jtag_answer_reset and m54 on jtag_host_w_apart), where each is killed in
+about 5 CPU-seconds. m45 moved to spy_freeze_between, which meets its fault
+sooner than the test it had before.
 
 A few rows stay on the large build. Neither tau_iso_bins nor tau_top_n
-kills m55 or m56 in the small build, m54 costs the same in both builds, and
-m20 is killed by accuracy in the large build but by neither smoke nor
+kills m55 or m56 in the small build, and m20 is killed by accuracy in the large build but by neither smoke nor
 jet_cal_limit in the small build. m13 is proved by elaboration in place of
 the signal-by-signal match, at a twentieth of its CPU time. Its compare
 feeds only a bound checker, so amu_cfg drops it and elaborates as the
