@@ -35,6 +35,10 @@ VERILATOR_FLAGS = ["-fno-life", "-fno-life-post"]
 
 BUILD_TIMEOUT = 3600
 
+# Tops whose dispatch can be cut down to the tests a run takes
+SELECTING_TOPS = ("tb_top",)
+TEST_ARG = "+test="
+
 
 def bench_files(bench):
     """Sources of bench.f for Verilator, and its C files apart."""
@@ -81,13 +85,43 @@ def run_logged(command, log):
     return result
 
 
-def build(key, out, coverage, cpu_times, build_jobs=1):
+def test_names(tests):
+    """Names given by +test= to the tests of one build, or None if one has none."""
+    names = []
+    for test in tests:
+        given = [word[len(TEST_ARG):] for word in test["plusargs"] if word.startswith(TEST_ARG)]
+        if not given:
+            return None
+        if given[-1] not in names:
+            names.append(given[-1])
+    return names
+
+
+def write_selection(folder, names):
+    """Dispatch of a bench built with SELECTED_TESTS, one case item a test."""
+    lines = ["// Written by scripts/run_verilator.py for this build alone", "case (test_name)"]
+    lines += [f'  "{name}": test_{name}();' for name in names]
+    lines += ["  default: begin",
+              '    $display("ERROR: test %s is not in this build", test_name);',
+              '    $fatal(1, "test not built");',
+              "  end",
+              "endcase"]
+    with open(os.path.join(folder, "selected_tests.svh"), "w") as selection:
+        selection.write("\n".join(lines) + "\n")
+
+
+def build(key, out, coverage, cpu_times, build_jobs=1, tests=()):
     bench, build_name, top = key
     folder = os.path.join(out, bench, build_name, top)
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     log_path = os.path.join(folder, "build.log")
     sources, c_files = bench_files(bench)
+    # A bench that dispatches on +test= is built with the tests of this run only
+    names = test_names(tests) if top in SELECTING_TOPS else None
+    if names:
+        write_selection(folder, names)
+        sources = [f"+incdir+{folder}", "+define+SELECTED_TESTS"] + sources
     with open(os.path.join(folder, "bench.f"), "w") as listing:
         listing.write("\n".join(sources) + "\n")
     start = time.monotonic()
@@ -263,11 +297,11 @@ def main():
             # The top-level builds hold up the longest tests, so each compiles
             # its C++ on half of the jobs.
             build_jobs = max(1, options.jobs // 2) if key[0] == "top" else 1
-            binary = build(key, out, options.coverage, cpu_times, build_jobs)
-            for test in tests:
-                if (test["bench"], test["build"], test["top"]) == key:
-                    verdict_futures.append(pool.submit(
-                        run, test, binary, options.timeout, out, options.coverage, cpu_times))
+            built = [test for test in tests if (test["bench"], test["build"], test["top"]) == key]
+            binary = build(key, out, options.coverage, cpu_times, build_jobs, built)
+            for test in built:
+                verdict_futures.append(pool.submit(
+                    run, test, binary, options.timeout, out, options.coverage, cpu_times))
 
         for future in [pool.submit(build_and_queue, key) for key in keys]:
             future.result()

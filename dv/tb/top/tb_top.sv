@@ -988,6 +988,12 @@ module tb_top;
     jtag_trst_n = 1'b0;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
+`ifdef SELECTED_TESTS
+    // A Verilator build calls only the tests it runs. Every call of a task
+    // that waits is copied into the one coroutine, so the tests left out
+    // would only add to the C++.
+`include "selected_tests.svh"
+`else
     if (cov_test(test_name)) run_cov_test(test_name);
     else if (eg_sum_test(test_name)) run_eg_sum_test(test_name);
     else if (orbit_test(test_name)) run_orbit_test(test_name);
@@ -998,6 +1004,7 @@ module tb_top;
     else if (lrj_test(test_name)) run_lrj_test(test_name);
     else if (hole_test(test_name)) run_hole_test(test_name);
     else run_test(test_name);
+`endif
   end
 
 endmodule
