@@ -38,6 +38,8 @@ BUILD_TIMEOUT = 3600
 # Tops whose dispatch can be cut down to the tests a run takes
 SELECTING_TOPS = ("tb_top",)
 TEST_ARG = "+test="
+SUITE = "suite"
+SCENARIOS_ARG = "+scenarios="
 
 
 def bench_files(bench):
@@ -86,23 +88,26 @@ def run_logged(command, log):
 
 
 def test_names(tests):
-    """Names given by +test= to the tests of one build, or None if one has none."""
+    """Tests and suite scenarios named by the runs of one build, or None if a run names none."""
     names = []
     for test in tests:
         given = [word[len(TEST_ARG):] for word in test["plusargs"] if word.startswith(TEST_ARG)]
         if not given:
             return None
-        if given[-1] not in names:
-            names.append(given[-1])
+        if given[-1] == SUITE:
+            given = [word[len(SCENARIOS_ARG):].split(",") for word in test["plusargs"]
+                     if word.startswith(SCENARIOS_ARG)]
+            given = given[-1] if given else []
+        names += [name for name in given if name and name not in names]
     return names
 
 
 def write_selection(folder, names):
     """Dispatch of a bench built with SELECTED_TESTS, one case item a test."""
-    lines = ["// Written by scripts/run_verilator.py for this build alone", "case (test_name)"]
+    lines = ["// Written by scripts/run_verilator.py for this build alone", "case (name)"]
     lines += [f'  "{name}": test_{name}();' for name in names]
     lines += ["  default: begin",
-              '    $display("ERROR: test %s is not in this build", test_name);',
+              '    $display("ERROR: test %s is not in this build", name);',
               '    $fatal(1, "test not built");',
               "  end",
               "endcase"]
