@@ -1476,13 +1476,37 @@ Coverage
 ``make coverage`` builds the benches again in Verilator with
 ``--coverage-line --coverage-user`` and runs the fixed-start tests listed in
 ``dv/coverage/runs``, each writing its own data file to
-``build/coverage/data/``. The list holds top-level tests and short tests of
-the cfg, lnk, lrj, sum and common_tb benches, all on the large build. A test is
-in it where it hits points that the others leave. A run of the small build
-added no point to those of the large build, so the figures are those of the
-large build. A coverage run takes up to six times the simulator's CPU time
-(the JTAG tests), and the top-level build about ten CPU-minutes, so the list
-is kept short.
+``build/coverage/data/``. CI gives coverage 25 CPU-minutes, and a Verilator
+build costs more than most runs, so the list is kept to the tests that reach
+points the others leave, on as few builds as we can:
+
+* The directed top-level tests run on the small build. The two builds differ
+  only in parameters, so both compile the same source lines, and the report
+  merges the points of both by source position. A small-build run has
+  40-cycle slots and 24 rows, and costs less than its large-build twin.
+* Two short top-level tests run on the large build (top/tau_top_n and
+  top/lrj_top_n, with full lists of 12), for the generate branches and
+  widths that only the large build has.
+* The JTAG, arbiter, debug-disable and reset cases run on the debug access
+  bench (``dv/tb/dbg_access``), which drives amu_dbg_access at the pins that
+  amu_top gives it and samples ``cg_tap`` and ``cg_bridge_meet`` under the
+  same names. In Verilator the top-level JTAG tests took 127 to 260
+  CPU-seconds each on the small build, because TCK runs at eight core
+  cycles a bit.
+* Short tests of the cfg, lnk, lrj, sum and common_tb benches run on the
+  large build, for points of their units that the top-level tests leave.
+
+A Verilator build of the top-level bench holds only the tests of its own
+run. Verilator copies every call of a task that waits into the one
+coroutine of the test, so the bench with every test compiled to about
+79 MB of C++. ``scripts/run_verilator.py`` therefore writes the dispatch of
+each tb_top build itself, as ``selected_tests.svh`` in the build folder
+with one case item for each ``+test=`` name and each scenario of a suite
+line, and builds with ``+define+SELECTED_TESTS``, which makes
+``run_named`` take that file. The simulator's builds never set the define
+and keep the whole dispatch. A test that is not in the build stops with
+``$fatal``.
+
 ``dv/coverage/rtl_only.vlt`` turns line coverage off for everything under
 ``dv/``, so that the benches, checkers and RAM models carry no counters,
 while their cover properties and covergroups are still counted. The target
