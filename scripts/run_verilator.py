@@ -88,13 +88,18 @@ def run_logged(command, log):
 
 
 def test_names(tests):
-    """Tests and suite scenarios named by the runs of one build, or None if a run names none."""
+    """Tests and suite scenarios named by the runs of one build, or None if a run names none.
+
+    A suite run adds "suite" to the names as well.
+    """
     names = []
     for test in tests:
         given = [word[len(TEST_ARG):] for word in test["plusargs"] if word.startswith(TEST_ARG)]
         if not given:
             return None
         if given[-1] == SUITE:
+            if SUITE not in names:
+                names.append(SUITE)
             given = [word[len(SCENARIOS_ARG):].split(",") for word in test["plusargs"]
                      if word.startswith(SCENARIOS_ARG)]
             given = given[-1] if given else []
@@ -105,7 +110,7 @@ def test_names(tests):
 def write_selection(folder, names):
     """Dispatch of a bench built with SELECTED_TESTS, one case item a test."""
     lines = ["// Written by scripts/run_verilator.py for this build alone", "case (name)"]
-    lines += [f'  "{name}": test_{name}();' for name in names]
+    lines += [f'  "{name}": test_{name}();' for name in names if name != SUITE]
     lines += ["  default: begin",
               '    $display("ERROR: test %s is not in this build", name);',
               '    $fatal(1, "test not built");',
@@ -127,6 +132,9 @@ def build(key, out, coverage, cpu_times, build_jobs=1, tests=()):
     if names:
         write_selection(folder, names)
         sources = [f"+incdir+{folder}", "+define+SELECTED_TESTS"] + sources
+        # run_suite calls run_named a second time, so it is built only when needed
+        if SUITE not in names:
+            sources = ["+define+SELECTED_NO_SUITE"] + sources
     with open(os.path.join(folder, "bench.f"), "w") as listing:
         listing.write("\n".join(sources) + "\n")
     start = time.monotonic()

@@ -1142,8 +1142,14 @@ module tb_top;
     jtag_trst_n = 1'b0;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
+`ifdef SELECTED_NO_SUITE
+    // A Verilator build without a suite run leaves run_suite out, and with
+    // it the second inlined copy of run_named.
+    run_named(test_name);
+`else
     if (test_name == "suite") run_suite();
     else run_named(test_name);
+`endif
   end
 
 endmodule
