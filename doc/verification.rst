@@ -1484,17 +1484,28 @@ points the others leave, on as few builds as we can:
   only in parameters, so both compile the same source lines, and the report
   merges the points of both by source position. A small-build run has
   40-cycle slots and 24 rows, and costs less than its large-build twin.
-* Two short top-level tests run on the large build (top/tau_top_n and
-  top/lrj_top_n, with full lists of 12), for the generate branches and
-  widths that only the large build has.
+* One short top-level test runs on the large build (top/lrj_top_n, with
+  full lists of 12), for the generate branches and widths that only the
+  large build has.
 * The JTAG, arbiter, debug-disable and reset cases run on the debug access
   bench (``dv/tb/dbg_access``), which drives amu_dbg_access at the pins that
   amu_top gives it and samples ``cg_tap`` and ``cg_bridge_meet`` under the
   same names. In Verilator the top-level JTAG tests took 127 to 260
   CPU-seconds each on the small build, because TCK runs at eight core
   cycles a bit.
-* Short tests of the cfg, lnk, lrj, sum and common_tb benches run on the
-  large build, for points of their units that the top-level tests leave.
+* Short tests of the cfg, lnk and common_tb benches run on the large build,
+  for points of their units that the top-level tests leave.
+
+The list was chosen from the data files of a run of the former list with
+every JTAG case on the debug access bench (51 runs): runs were taken in
+order of new points for their CPU cost, cover points first, until the lines
+and branches of the whole set were reached. Two exceptions were made. The
+five τ and five large-radius directed tests stay in, so that their cover
+points do not rest on random traffic. top/xtrig_p2p left the list, because
+it cost 120 CPU-seconds for one branch point, the relaunch arm of
+``amu_dbg_port.v`` line 108, which it alone reaches. The test still runs in
+``make test``. The sum and lrj unit benches and top/tau_top_n on the large
+build added no point to the others and left the list as well.
 
 A Verilator build of the top-level bench holds only the tests of its own
 run. Verilator copies every call of a task that waits into the one
@@ -1551,15 +1562,20 @@ only sets a parameter and so runs at elaboration alone.
 Figures
 ~~~~~~~
 
-Measured by ``make coverage``, with the exclusions of
-``dv/coverage/exclusions`` taken out of the counts. The required figure is
-90 % of lines and 90 % of branches in total. The run took 30.7 CPU-minutes
-(22.0 in the six builds, 8.6 in the 21 tests) and 15 minutes at ``JOBS=4``
-on a machine shared with other work. It was made with the reference model
-of twelve vectoring steps, which amu_sum still has. Against the model of ten
-steps the top-level tests fail on the sum words and write no coverage data.
-The cover-point check was not run, because ``dv/scripts/cover_points.py``
-was not yet in the tree, so the target failed at that step.
+Measured by ``make coverage JOBS=2`` with the list above, with the
+exclusions of ``dv/coverage/exclusions`` taken out of the counts. The
+required figures are 90 % of lines and 90 % of branches in total, every
+cover point hit, and at most 25 CPU-minutes. The run took 21.9 CPU-minutes
+(12.4 in the six builds, 9.5 in the 36 tests, the rest in the merge and the
+reports) and 665 s of wall time, on a machine shared with other work at a
+load of about 10. The top-level build of the small build took 312
+CPU-seconds and that of the large build 226. Under a load near 70 the same
+builds took up to twice their CPU time, so the margin to 25 CPU-minutes is
+small. All 148 cover points were hit.
+
+The 51 runs from which the list was chosen reached 726 of 751 lines and
+965 of 983 branches in 32.2 CPU-minutes. The one branch point lost is the
+one top/xtrig_p2p alone reached.
 
 .. list-table::
    :header-rows: 1
@@ -1571,29 +1587,32 @@ was not yet in the tree, so the target failed at that step.
      - 21 of 23 (91.3 %)
      - 46 of 46 (100 %)
    * - cfg
-     - 143 of 144 (99.3 %)
-     - 145 of 146 (99.3 %)
+     - 148 of 149 (99.3 %)
+     - 150 of 152 (98.7 %)
    * - common (RAM wrappers, CRC, synchronizers)
-     - 10 of 10 (100 %)
+     - 8 of 11 (72.7 %)
      - 30 of 30 (100 %)
    * - dbg
-     - 149 of 159 (93.7 %)
-     - 289 of 306 (94.4 %)
+     - 154 of 160 (96.2 %)
+     - 304 of 308 (98.7 %)
    * - eg
-     - 25 of 25 (100 %)
      - 34 of 34 (100 %)
+     - 36 of 36 (100 %)
    * - jet
-     - 14 of 14 (100 %)
+     - 15 of 15 (100 %)
      - 8 of 8 (100 %)
    * - lbf
      - 2 of 2 (100 %)
      - 4 of 4 (100 %)
    * - lnk
-     - 71 of 73 (97.3 %)
-     - 112 of 114 (98.2 %)
+     - 93 of 104 (89.4 %)
+     - 157 of 164 (95.7 %)
+   * - lrj
+     - 30 of 30 (100 %)
+     - 40 of 40 (100 %)
    * - ofm
      - 15 of 15 (100 %)
-     - 36 of 36 (100 %)
+     - 37 of 38 (97.4 %)
    * - pus
      - 30 of 31 (96.8 %)
      - 34 of 38 (89.5 %)
@@ -1601,33 +1620,40 @@ was not yet in the tree, so the target failed at that step.
      - 22 of 22 (100 %)
      - 19 of 19 (100 %)
    * - sum
-     - 119 of 119 (100 %)
-     - 60 of 60 (100 %)
+     - 146 of 147 (99.3 %)
+     - 91 of 92 (98.9 %)
+   * - tau
+     - 7 of 7 (100 %)
+     - 8 of 8 (100 %)
    * - total
-     - 621 of 637 (97.5 %)
-     - 817 of 841 (97.1 %)
+     - 726 of 751 (96.7 %)
+     - 964 of 983 (98.1 %)
 
 amu_top.v, amu_dbg.v, amu_dbg_access.v and
 amu_dbg_cdc.v hold wires and instances alone and have no points. The points
-left are these.
+left (line, kind, arm) are these, as ``build/coverage/report.txt`` lists
+them.
 
-* amu_cal.v lines 167 and 185, amu_pus_table.v lines 172 to 193: the reread
-  of a ring word when the pipeline takes the bank between the read and the
-  merged write of a host write. The host writes only the shadow bank, so
-  the pipeline would have to start reading that bank the cycle after the
-  write was taken.
-* amu_dbg_bridge_core.v, amu_dbg_bridge_tck.v: a request that meets the
-  debug disable or a core reset while the bridge waits for the other
-  domain, and a request withdrawn while its access is on the bus.
-* amu_dbg_spy_ctl.v: a freeze for the next event requested before that
-  event is tagged and resolved later, and a freeze that shows the previous
-  entry.
-* amu_cfg_axil.v line 277: a host write held by a full unit queue.
-* amu_cfg_regs.v line 163, amu_lnk_regs.v lines 142 and 158,
-  amu_dbg_port.v line 111: default arms of decodes and states.
-* amu_dbg_axi.v line 159, amu_dbg_port.v line 108, amu_dbg_regs.v line
-  203, amu_dbg_tap.v line 132, amu_lnk.v line 182, amu_lnk_rx.v line 417:
-  single branches that no test of the list takes.
+* ``amu_crc32.v``: 20 line:block, 28 line:block, 32 line:block
+* ``amu_cal.v``: 170 line:if, 188 line:if
+* ``amu_cfg_axil.v``: 277 branch:else, 403 branch:else
+* ``amu_cfg_regs.v``: 193 line:case
+* ``amu_dbg_axi.v``: 161 branch:else
+* ``amu_dbg_bridge_tck.v``: 133 line:elsif, 135 line:if, 143 line:case, 144 line:elsif, 147 line:elsif, 150 branch:else, 150 branch:if
+* ``amu_dbg_port.v``: 108 branch:cond_then, 111 line:case
+* ``amu_lnk.v``: 210 branch:cond_then, 291 line:elsif, 317 line:elsif, 321 line:elsif, 553 line:if
+* ``amu_lnk_count.v``: 230 branch:else
+* ``amu_lnk_regs.v``: 142 line:case, 158 line:case
+* ``amu_lnk_rx.v``: 158 branch:cond_then, 213 line:elsif, 266 line:elsif, 269 line:if, 285 line:elsif, 286 branch:cond_else, 286 branch:cond_then, 434 line:elsif, 436 branch:else, 436 branch:if
+* ``amu_ofm.v``: 171 branch:if
+* ``amu_pus_table.v``: 172 branch:else, 186 branch:if, 192 line:case, 193 branch:else, 193 branch:if
+* ``amu_sum_cordic.v``: 274 line:elsif
+* ``amu_sum_towers.v``: 134 branch:if
+
+The reasons given for the holes of earlier lists (the bank re-read in
+amu_cal and amu_pus, bridge requests that meet the debug disable or a
+reset while waiting on the other domain, default arms) were not checked
+again against these line numbers.
 
 None of them is excluded, because none was shown unreachable.
 
