@@ -1483,7 +1483,8 @@ points the others leave, on as few builds as we can:
 * The directed top-level tests run on the small build. The two builds differ
   only in parameters, so both compile the same source lines, and the report
   merges the points of both by source position. A small-build run has
-  40-cycle slots and 24 rows, and costs less than its large-build twin.
+  40-cycle slots and 24 rows, and costs less than its large-build twin
+  (top/lrj_top_n 9.4 CPU-seconds against 22.2).
 * One short top-level test runs on the large build (top/lrj_top_n, with
   full lists of 12), for the generate branches and widths that only the
   large build has.
@@ -1496,10 +1497,12 @@ points the others leave, on as few builds as we can:
 * Short tests of the cfg, lnk and common_tb benches run on the large build,
   for points of their units that the top-level tests leave.
 
-The list was chosen from the data files of a run of the former list with
-every JTAG case on the debug access bench (51 runs): runs were taken in
-order of new points for their CPU cost, cover points first, until the lines
-and branches of the whole set were reached. Two exceptions were made. The
+The list was chosen from the data files of a run of 51 tests: the former
+list with its top-level tests on the small build, top/tau_top_n and
+top/lrj_top_n on the large build, and every test of the debug access bench
+in place of the top-level JTAG tests. Runs were taken in order of new
+points for their CPU cost, cover points first, until the lines and branches
+of the whole set were reached. Two exceptions were made. The
 five τ and five large-radius directed tests stay in, so that their cover
 points do not rest on random traffic. top/xtrig_p2p left the list, because
 it cost 120 CPU-seconds for one branch point, the relaunch arm of
@@ -1516,7 +1519,12 @@ with one case item for each ``+test=`` name and each scenario of a suite
 line, and builds with ``+define+SELECTED_TESTS``, which makes
 ``run_named`` take that file. The simulator's builds never set the define
 and keep the whole dispatch. A test that is not in the build stops with
-``$fatal``.
+``$fatal``. run_suite calls ``run_named`` a second time, which would copy
+the dispatch twice, so a build without a suite line also gets
+``+define+SELECTED_NO_SUITE`` and leaves run_suite out. The RTL alone is
+still about 52 MB of C++ in either build (58 MB for the large build with
+top/lrj_top_n only), so a top-level coverage build costs about four to five
+CPU-minutes however few tests it holds, and the list keeps two of them.
 
 ``dv/coverage/rtl_only.vlt`` turns line coverage off for everything under
 ``dv/``, so that the benches, checkers and RAM models carry no counters,
