@@ -1522,7 +1522,7 @@ and keep the whole dispatch. A test that is not in the build stops with
 ``$fatal``. run_suite calls ``run_named`` a second time, which would copy
 the dispatch twice, so a build without a suite line also gets
 ``+define+SELECTED_NO_SUITE`` and leaves run_suite out. The RTL alone is
-still about 52 MB of C++ in either build (58 MB for the large build with
+still more than 50 MB of C++ in either build (58 MB for the large build with
 top/lrj_top_n only), so a top-level coverage build costs about four to five
 CPU-minutes however few tests it holds, and the list keeps two of them.
 
