@@ -1048,6 +1048,12 @@ module tb_top;
   endtask
 
   task automatic run_named(string name);
+`ifdef SELECTED_TESTS
+    // A Verilator build calls only the tests it runs. Every call of a task
+    // that waits is copied into the one coroutine, so the tests left out
+    // would only add to the C++.
+`include "selected_tests.svh"
+`else
     if (cov_test(name)) run_cov_test(name);
     else if (eg_sum_test(name)) run_eg_sum_test(name);
     else if (orbit_test(name)) run_orbit_test(name);
@@ -1059,6 +1065,7 @@ module tb_top;
     else if (hole_test(name)) run_hole_test(name);
     else if (name == "first_marker_lead_cut") test_first_marker_lead_cut();
     else run_test(name);
+`endif
   endtask
 
   // SUITE
@@ -1139,8 +1146,14 @@ module tb_top;
     jtag_trst_n = 1'b0;
     $display("test %s, NUM_ROWS %0d, SLOT_CYCLES %0d, TOP_N %0d", test_name, NUM_ROWS, SLOT_CYCLES,
              TOP_N);
+`ifdef SELECTED_NO_SUITE
+    // A Verilator build without a suite run leaves run_suite out, and with
+    // it the second inlined copy of run_named.
+    run_named(test_name);
+`else
     if (test_name == "suite") run_suite();
     else run_named(test_name);
+`endif
   end
 
 endmodule
