@@ -714,15 +714,23 @@ one row, for top/bank_read_meet. It is not bound to the netlist, where the
 model does not predict WRITE_PENDING.
 
 The Builds column below gives the lines of ``dv/tb/top/tests``, and
-``make test-full`` runs them all. In ``make test`` and CI a directed test of
-both builds runs in one of them when its line carries ``ci=large`` or
-``ci=small``, and the tests list is the record of which build that is. The
-tests that measure a target (smoke, latency, throughput, reconfig, accuracy,
-sum_accuracy), the reset tests and the tests of a figure that differs
-between the builds (frame length, payload slots, spy entry, CRC words)
-carry no such field and run in both, as do the two expected failures. The
-other directed lines are shared, 27 in the large build and 27 in the small
-one, and two of them are the scenario suites below.
+``make test-full`` runs them all. The CI list (``make test``) takes the
+lines marked ``ci`` or ``ci=<build>``, and the tests list is the record of
+which build each line takes there:
+
+* latency, throughput and reconfig in both builds, because they measure a
+  target or carry random traffic;
+* the six scenario suites below, suite_orbit in both builds;
+* one build of every directed test that runs alone, of every reset test
+  (reset_midtraffic, reset_noclk, spy_reset, jtag_core_reset,
+  jtag_tck_reset) and of sum_accuracy, whose directed sum events have no
+  other line;
+* lrj_first_event from a random start in the small build, the one
+  random-start run of the bench.
+
+smoke and accuracy, the other build of each line, the standalone lines of
+the scenarios, the JTAG tests that moved to the debug access bench and the
+random-start twins are left to ``make test-full``.
 
 Scenario suites
 ^^^^^^^^^^^^^^^
@@ -740,8 +748,9 @@ the other on the same run of events.
 * It sets its own towers. Its bank is committed only where it differs from
   the active bank in more than CONFIG_ID, because CONFIG_ID changes no
   result. It then waits only until the frames carry its towers and bank.
-* It never resets, resyncs or moves the orbit. A test that resets the block
-  or ends the run fails when it is named as a scenario.
+* It never resets or resyncs. A test that resets the block or ends the run
+  fails when it is named as a scenario. A scenario may move the slot phase
+  with an orbit marker (suite_orbit below).
 * A check of the bank index is made against the bank active before the
   scenario's own commit, because the active bank of a suite alternates.
 * At its end the suite waits for its faults to pass and for every masked
@@ -827,7 +836,7 @@ entry is read whole in the large build by spy_link_error and in the small
 build by ispy_cut_record, and the frame spy entry, whose length differs
 between the builds, by lrj_frame_spy in both. spy_commit and
 marker_in_tag_cycle freeze the frame spy from the commit lane, one in each
-build. spy_reset runs in both builds as a reset test.
+build. spy_reset runs in the small build as a reset test.
 
 Data path and acceptance
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1455,48 +1464,50 @@ named under Tests). The device under test and everything below it, RAM
 models included, starts from random two-state values, while the bench stays
 in four states.
 
-``make test`` runs the random-start lines marked ``sample``, listed below,
-and ``make test-random`` runs every random-start line.
+``make test`` runs the random-start lines in the CI list, listed below, one
+run a bench except common_tb, whose three tops each keep one in both builds
+at under a CPU-second a run. ``make test-full`` and ``make test-random`` run
+every random-start line.
 
 .. list-table::
    :header-rows: 1
 
    * - Bench
      - Random-start tests
-     - Marked ``sample``
+     - In the CI list
    * - cfg
      - 14 (28 runs)
-     - registers, commit_refusals, reset_midway
+     - reset_midway (small)
    * - common_tb
      - 5 (9 runs)
-     - crc32_random, ram_random, sync_reset
+     - crc32_random, ram_random, sync_reset (both builds)
    * - dbg_access
      - 15 (30 runs)
-     - jtag_tck_reset (small build)
+     - jtag_tck_reset (small)
    * - jet
      - 8 (16 runs)
-     - jet_directed, jet_mixed
+     - jet_mixed (small)
    * - lnk
      - 22 (44 runs)
-     - errors_random, startup_solo, reset_midtraffic
+     - reset_midtraffic (small)
    * - lrj
      - 7 (14 runs)
-     - lrj_directed, lrj_resync
+     - lrj_resync (small)
    * - model
      - none
      - none
    * - spy
      - 1 (2 runs)
-     - none
+     - spy_freeze_at_close (small)
    * - srt
-     - 8 (15 runs)
-     - srt_jet_random, srt_eg_random, srt_row_random
+     - 9 (17 runs)
+     - srt_row_random (small)
    * - sum
      - 6 (12 runs)
-     - sum_overflow, sum_banks_gap14
+     - sum_banks_gap14 (small)
    * - top
-     - 97 (194 runs)
-     - smoke, reset_noclk, spy_reset
+     - 114 (228 runs)
+     - lrj_first_event (small)
 
 Every reset pin (``rst_ni``, ``jtag_trst_ni`` and the reset of each unit
 bench) starts high and falls 1 ns after time zero, before the first clock
