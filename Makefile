@@ -95,6 +95,7 @@ FORMAL_JOBS += amu_dbg_access:cross_held amu_dbg_access:cross_settle amu_dbg_acc
 FORMAL_JOBS += amu_dbg_access:cross_cover amu_dbg_access:cross_cover_late
 FORMAL_JOBS += amu_dbg_access:arb amu_dbg_access:arb_bound
 FORMAL_JOBS += amu_dbg_access:sync_model amu_dbg_access:sync_model_cover
+FORMAL_JOBS += amu_crc32:data32 amu_crc32:data64
 
 # Expanded late, so that a FORMAL_JOBS line further down is still taken
 FORMAL_RUNS = $(addprefix formal-job.,$(subst :,.,$(FORMAL_JOBS)))
@@ -111,20 +112,25 @@ formal:
 	  else echo "$$run: no result"; status=1; fi; \
 	  grep -q ' PASS ' build/formal/$$run.result 2>/dev/null || status=1; \
 	done; \
+	cat $(patsubst formal-job.%,build/formal/%.result,$(FORMAL_RUNS)) 2>/dev/null | \
+	  awk '{ for (i = 2; i <= NF; i++) if ($$i ~ /^CPU-s/) total += $$(i - 1) } \
+	       END { printf "formal: %d CPU-s\n", total }'; \
 	exit $$status
 
 # A job passes only when sby exits 0 and reports PASS.
 formal-job.%:
 	@mkdir -p build/formal; run=$*; sby_file=$${run%%.*}; task=$${run#*.}; \
 	start=$$(date +%s); \
-	(cd dv/formal && TMPDIR=/tmp sby -f -d ../../build/formal/$$run $$sby_file.sby $$task) \
+	/usr/bin/time -f '%U %S' -o build/formal/$$run.cpu sh -c \
+	  "cd dv/formal && TMPDIR=/tmp sby -f -d ../../build/formal/$$run $$sby_file.sby $$task" \
 	  > build/formal/$$run.log 2>&1; \
 	code=$$?; seconds=$$(( $$(date +%s) - start )); \
+	cpu=$$(awk 'NF == 2 { printf "%d", $$1 + $$2 + 0.5 }' build/formal/$$run.cpu 2>/dev/null); \
 	if [ $$code -eq 0 ] && grep -q 'DONE (PASS, rc=0)' build/formal/$$run.log; then \
-	  echo "$$run: PASS $$seconds s" > build/formal/$$run.result; \
+	  echo "$$run: PASS $$seconds s $${cpu:-?} CPU-s" > build/formal/$$run.result; \
 	else \
 	  verdict=$$(sed -n 's/.*DONE (\([A-Z]*\), rc=.*/\1/p' build/formal/$$run.log | tail -n 1); \
-	  echo "$$run: FAILED ($${verdict:-no verdict}) $$seconds s, see build/formal/$$run.log" \
+	  echo "$$run: FAILED ($${verdict:-no verdict}) $$seconds s $${cpu:-?} CPU-s, see build/formal/$$run.log" \
 	    > build/formal/$$run.result; \
 	  cat build/formal/$$run.result; exit 1; \
 	fi

@@ -32,6 +32,30 @@ module tb_crc32;
       .crc_o (crc64_out)
   );
 
+  // SERIAL REFERENCE
+  // The inputs change on whole nanoseconds, so the half-period clock samples
+  // every step once.
+  logic             clk = 1'b0;
+  always #0.5 clk = ~clk;
+
+  crc32_serial_chk #(
+      .DATA_W(32)
+  ) u_serial32 (
+      .clk_i (clk),
+      .crc_i (crc32_in),
+      .data_i(data32),
+      .crc_o (crc32_out)
+  );
+
+  crc32_serial_chk #(
+      .DATA_W(64)
+  ) u_serial64 (
+      .clk_i (clk),
+      .crc_i (crc64_in),
+      .data_i(data64),
+      .crc_o (crc64_out)
+  );
+
   function automatic logic [63:0] random_word(input int kind);
     case (kind)
       0: return '0;
