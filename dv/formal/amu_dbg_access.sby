@@ -31,7 +31,7 @@ sync_model_cover: depth 20
 model: multiclock on
 
 [engines]
-unbounded: abc pdr
+unbounded: abc scorr; dc2; pdr
 covers: smtbmc yices
 arbiter: smtbmc yices
 sync_model: abc pdr
