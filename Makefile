@@ -88,7 +88,7 @@ mutants:
 
 # Bounded and inductive proofs, one sby task a job, run in parallel on JOBS
 FORMAL_JOBS := amu_srt:list3_2 amu_srt:list3_3 amu_srt:list3_4 amu_srt:free2_2 amu_srt:free2_3
-FORMAL_JOBS += amu_srt:free2_4 amu_srt:list2 amu_ofm:queue amu_cfg_commit:wrap amu_cfg_commit:zero
+FORMAL_JOBS += amu_srt:free2_4 amu_srt:gaps2 amu_srt:list2 amu_ofm:queue amu_cfg_commit:wrap amu_cfg_commit:zero
 FORMAL_JOBS += amu_dbg_spy:ctl amu_dbg_spy:ctl_large amu_dbg_spy:reach
 FORMAL_JOBS += amu_dbg_access:cross amu_dbg_access:cross_payload amu_dbg_access:cross_outcome
 FORMAL_JOBS += amu_dbg_access:cross_held amu_dbg_access:cross_settle amu_dbg_access:cross_agree

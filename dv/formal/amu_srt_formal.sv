@@ -7,7 +7,8 @@ module amu_srt_formal #(
     parameter integer PHI_FREE   = 2,
     parameter integer ROWS_MAX   = 4,
     parameter integer PINNED     = 1,  // fixed event schedule, see below
-    parameter integer FIRST_ROWS = 0   // rows of the first event, 0 for any
+    parameter integer FIRST_ROWS = 0,  // rows of the first event, 0 for any
+    parameter integer ROW_GAP_MAX = 0  // idle cycles allowed between rows of an event
 ) (
     input wire                      clk_i,
     // free stimulus
@@ -28,6 +29,7 @@ module amu_srt_formal #(
   localparam integer ROW_IDX_W = $clog2(ROWS_MAX);
   localparam integer IDLE_W = $clog2(IDLE_MIN + 1);
   localparam integer POS_W = ETA_W + PHI_W;
+  localparam integer ROW_GAP_W = $clog2(ROW_GAP_MAX + 2);
 
   function automatic [SRT_KEY_W-1:0] cand_key;
     input [CAND_W-1:0] cand;
@@ -60,6 +62,7 @@ module amu_srt_formal #(
   reg                 event_seen_q = 1'b0;
   reg [   IDLE_W-1:0] idle_gap_q = {IDLE_W{1'b0}};  // idle cycles since the last row, not saturating
   reg                 first_done_q = 1'b0;  // the first event has ended
+  reg [ ROW_GAP_W-1:0] row_gap_q = {ROW_GAP_W{1'b0}};  // idle cycles since the last row of this event
   wire                row_opens = row_valid & row_first;
   wire                row_ends = row_valid & row_last;
   wire [ROW_IDX_W-1:0] row_index = row_opens ? {ROW_IDX_W{1'b0}} : row_index_q;
@@ -73,6 +76,7 @@ module amu_srt_formal #(
       event_seen_q <= event_seen_q | row_valid;
       first_done_q <= first_done_q | (row_valid & row_last);
       idle_gap_q   <= row_valid ? {IDLE_W{1'b0}} : idle_gap_q + 1'b1;
+      row_gap_q    <= row_valid || !in_event_q ? {ROW_GAP_W{1'b0}} : row_gap_q + 1'b1;
       if (row_valid) begin
         in_event_q  <= ~row_last;
         row_index_q <= row_index + 1'b1;
@@ -85,7 +89,8 @@ module amu_srt_formal #(
 
   always @* begin
     if (!rst_n) assume (!row_valid);
-    if (in_event_q) assume (row_valid && !row_first);
+    if (in_event_q) assume (!(row_valid && row_first));
+    if (in_event_q && row_gap_q == ROW_GAP_MAX[ROW_GAP_W-1:0]) assume (row_valid);
     if (!in_event_q && row_valid) assume (row_first && idle_q == IDLE_MIN[IDLE_W-1:0]);
 
     // A pinned schedule keeps the proof short: the first event starts in the
