@@ -1418,6 +1418,67 @@ left are these.
 
 None of them is excluded, because none was shown unreachable.
 
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys tasks of ``FORMAL_JOBS`` in the
+Makefile, one make job each. Every task must report PASS, and any other
+verdict, a time-out or a missing result fails the target. The harnesses,
+the assumptions, the properties with their depths and the engines are
+described in ``dv/formal/README.rst``. Every ``p_*`` property also runs in
+simulation as a concurrent assertion of the same name.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Tasks
+     - Engine
+     - Depth
+   * - amu_srt
+     - ``list2``, ``list3_2`` to ``list3_4``, ``free2_2`` to ``free2_4``, ``gaps2``
+     - abc bmc3
+     - 31, 24 (``free2_*``, ``gaps2``)
+   * - amu_cfg_commit
+     - ``wrap``, ``zero``
+     - smtbmc yices, k-induction
+     - 8
+   * - amu_ofm
+     - ``queue``
+     - smtbmc yices, k-induction
+     - 10
+   * - amu_dbg_spy_ctl
+     - ``ctl``, ``ctl_large``, ``reach`` (cover)
+     - smtbmc yices
+     - 8, 8, 20
+   * - amu_dbg_access
+     - six crossing proofs, ``cross_cover``, ``cross_cover_late``
+     - abc pdr, smtbmc yices (covers)
+     - unbounded, 50, 70
+   * - amu_dbg_arb
+     - ``arb``, ``arb_bound``
+     - smtbmc yices, k-induction
+     - 10, 20
+   * - amu_sync model
+     - ``sync_model``, ``sync_model_cover``
+     - abc pdr, smtbmc yices
+     - unbounded, 20
+   * - amu_crc32
+     - ``data32``, ``data64``
+     - abc BDD collapse, then pdr
+     - combinational
+
+The CRC-32 tasks replace the comparison of the XOR form with a chain of
+one-bit steps that was made in simulation. The bench ``tb_crc32`` keeps the
+same comparison as the concurrent assertion ``p_crc32_serial`` on every
+step of ``crc32_random``.
+
+The sorter task ``gaps2`` drives the rows of an event with up to two idle
+cycles between them, the pattern in which the large-radius sorter gets its
+rows from amu_lrj. It reaches the first event's list only. The second
+event with gaps and events cut short by a resync are covered by
+``srt_lrj_gaps`` of the sorter bench only.
+
 Planted faults
 --------------
 
