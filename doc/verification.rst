@@ -1468,6 +1468,10 @@ simulation as a concurrent assertion of the same name.
      - abc BDD collapse, then pdr
      - combinational
 
+Run one at a time by ``make formal-job.<file>.<task>``, the tasks took
+1,400 CPU-s in all, above the CI share of 20 CPU-minutes. The figure of
+each task is in ``dv/formal/README.rst``.
+
 The CRC-32 tasks replace the comparison of the XOR form with a chain of
 one-bit steps that was made in simulation. The bench ``tb_crc32`` keeps the
 same comparison as the concurrent assertion ``p_crc32_serial`` on every
