@@ -107,10 +107,10 @@ make lint test elab coverage formal
 | Target | In CI | What it runs |
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes (the Verilator read of every bench top runs in `make test-full`) |
-| `make test` | yes | every fixed-start test of every bench in `dv/tb/`, with assertions on, in both builds, except the lines marked `full` and, for a line marked `ci=large` or `ci=small`, the other build; the random-start lines marked `sample` (top smoke, reset_noclk, jtag_tck_reset, spy_reset and lrj_first_event, and two or three a unit bench); then the planted faults of the units in `dv/mutants/joined`, each on the test that kills it and ending at its first error, except the waived row |
-| `make test-full` | no | `make test` with the fixed-start lines marked `full` (second seeds and the long CRC run of the unit benches, a second seed of top reset_midtraffic), the other build of the lines marked `ci=`, the waived planted faults, and the Verilator read of every bench top in both builds |
+| `make test` | yes | the CI list: the lines of `dv/tb/*/tests` marked `ci` or `ci=<build>`, with assertions on. It holds every unit bench at one seed with one random-start run a bench, latency, throughput and random traffic with commits and link faults in both builds, every reset alone in traffic, the directed top-level tests in one build, most of them as scenarios of six suites (seven runs) that each share one bring-up, and the debug access bench with the JTAG cases; then the planted faults of the units in `dv/mutants/joined`, each on the cheapest test that kills it and ending at its first error, except the waived row |
+| `make test-full` | no | every line of every bench in every build it names (the other build of each CI line, the standalone form of every scenario, the random-start twins, second seeds, long unit runs, smoke and accuracy), the Verilator read of every bench top, and every planted fault of the joined units with the waived row |
 | `make elab` | yes | the whole design of each build in synthesis, for latches, loops and undriven or multiply driven nets |
-| `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (large build); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
+| `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (top-level tests in the small build, top/lrj_top_n in the large build, and the cfg, lnk, common_tb and debug access benches); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
 | `make formal` | yes | every SymbiYosys task of `FORMAL_JOBS`; an undecided or timed-out proof fails it |
 | `make test-random` | no | every random-start line of every bench |
 | `make test-verilator` | no | every bench built and run in Verilator |
@@ -307,19 +307,23 @@ doc/microarchitecture.rst ("Layout runs").
   resync drops anyway. The lrj bench holds the bank and its thresholds
   steady inside an event and changes only the other bank, so it cannot
   tell which row's bank a step uses.
-- The sorter's formal proof drives rows on consecutive cycles only. Rows
-  with gaps, as the large-radius block rows come, are covered by
-  simulation (srt/srt_lrj_gaps and the top-level tests).
+- The sorter's formal proof drives rows with gaps of up to two idle cycles
+  for the first event only (task gaps2, depth 24). No cover task shows that
+  its assumptions reach a gapped row. A second event with gaps needs depth
+  43, which did not end within the job's 600 s, so it and events ended by a
+  resync are covered by simulation (srt/srt_lrj_gaps and the top-level
+  tests).
 - amu_lrj's five-column sums meet the clock only while synthesis keeps the
   carry-save tree's keep attributes, as amu_sum's split sums do. Its
   tightest path under the unit constraints is now the block accumulation
   (+153.5 ps, `make synth-unit UNIT=amu_lrj BUILD=small`).
 - amu_crc32 forms each output bit as the XOR of the input bits it depends
-  on, with the masks worked out by a constant function, in place of a chain
-  of one-bit steps. The two forms were compared in simulation on every
-  single-bit input and 20,000 random words at 32 and 64 bits, which decides
-  a function that is linear over XOR, but no formal equivalence check of
-  the two RTL forms was run.
+  on, with the masks worked out by a constant function. It is proved equal
+  to a bit-serial CRC-32 at 32 and 64 data bits (`make formal`, tasks
+  amu_crc32:data32 and data64), but only after ABC collapses both sides to
+  BDDs, because SAT and PDR did not decide the miter of two wide XOR
+  functions within minutes. Coverage counts lines 20, 28 and 32 of the
+  module, the mask function that runs only at elaboration, as not hit.
 - `make pnr RUN=dbg` misses hold at the fast corner after the frame spy
   entry grew to 16 words: −3.2 ps on 11 endpoints, and −2.9 ps on 3
   endpoints with a hold margin of 35 ps, both on data pins of a spy RAM
