@@ -694,9 +694,9 @@ top
 
 The JTAG, bridge, arbiter, debug-disable and TCK-reset cases run in CI in
 the dbg_access bench, under the same names. Of them the top level keeps in
-CI jtag_csr in the large build, for one bridge access through amu_cfg, and
-jtag_core_reset (large) and jtag_tck_reset (small), each reset alone in
-traffic with an access raised in the first cycle after it. The other JTAG
+CI jtag_csr, for one bridge access through amu_cfg, and jtag_core_reset and
+jtag_tck_reset, each reset alone in traffic with an access raised in the
+first cycle after it, all three in the small build. The other JTAG
 lines of the top level run in ``make test-full``.
 
 Every top-level test except dbg_models compares each frame the sink receives

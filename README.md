@@ -446,19 +446,40 @@ doc/microarchitecture.rst ("Layout runs").
     spends about a third of its cycles on the bank fill and the commit
     check of its bring-up.
 - The coverage holes left are the bank re-read of a ring word when a host
-  write meets an event in amu_cal and amu_pus, requests of the JTAG bridge
-  that meet debug disable or a core reset while waiting on the other
-  domain, a few arms of the link unit's marker handling (a window that opens
-  late in the slot of a marker, a tail row meeting a second cut), default
-  arms and a few single branches. None is excluded. The bank re-read cannot
-  be reached from the ports: a shadow write is accepted only while no
-  commit checks or is armed and no event in flight names the shadow bank,
-  a commit is refused while the write waits for its unit, and a check takes
-  CFG_CHECK_CYCLES, so no event can start reading the written bank before
-  the write has completed. top/bank_read_meet covers what can meet, host
-  reads of the active view that wait in amu_cal and amu_pus while the rows
-  read the same ring word. Shadow-view reads just after a switch met no
-  pipeline read of the old bank in either unit in our runs. The bridge
-  requests are driven by top/jtag_wait_meet_disable and
-  top/jtag_wait_meet_reset. These new tests are not in the coverage list,
-  so the coverage figures above do not count them.
+  write meets an event in amu_cal and amu_pus, a few arms of the link
+  unit's marker handling, default arms and a few single branches. None is
+  excluded. The bank re-read cannot be reached from the ports: a shadow
+  write is accepted only while no commit checks or is armed and no event in
+  flight names the shadow bank, so no event can start reading the written
+  bank before the write has completed. top/bank_read_meet covers what can
+  meet. The relaunch arm of `amu_dbg_port.v` line 108 is reached only by
+  top/xtrig_p2p, which runs in `make test` but left the coverage list at
+  120 CPU-seconds for that one point. The reasons of the holes were written
+  for the former coverage list and not checked again line by line
+  (doc/verification.rst, Coverage).
+- Verilator builds of the top-level bench hold only the tests of their run
+  (`scripts/run_verilator.py` writes the dispatch), but the RTL alone is
+  more than 50 MB of C++, so each top-level coverage build takes 4 to 5
+  CPU-minutes on a quiet machine and up to twice that on a loaded one.
+  Verilator reads the bench tops for lint only in `make test-full`, so a
+  bench change that Verilator refuses shows in CI only for the benches
+  that `make coverage` builds (top, cfg, lnk, common_tb, dbg_access).
+- A scenario of a suite checks only the frames it waits for (6 to 8 where
+  it needs no commit), against at least 20 when its test runs alone, and a
+  scenario whose bank differs from the active one only in CONFIG_ID runs
+  under the suite's CONFIG_ID. The standalone lines run in `make
+  test-full`.
+- The debug access bench answers from a model of the CSR window, not from
+  amu_cfg. The model serves the registers its tests use, answers SLVERR for
+  the link registers, where amu_cfg answers OKAY, and reports every commit
+  switched 300 cycles after it, so dbg_access/jtag_commit checks the path
+  only. The commit rules are checked in the cfg bench and at the top level,
+  and top/jtag_csr keeps one bridge access through amu_cfg in CI.
+- Planted faults m55 and m56 (amu_tau) are killed in the large build only.
+  With either applied, top/tau_iso_bins and top/tau_top_n pass in the
+  small build. Why the small build's τ tests miss them was not looked
+  into.
+- The crossing proofs reduce their model with signal correspondence before
+  PDR, so a counterexample does not map back onto the harness, and a
+  failing task must be run again with plain PDR for a trace
+  (`dv/formal/README.rst`).
