@@ -1,7 +1,7 @@
 [tasks]
 cross crossing unbounded
 cross_payload crossing unbounded
-cross_outcome crossing unbounded
+cross_outcome crossing plain
 cross_held crossing unbounded
 cross_settle crossing unbounded
 cross_agree crossing unbounded
@@ -18,6 +18,7 @@ model: timeout 600
 crossing: timeout 3600
 crossing: multiclock on
 unbounded: mode prove
+plain: mode prove
 covers: mode cover
 cross_cover: depth 50
 cross_cover_late: depth 70
@@ -32,6 +33,7 @@ model: multiclock on
 
 [engines]
 unbounded: abc scorr; dc2; pdr
+plain: abc pdr
 covers: smtbmc yices
 arbiter: smtbmc yices
 sync_model: abc pdr
