@@ -1863,12 +1863,10 @@ design in both shipped builds. The waived row m33 is left to ``make
 test-full``.
 
 ``dv/mutants/run.sh -j 2 --joined --no-waived``, the planted-fault part
-of ``make test``, took 1,142 CPU-seconds (19 minutes wall) on the former
-test column and 834 CPU-seconds (4 minutes wall) after these changes, both
-on a machine shared with other work, the first at a load average of 30 to
-60. The share of 12 CPU-minutes (720 CPU-seconds) is not met. The 30
-top-level rows cost 580 of the 834 seconds, the seven proofs 138 (m51
-alone 60) and the 26 unit-bench rows the rest.
+of ``make test``, took 1,142 CPU-seconds on the test column of release 1.2,
+on a machine shared with other work. In the two-core run of ``.ci/run`` on
+the tree that carries the cheaper tests above it took 520 CPU-seconds, 63
+rows (56 killed, 7 proved), inside its share of 12 CPU-minutes.
 
 The accuracy test writes its dump to ``build/test/top/<build>/``. On a
 clean tree the folder was missing, the test failed at cycle 0 and m20 read
