@@ -319,6 +319,7 @@ module amu_sum_towers (
           localparam integer ENTRY = (half_index * PARTS + PLACE) * KINDS + coef_part;
           localparam integer TERM = coef_part * HALVES + half_index;
           wire [HALF_SUM_W-1:0] value = sum_index < PARTS ? half_cos_q[ENTRY] : half_sin_q[ENTRY];
+          // The low sum takes its bits from value, so those of weighed are not read.
           /* verilator lint_off UNUSEDSIGNAL */
           wire [PART_SUM_W-1:0] weighed = {
             {(PART_SUM_W - HALF_SUM_W) {value[HALF_SUM_W-1]}}, value
