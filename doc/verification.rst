@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-:Release: 1.1
+:Release: 1.2
 
 Expected values come from references written from ``interface.rst`` by
 engineers who did not read the RTL. The block has one transaction-level
