@@ -85,9 +85,11 @@ under Known issues.
 
 Every fixed-start test has a random-start line, named after it with
 ``_random_start``, with the same seed, builds, plusargs and expected
-failure. model/model and top/dbg_models have no design to start from random
-values and no such line, and neither have top/reset_midtraffic_seed110,
-top/jtag_busy_passes, top/jtag_late_core_reset and top/jtag_host_w_apart.
+failure. model/model, regs/register_map and top/dbg_models have no design
+to start from random values and no such line (tb_regs checks a package
+against ``sw/amu_regs.h``). Neither have top/reset_midtraffic_seed110,
+top/jtag_busy_passes, top/jtag_late_core_reset, top/jtag_host_w_apart and
+the four suite lines of the shared bring-up.
 The random-start lines of the top-level bench, of dbg_access and of
 common_tb/sync_reset add ``+random_start``, and those of top/accuracy and top/sum_accuracy write
 their dumps to files of their own. The random-start lines that
@@ -1496,6 +1498,9 @@ every random-start line.
    * - model
      - none
      - none
+   * - regs
+     - none
+     - none
    * - spy
      - 1 (2 runs)
      - spy_freeze_at_close (small)
@@ -1506,7 +1511,7 @@ every random-start line.
      - 6 (12 runs)
      - sum_banks_gap14 (small)
    * - top
-     - 114 (228 runs)
+     - 115 (230 runs)
      - lrj_first_event (small)
 
 Every reset pin (``rst_ni``, ``jtag_trst_ni`` and the reset of each unit
