@@ -830,8 +830,8 @@ sweep_first_marker, orbit_move_window_early, resync_then_phase_marker and
 cut_then_resync. So do lrj_frame_spy, ispy_cut_record and
 marker_in_tag_cycle, which freeze a spy or route a cross-trigger lane, and
 the spy and cross-trigger tests, whose spy references start at the reset.
-The suites have no random-start line, because each scenario's own test has
-one.
+The four suites above have no random-start line, because each scenario's own
+test has one. scenarios_large and scenarios_small have one each.
 
 Each spy and cross-trigger feature runs in CI in one build. The input spy
 entry is read whole in the large build by spy_link_error and in the small
