@@ -700,6 +700,8 @@ CI jtag_csr, for one bridge access through amu_cfg, and jtag_core_reset and
 jtag_tck_reset, each reset alone in traffic with an access raised in the
 first cycle after it, all three in the small build. The other JTAG
 lines of the top level run in ``make test-full``.
+The test body of jtag_pause also runs in CI, as a scenario of
+scenarios_large in the large build.
 
 Every top-level test except dbg_models compares each frame the sink receives
 with the reference model bit for bit, and every host or bridge read with the
@@ -781,7 +783,12 @@ stay standalone are those that measure a target (smoke, latency,
 throughput, reconfig, accuracy, sum_accuracy), those that reset or resync
 the block on purpose, window_edges, whose links must never have locked
 since the reset, and spy_burst_meet, which needs an empty frame-spy entry
-that only a fresh bring-up leaves.
+that only a fresh bring-up leaves. startup_solo, orbit_early and
+bank_switch_second check the first events after their own reset (link 0
+alone in the first slot, a marker inside the bank-clear sweep, a first
+commit that names the second event). reconfig_dbg runs the body of
+reconfig, which brings the block up itself, and dbg_models runs on its own
+top, tb_dbg_models, without amu_top.
 
 Shared bring-up
 ^^^^^^^^^^^^^^^
