@@ -1435,8 +1435,10 @@ Acceptance figures
 * Latency and its constancy are measured in top/latency on every frame, from
   the latest allowed trailer arrival and, with every link at the earliest
   arrival, from the actual last input word.
-* Reconfiguration is measured by top/reconfig, with 3 commits in CI and 500
-  in ``make reconfig-long``. Faults are injected on the links throughout, and
+* Reconfiguration is measured by top/reconfig with 3 commits in CI, and by
+  top/reconfig_500 of ``dv/tb/top/tests_long``, which runs the reconfig_dbg
+  body with 500 commits. ``make reconfig-long`` runs that line, and so does
+  ``make test-full``. Faults are injected on the links throughout, and
   the sink reports any frame lost, duplicated or shifted. Each image draws
   new large-radius thresholds, different from the active bank's, so the
   events on either side of a switch run under different ones. The result
