@@ -1559,11 +1559,13 @@ combinational loops and undriven or multiply driven nets.
 The Verilator read of every bench top in both builds (``--lint-only
 --timing``) runs in ``make test-full`` (``scripts/lint.sh --extra``). It
 catches a bench construct that Verilator refuses before ``make
-test-verilator`` builds the bench. ``make coverage`` builds the top, cfg,
-sum, lnk, lrj and RAM benches of the large build in Verilator in CI, so a
-construct of those benches that Verilator refuses still fails CI there.
-The small build's benches and the other unit benches are read only in
-``make test-full``.
+test-verilator`` builds the bench. ``make coverage`` builds in Verilator,
+in CI, the top-level bench of the small build and, for top/lrj_top_n, of
+the large build, the debug access bench of the small build, and the cfg,
+lnk and RAM (common_tb/tb_ram) benches of the large build, so a construct
+of those benches that Verilator refuses still fails CI there. The other
+bench tops and builds, the sum and lrj benches among them, are read only
+in ``make test-full``.
 
 Each check line of ``scripts/lint.sh`` gives its CPU time. The bench reads
 took 379 of the 453 CPU-seconds of the former ``make lint`` (``scripts/lint.sh
