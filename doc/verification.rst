@@ -1787,7 +1787,16 @@ Makefile, one make job each. Every task must report PASS, and any other
 verdict, a time-out or a missing result fails the target. The harnesses,
 the assumptions, the properties with their depths and the engines are
 described in ``dv/formal/README.rst``. Every ``p_*`` property also runs in
-simulation as a concurrent assertion of the same name.
+simulation, as the concurrent assertion named in the Twin column of
+``dv/formal/README.rst``. The sorter, commit, framer and spy twins are named
+``a_*``, and those of the debug access path and the CRC-32 keep the
+property's name. The arbiter's ``p_b_once_bridge`` and ``p_r_once_bridge``
+have no twin of their own, because the checker's ``p_b_once`` and
+``p_r_once`` check the responses of both masters together. The properties
+of the synchronizer model (``p_follow_within_three``, ``p_not_before_two``
+and ``p_pulse_over_two_seen``) check the proof's abstraction and have no
+twin, and neither has ``p_twin_same``, which only the planted-fault proofs
+use.
 
 .. list-table::
    :header-rows: 1
@@ -1814,7 +1823,7 @@ simulation as a concurrent assertion of the same name.
      - 8, 8, 20
    * - amu_dbg_access
      - six crossing proofs, ``cross_cover``, ``cross_cover_late``
-     - abc pdr, smtbmc yices (covers)
+     - abc ``scorr; dc2; pdr`` (five crossing proofs), abc pdr (``cross_outcome``), smtbmc yices (covers)
      - unbounded, 50, 70
    * - amu_dbg_arb
      - ``arb``, ``arb_bound``
@@ -1831,7 +1840,9 @@ simulation as a concurrent assertion of the same name.
 
 Run one at a time by ``make formal-job.<file>.<task>``, the tasks took
 1,400 CPU-s in all, above the CI share of 20 CPU-minutes. The figure of
-each task is in ``dv/formal/README.rst``.
+each task is in ``dv/formal/README.rst``. The time of a single task moves
+between runs of the same tree, so the shares of the tasks may trade while
+the total holds.
 
 The CRC-32 tasks replace the comparison of the XOR form with a chain of
 one-bit steps that was made in simulation. The bench ``tb_crc32`` keeps the
