@@ -2137,10 +2137,10 @@ covergroup points, and prints a line per listed point with its count. It
 exits 1 when a listed point is missing or has a count of 0, when either file
 cannot be read, or when a line of either cannot be parsed.
 
-top/reset_noclk, top/commit_in_flight, top/bank_switch_second,
-top/host_slverr, top/spy_burst_meet and top/sum_met_overflow reach points
-that no earlier test reached. The first five keep every tower at zero, so
-their frames carry no jets, clusters or sums.
+top/commit_in_flight, top/bank_switch_second, top/host_slverr,
+top/spy_burst_meet and top/sum_met_overflow reach points that no earlier
+test reached. The first four keep every tower at zero, so their frames
+carry no jets, clusters or sums.
 
 The τ points are reached by five short directed tests in the list, so that
 none of them rests on random traffic: top/tau_strips (each strip side, and
