@@ -83,6 +83,10 @@ plusarg, have rows of their own. An expected failure runs, is reported as
 XFAIL and does not fail the run. Its known issue is described in the README
 under Known issues.
 
+Every fixed-start line of a unit bench is in the CI list (``make test``) in
+each build it names, unless the bench's section below says otherwise. The
+CI lines of the top level are given under top.
+
 Every fixed-start test has a random-start line, named after it with
 ``_random_start``, with the same seed, builds, plusargs and expected
 failure. model/model, regs/register_map and top/dbg_models have no design
@@ -204,6 +208,8 @@ mapping, and tb_sync checks the reset and data synchronizers.
      - both
      -
      - Reset before the first edge, release after two edges, a mid-cycle assertion, data delay.
+
+crc32_long and ram_random_seed2 run in ``make test-full`` only.
 
 dbg_access
 ~~~~~~~~~~
@@ -381,6 +387,10 @@ writes to the shadow would.
      - Both builds: a connected plateau inside a 9 × 9 box can seed twice
      - The reference alone, on 300 connected plateaus inside a 9 × 9 box.
 
+In CI jet_directed and jet_plateau_claim run in both builds, jet_ties,
+jet_plateau and jet_mixed in the small build only, and jet_sparse,
+jet_random and jet_rings in the large build only.
+
 lnk
 ~~~
 
@@ -486,6 +496,8 @@ configuration bus.
      -
      - The same links locked two slots before the run. Links 0 to 17 are not checked in the first run slot and recover one slot after links 18 to 35.
 
+skew_random_2 and errors_random_2 run in ``make test-full`` only.
+
 lrj
 ~~~
 
@@ -536,6 +548,8 @@ in use every cycle.
 
 model
 ~~~~~
+
+The model test runs in CI in one build.
 
 .. list-table::
    :header-rows: 1
