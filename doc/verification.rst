@@ -1,7 +1,7 @@
 Verification plan
 =================
 
-:Release: 1.1
+:Release: 1.2
 
 Expected values come from references written from ``interface.rst`` by
 engineers who did not read the RTL. The block has one transaction-level
@@ -83,11 +83,17 @@ plusarg, have rows of their own. An expected failure runs, is reported as
 XFAIL and does not fail the run. Its known issue is described in the README
 under Known issues.
 
+Every fixed-start line of a unit bench is in the CI list (``make test``) in
+each build it names, unless the bench's section below says otherwise. The
+CI lines of the top level are given under top.
+
 Every fixed-start test has a random-start line, named after it with
 ``_random_start``, with the same seed, builds, plusargs and expected
-failure. model/model and top/dbg_models have no design to start from random
-values and no such line, and neither have top/reset_midtraffic_seed110,
-top/jtag_busy_passes, top/jtag_late_core_reset and top/jtag_host_w_apart.
+failure. model/model, regs/register_map and top/dbg_models have no design
+to start from random values and no such line (tb_regs checks a package
+against ``sw/amu_regs.h``). Neither have top/reset_midtraffic_seed110,
+top/jtag_busy_passes, top/jtag_late_core_reset, top/jtag_host_w_apart and
+the four suite lines of the shared bring-up.
 The random-start lines of the top-level bench, of dbg_access and of
 common_tb/sync_reset add ``+random_start``, and those of top/accuracy and top/sum_accuracy write
 their dumps to files of their own. The random-start lines that
@@ -202,6 +208,8 @@ mapping, and tb_sync checks the reset and data synchronizers.
      - both
      -
      - Reset before the first edge, release after two edges, a mid-cycle assertion, data delay.
+
+crc32_long and ram_random_seed2 run in ``make test-full`` only.
 
 dbg_access
 ~~~~~~~~~~
@@ -379,6 +387,10 @@ writes to the shadow would.
      - Both builds: a connected plateau inside a 9 × 9 box can seed twice
      - The reference alone, on 300 connected plateaus inside a 9 × 9 box.
 
+In CI jet_directed and jet_plateau_claim run in both builds, jet_ties,
+jet_plateau and jet_mixed in the small build only, and jet_sparse,
+jet_random and jet_rings in the large build only.
+
 lnk
 ~~~
 
@@ -484,6 +496,8 @@ configuration bus.
      -
      - The same links locked two slots before the run. Links 0 to 17 are not checked in the first run slot and recover one slot after links 18 to 35.
 
+skew_random_2 and errors_random_2 run in ``make test-full`` only.
+
 lrj
 ~~~
 
@@ -534,6 +548,8 @@ in use every cycle.
 
 model
 ~~~~~
+
+The model test runs in CI in one build.
 
 .. list-table::
    :header-rows: 1
@@ -698,6 +714,8 @@ CI jtag_csr, for one bridge access through amu_cfg, and jtag_core_reset and
 jtag_tck_reset, each reset alone in traffic with an access raised in the
 first cycle after it, all three in the small build. The other JTAG
 lines of the top level run in ``make test-full``.
+The test body of jtag_pause also runs in CI, as a scenario of
+scenarios_large in the large build.
 
 Every top-level test except dbg_models compares each frame the sink receives
 with the reference model bit for bit, and every host or bridge read with the
@@ -779,7 +797,12 @@ stay standalone are those that measure a target (smoke, latency,
 throughput, reconfig, accuracy, sum_accuracy), those that reset or resync
 the block on purpose, window_edges, whose links must never have locked
 since the reset, and spy_burst_meet, which needs an empty frame-spy entry
-that only a fresh bring-up leaves.
+that only a fresh bring-up leaves. startup_solo, orbit_early and
+bank_switch_second check the first events after their own reset (link 0
+alone in the first slot, a marker inside the bank-clear sweep, a first
+commit that names the second event). reconfig_dbg runs the body of
+reconfig, which brings the block up itself, and dbg_models runs on its own
+top, tb_dbg_models, without amu_top.
 
 Shared bring-up
 ^^^^^^^^^^^^^^^
@@ -828,8 +851,8 @@ sweep_first_marker, orbit_move_window_early, resync_then_phase_marker and
 cut_then_resync. So do lrj_frame_spy, ispy_cut_record and
 marker_in_tag_cycle, which freeze a spy or route a cross-trigger lane, and
 the spy and cross-trigger tests, whose spy references start at the reset.
-The suites have no random-start line, because each scenario's own test has
-one.
+The four suites above have no random-start line, because each scenario's own
+test has one. scenarios_large and scenarios_small have one each.
 
 Each spy and cross-trigger feature runs in CI in one build. The input spy
 entry is read whole in the large build by spy_link_error and in the small
@@ -1426,8 +1449,10 @@ Acceptance figures
 * Latency and its constancy are measured in top/latency on every frame, from
   the latest allowed trailer arrival and, with every link at the earliest
   arrival, from the actual last input word.
-* Reconfiguration is measured by top/reconfig, with 3 commits in CI and 500
-  in ``make reconfig-long``. Faults are injected on the links throughout, and
+* Reconfiguration is measured by top/reconfig with 3 commits in CI, and by
+  top/reconfig_500 of ``dv/tb/top/tests_long``, which runs the reconfig_dbg
+  body with 500 commits. ``make reconfig-long`` runs that line, and so does
+  ``make test-full``. Faults are injected on the links throughout, and
   the sink reports any frame lost, duplicated or shifted. Each image draws
   new large-radius thresholds, different from the active bank's, so the
   events on either side of a switch run under different ones. The result
@@ -1496,6 +1521,9 @@ every random-start line.
    * - model
      - none
      - none
+   * - regs
+     - none
+     - none
    * - spy
      - 1 (2 runs)
      - spy_freeze_at_close (small)
@@ -1506,7 +1534,7 @@ every random-start line.
      - 6 (12 runs)
      - sum_banks_gap14 (small)
    * - top
-     - 114 (228 runs)
+     - 115 (230 runs)
      - lrj_first_event (small)
 
 Every reset pin (``rst_ni``, ``jtag_trst_ni`` and the reset of each unit
@@ -1545,11 +1573,13 @@ combinational loops and undriven or multiply driven nets.
 The Verilator read of every bench top in both builds (``--lint-only
 --timing``) runs in ``make test-full`` (``scripts/lint.sh --extra``). It
 catches a bench construct that Verilator refuses before ``make
-test-verilator`` builds the bench. ``make coverage`` builds the top, cfg,
-sum, lnk, lrj and RAM benches of the large build in Verilator in CI, so a
-construct of those benches that Verilator refuses still fails CI there.
-The small build's benches and the other unit benches are read only in
-``make test-full``.
+test-verilator`` builds the bench. ``make coverage`` builds in Verilator,
+in CI, the top-level bench of the small build and, for top/lrj_top_n, of
+the large build, the debug access bench of the small build, and the cfg,
+lnk and RAM (common_tb/tb_ram) benches of the large build, so a construct
+of those benches that Verilator refuses still fails CI there. The other
+bench tops and builds, the sum and lrj benches among them, are read only
+in ``make test-full``.
 
 Each check line of ``scripts/lint.sh`` gives its CPU time. The bench reads
 took 379 of the 453 CPU-seconds of the former ``make lint`` (``scripts/lint.sh
@@ -1771,7 +1801,16 @@ Makefile, one make job each. Every task must report PASS, and any other
 verdict, a time-out or a missing result fails the target. The harnesses,
 the assumptions, the properties with their depths and the engines are
 described in ``dv/formal/README.rst``. Every ``p_*`` property also runs in
-simulation as a concurrent assertion of the same name.
+simulation, as the concurrent assertion named in the Twin column of
+``dv/formal/README.rst``. The sorter, commit, framer and spy twins are named
+``a_*``, and those of the debug access path and the CRC-32 keep the
+property's name. The arbiter's ``p_b_once_bridge`` and ``p_r_once_bridge``
+have no twin of their own, because the checker's ``p_b_once`` and
+``p_r_once`` check the responses of both masters together. The properties
+of the synchronizer model (``p_follow_within_three``, ``p_not_before_two``
+and ``p_pulse_over_two_seen``) check the proof's abstraction and have no
+twin, and neither has ``p_twin_same``, which only the planted-fault proofs
+use.
 
 .. list-table::
    :header-rows: 1
@@ -1798,7 +1837,7 @@ simulation as a concurrent assertion of the same name.
      - 8, 8, 20
    * - amu_dbg_access
      - six crossing proofs, ``cross_cover``, ``cross_cover_late``
-     - abc pdr, smtbmc yices (covers)
+     - abc ``scorr; dc2; pdr`` (five crossing proofs), abc pdr (``cross_outcome``), smtbmc yices (covers)
      - unbounded, 50, 70
    * - amu_dbg_arb
      - ``arb``, ``arb_bound``
@@ -1815,7 +1854,9 @@ simulation as a concurrent assertion of the same name.
 
 Run one at a time by ``make formal-job.<file>.<task>``, the tasks took
 1,400 CPU-s in all, above the CI share of 20 CPU-minutes. The figure of
-each task is in ``dv/formal/README.rst``.
+each task is in ``dv/formal/README.rst``. The time of a single task moves
+between runs of the same tree, so the shares of the tasks may trade while
+the total holds.
 
 The CRC-32 tasks replace the comparison of the XOR form with a chain of
 one-bit steps that was made in simulation. The bench ``tb_crc32`` keeps the
@@ -2110,10 +2151,10 @@ covergroup points, and prints a line per listed point with its count. It
 exits 1 when a listed point is missing or has a count of 0, when either file
 cannot be read, or when a line of either cannot be parsed.
 
-top/reset_noclk, top/commit_in_flight, top/bank_switch_second,
-top/host_slverr, top/spy_burst_meet and top/sum_met_overflow reach points
-that no earlier test reached. The first five keep every tower at zero, so
-their frames carry no jets, clusters or sums.
+top/commit_in_flight, top/bank_switch_second, top/host_slverr,
+top/spy_burst_meet and top/sum_met_overflow reach points that no earlier
+test reached. The first four keep every tower at zero, so their frames
+carry no jets, clusters or sums.
 
 The τ points are reached by five short directed tests in the list, so that
 none of them rests on random traffic: top/tau_strips (each strip side, and
