@@ -94,6 +94,7 @@ def run(test, zlib, timeout, out, rtl_dir, first_error=False):
     folder = os.path.join(out, test["bench"], test["build"])
     shared_cache, own_cache = private_cache(folder, test["name"])
     log_path = os.path.join(folder, test["name"] + ".log")
+    status_path = os.path.join(folder, test["name"] + ".status")
     command = [
         "poppy", "sim",
         "-f", os.path.join(rtl_dir, f"amu_{test['build']}.f"),
@@ -110,6 +111,7 @@ def run(test, zlib, timeout, out, rtl_dir, first_error=False):
         "--cache", own_cache,
         "--top", test["top"],
         "--seed", test["seed"],
+        "--status", status_path,
     ]
     if test["random_start"]:
         command.append("--two-state=random:" + test["seed"])
@@ -122,6 +124,8 @@ def run(test, zlib, timeout, out, rtl_dir, first_error=False):
     missing = [module for module in test["random_start"]
                if module not in defined_modules(command)]
     start = time.monotonic()
+    if os.path.exists(status_path):
+        os.remove(status_path)
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
@@ -145,7 +149,13 @@ def run(test, zlib, timeout, out, rtl_dir, first_error=False):
         verdict = "XPASS" if passed else "XFAIL"
     else:
         verdict = "PASS" if passed else "FAIL"
-    exit_text = "time-out" if code is None else f"exit {code}"
+    # Poppy exits 1 both on a failed check and on a design it refused to
+    # compile. Its status file tells them apart.
+    refused = False
+    if code and os.path.isfile(status_path):
+        with open(status_path) as status:
+            refused = status.read().split()[:1] == ["refused"]
+    exit_text = "time-out" if code is None else "build error" if refused else f"exit {code}"
     line = (f"{verdict:<6} {test['bench']}/{test['build']}/{test['name']} "
             f"({seconds:.1f} s, {cpu:.1f} s CPU, {exit_text})")
     if test["xfail"]:
