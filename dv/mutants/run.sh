@@ -3,7 +3,8 @@
 # Usage: dv/mutants/run.sh [-j JOBS] [--joined] [--no-waived] [ID ...]
 # With --joined only the units listed in dv/mutants/joined are run. A row
 # listed in dv/mutants/equivalent is proved equivalent instead of simulated.
-# With --no-waived the rows of dv/mutants/waived are left out.
+# With --no-waived the rows of dv/mutants/waived are left out. A simulated
+# row counts as killed only by a line of the CI list in its build.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -27,6 +28,23 @@ done
 [ -f "$table" ] || { echo "mutants: $table missing"; exit 1; }
 out=build/mutants
 mkdir -p "$out"
+
+# CI LIST
+# A killing test must also run on the design itself in make test, or a
+# design bug of the kind that the row plants would pass there.
+python3 - >"$out/ci_lines" <<'PY' || exit 1
+import os, sys
+sys.path.insert(0, "scripts")
+from testlist import read_tests
+problems = []
+for bench in sorted(os.listdir("dv/tb")):
+    if os.path.isfile(f"dv/tb/{bench}/tests"):
+        for test in read_tests(bench, problems):
+            if test["ci"]:
+                print(f"{bench}/{test['build']}/{test['name']}")
+if problems:
+    sys.exit("mutants: " + "\n".join(problems))
+PY
 
 run_one() {
   local id=$1 unit=$2 file=$3 line=$4 old=$5 new=$6 bench=$7
@@ -87,8 +105,8 @@ PY
 
   # slang elaborates the whole design in about a second, where Verilator took
   # half a minute of CPU a row. Warnings are no build error. The copy is
-  # elaborated in the build that its tests run in, because a failed compile
-  # there would read as a kill.
+  # elaborated in the build that its tests run in. A copy that slang takes
+  # and the simulator refuses shows as a build error of the test below.
   if ! slang --quiet -f "$folder/amu_$build.f" -f dv/models/macros.f --top amu_top \
     >"$folder/build.log" 2>&1; then
     echo "NOBUILD  $id $file:$line ($build build)"
@@ -117,7 +135,15 @@ PY
     result=$(grep -E "^(PASS|FAIL|XPASS|XFAIL) +$bench/$build/$name " <<<"$result" | head -n 1 || true)
     case $result in
       FAIL*time-out*) echo "TIMEOUT  $id $bench/$build/$name (wall clock, no kill)"; return ;;
-      FAIL*) echo "KILLED   $id by $bench/$build/$name"; return ;;
+      FAIL*"build error"*) echo "NOBUILD  $id $bench/$build/$name (the simulator refused the copy)"; return ;;
+      FAIL*)
+        if grep -qxF "$bench/$build/$name" "$out/ci_lines"; then
+          echo "KILLED   $id by $bench/$build/$name"
+        else
+          echo "NOTCI    $id by $bench/$build/$name, which is not in the CI list"
+        fi
+        return
+        ;;
       "") echo "NOTEST   $id $bench/$build/$name is not in dv/tb/$bench/tests"; return ;;
     esac
   done < <(if [ -n "$only" ]; then
