@@ -726,9 +726,10 @@ which build each line takes there:
   jtag_tck_reset) and of sum_accuracy, whose directed sum events have no
   other line;
 * lrj_first_event from a random start in the small build, the one
-  random-start run of the bench.
+  random-start run of the bench;
+* smoke in the small build, because it kills eight planted faults.
 
-smoke and accuracy, the other build of each line, the standalone lines of
+accuracy, the other build of each line, the standalone lines of
 the scenarios, the JTAG tests that moved to the debug access bench and the
 random-start twins are left to ``make test-full``.
 
@@ -1844,8 +1845,12 @@ three edges per change (method ``crossing``).
 
 In ``make test`` every row that is not waived runs on the one test that
 kills it, named in its last column, and that test ends at its first error.
-Where a unit bench kills the row, the unit bench is named. The top-level
-rows name the small build (``top/small/<test>``) wherever their test kills
+The test must be a line of the CI list in the build the row runs it in, so
+that it also passes on the design itself in ``make test``. A kill by any
+other line is reported as NOTCI and counts as not killed. A copy that slang
+elaborates but the simulator refuses to compile is reported as NOBUILD, also
+not a kill. Where a unit bench kills the row, the unit bench is named. The
+top-level rows name the small build (``top/small/<test>``) wherever their test kills
 there too, because its 40-cycle slot reaches the first frame and the first
 debug access in fewer and cheaper cycles. The eleven rows of the TAP, the
 bridge and the arbiter run on the debug access bench (m39 to m42, m47,
@@ -1854,24 +1859,38 @@ jtag_answer_reset and m54 on jtag_host_w_apart), where each is killed in
 about 5 CPU-seconds. m45 moved to spy_freeze_between, which meets its fault
 sooner than the test it had before.
 
-A few rows stay on the large build. Neither tau_iso_bins nor tau_top_n
-kills m55 or m56 in the small build, and m20 is killed by accuracy in the large build but by neither smoke nor
-jet_cal_limit in the small build. m13 is proved by elaboration in place of
-the signal-by-signal match, at a twentieth of its CPU time. Its compare
-feeds only a bound checker, so amu_cfg drops it and elaborates as the
-design in both shipped builds. The waived row m33 is left to ``make
-test-full``.
+Rows whose test ran only in ``make test-full`` moved to a CI line of the
+small build. The eight rows of smoke (m03, m05, m07, m15, m18, m22, m31 and
+m59) keep it, and smoke is in the CI list in the small build. m32 and m34
+run on scenarios_small, which holds their former tests as scenarios, and
+m57, m58 and m61 on suite_tau for the same reason. m55 and m56 pass
+tau_iso_bins and tau_top_n in the small build, but the tau_had_min scenario
+of suite_tau kills both there (a τ slot word at cycle 7,323). m20 passes
+smoke and jet_cal_limit in the small build, and reconfig_dbg kills it there
+on a frame word at cycle 7,193, where accuracy in the large build needed
+16,315 cycles and a line of its own in the CI list. spy_slverr, the test of
+m46, moved to the small build in the CI list.
+
+m13 is proved by elaboration in place of the signal-by-signal match, at a
+twentieth of its CPU time. Its compare feeds only a bound checker, so
+amu_cfg drops it and elaborates as the design in both shipped builds. The
+waived row m33 is left to ``make test-full``.
 
 ``dv/mutants/run.sh -j 2 --joined --no-waived``, the planted-fault part
 of ``make test``, took 1,142 CPU-seconds on the test column of release 1.2,
 on a machine shared with other work. In the two-core run of ``.ci/run`` on
 the tree that carries the cheaper tests above it took 520 CPU-seconds, 63
-rows (56 killed, 7 proved), inside its share of 12 CPU-minutes.
+rows (56 killed, 7 proved), inside its share of 12 CPU-minutes. With the
+rows on CI lines as above, ``dv/mutants/run.sh -j 4 --joined --no-waived``
+on six cores of a machine loaded with other work took 814 CPU-seconds for
+the same 63 rows (56 killed, 7 proved). The two-core run of ``.ci/run`` has
+not been timed on this tree.
 
 The accuracy test writes its dump to ``build/test/top/<build>/``. On a
 clean tree the folder was missing, the test failed at cycle 0 and m20 read
-as killed without its fault being seen. ``run.sh`` now makes the folder
-before it runs a test, and m20 fails on a frame word at cycle 16,315.
+as killed without its fault being seen. ``run.sh`` makes the folder before
+it runs a test, because sum_accuracy writes its dump there as well, and a
+row may name it or the whole bench.
 
 The table holds 64 rows. Seven are proved equivalent in
 ``dv/mutants/equivalent`` and m33 is waived, and every other row names the
