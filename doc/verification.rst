@@ -549,7 +549,8 @@ in use every cycle.
 model
 ~~~~~
 
-The model test runs in CI in one build.
+The model test runs in CI in both builds, because the model's row count,
+slot length and list lengths come from the build.
 
 .. list-table::
    :header-rows: 1
