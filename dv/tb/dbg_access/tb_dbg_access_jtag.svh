@@ -27,10 +27,21 @@
     jtag_instruction = DBG_IR_IDCODE;
   endtask
 
-  task automatic jtag_select(bit [DBG_IR_W-1:0] instruction);
+  // TRST, Run-Test/Idle at the first edge after the release, and the IR scan
+  // of DBG_ACCESS straight after it, the earliest a debugger can start an access
+  task automatic jtag_trst_then_select();
+    cover_tck_reset();
+    debugger.trst_to_idle($urandom_range(20, 200));
+    jtag_instruction = DBG_IR_IDCODE;
+    jtag_select(DBG_IR_ACCESS, 1);
+  endtask
+
+  // With at_once the scan starts at the next TCK edge, without the random pause
+  task automatic jtag_select(bit [DBG_IR_W-1:0] instruction, input bit at_once = 0);
     jtag_bits_t captured;
     if (jtag_instruction == instruction) return;
-    debugger.scan_ir(jtag_bits_t'(instruction), DBG_IR_W, captured);
+    if (at_once) debugger.scan(1'b1, jtag_bits_t'(instruction), DBG_IR_W, captured);
+    else debugger.scan_ir(jtag_bits_t'(instruction), DBG_IR_W, captured);
     if (captured[DBG_IR_W-1:0] !== DBG_IR_CAPTURE)
       fail($sformatf("IR captured 0x%0h, expected 0x%0h", captured[DBG_IR_W-1:0], DBG_IR_CAPTURE));
     else cover_tap(instruction);

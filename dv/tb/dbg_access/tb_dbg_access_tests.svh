@@ -680,7 +680,8 @@
   endtask
 
   // TCK RESET
-  // TCK reset alone in the middle of a bridge write
+  // TCK reset alone in the middle of a bridge write, then a read whose IR scan
+  // leaves Run-Test/Idle as soon as the TAP has entered it after the release
   task automatic test_jtag_tck_reset();
     bit [31:0] data;
     bit [31:0] old_value;
@@ -692,7 +693,7 @@
       bit [31:0] value = {16'h7C00, 16'(round)};
       old_value = window_word(reg_address("BANK_CRC"));
       jtag_write_cut(reg_address("BANK_CRC"), value, real'($urandom_range(100, 4000)));
-      jtag_trst_and_idle();
+      jtag_trst_then_select();
       // the first access after the TCK reset waits for the old one and has its own outcome
       jtag_read(reg_address("BANK_CRC"), data, status, 0);
       expect_value("read after TRST status", status, DBG_ST_DONE);

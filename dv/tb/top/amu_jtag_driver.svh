@@ -116,6 +116,14 @@ class amu_jtag_driver;
     vif.trst_n = 1'b1;
   endtask
 
+  // TRST, the two edges that release it with TMS high, and Run-Test/Idle at
+  // the next edge, the first at which the controller can leave Test-Logic-Reset
+  task trst_to_idle(real low_ns = 40.0);
+    trst(low_ns);
+    repeat (2) move(1'b1);
+    move(1'b0);
+  endtask
+
   // Five TMS ones reach Test-Logic-Reset from any state
   task reset_tms();
     start_phase();

@@ -25,6 +25,15 @@
     jtag_instruction = DBG_IR_IDCODE;
   endtask
 
+  // TRST, Run-Test/Idle at the first edge after the release, and the IR scan
+  // of DBG_ACCESS straight after it, the earliest a debugger can start an access
+  task automatic jtag_trst_then_select();
+    cover_tck_reset();
+    debugger.trst_to_idle($urandom_range(20, 200));
+    jtag_instruction = DBG_IR_IDCODE;
+    jtag_select(DBG_IR_ACCESS, 1);
+  endtask
+
   task automatic expect_idcode(string when);
     jtag_bits_t captured;
     if (jtag_instruction != DBG_IR_IDCODE) fail("IDCODE not selected");
@@ -443,7 +452,8 @@
     dbg_finish(18);
   endtask
 
-  // TCK reset alone in the middle of a bridge write
+  // TCK reset alone in the middle of a bridge write, then a read whose IR scan
+  // leaves Run-Test/Idle as soon as the TAP has entered it after the release
   task automatic test_jtag_tck_reset();
     bit [31:0] data;
     bit [31:0] old_value;
@@ -465,7 +475,7 @@
         end
       join
       jtag_abandon();
-      jtag_trst_and_idle();
+      jtag_trst_then_select();
       // the first access after the TCK reset waits for the old one and has its own outcome
       jtag_read(reg_address("BANK_CRC"), data, status, 0);
       expect_value("read after TRST status", status, DBG_ST_DONE);

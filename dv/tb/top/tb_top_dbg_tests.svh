@@ -58,10 +58,12 @@
 
   // TAP ACCESS
 
-  task automatic jtag_select(bit [DBG_IR_W-1:0] instruction);
+  // With at_once the scan starts at the next TCK edge, without the random pause
+  task automatic jtag_select(bit [DBG_IR_W-1:0] instruction, input bit at_once = 0);
     jtag_bits_t captured;
     if (jtag_instruction == instruction) return;
-    debugger.scan_ir(jtag_bits_t'(instruction), DBG_IR_W, captured);
+    if (at_once) debugger.scan(1'b1, jtag_bits_t'(instruction), DBG_IR_W, captured);
+    else debugger.scan_ir(jtag_bits_t'(instruction), DBG_IR_W, captured);
     if (captured[DBG_IR_W-1:0] !== DBG_IR_CAPTURE)
       fail($sformatf("IR captured 0x%0h, expected 0x%0h", captured[DBG_IR_W-1:0], DBG_IR_CAPTURE));
     else cover_tap(instruction);
