@@ -12,6 +12,8 @@ class amu_axi_burst;
   int beats_given = 0;          // W beats taken by the slave
   bit address_taken = 0;
   bit done = 0;
+  longint ar_cycle = -1;        // AR raised at this cycle, with no random wait
+  longint ar_seen_cycle = -1;   // first edge with this AR valid
   longint issued_cycle;
   longint done_cycle;
 endclass
@@ -81,6 +83,13 @@ class amu_axi_master;
     return burst;
   endfunction
 
+  function amu_axi_burst read_start_at(bit [3:0] id, bit [19:0] address, int length,
+                                      longint at);
+    amu_axi_burst burst = read_start(id, address, length);
+    burst.ar_cycle = at;
+    return burst;
+  endfunction
+
   function amu_axi_burst write_start(bit [3:0] id, bit [19:0] address, bit [63:0] data[$]);
     amu_axi_burst burst = new();
     burst.write = 1;
@@ -142,6 +151,8 @@ class amu_axi_master;
   function void sample_read();
     amu_axi_burst burst;
     int index;
+    if (vif.arvalid === 1'b1 && ar_queue.size() > 0 && ar_queue[0].ar_seen_cycle < 0)
+      ar_queue[0].ar_seen_cycle = cycle;
     if (vif.arvalid === 1'b1 && vif.arready === 1'b1) begin
       burst = ar_queue.pop_front();
       burst.address_taken = 1;
@@ -245,9 +256,10 @@ class amu_axi_master;
     if (vif.arvalid === 1'b1 && vif.arready !== 1'b1) begin
       // held until taken
     end else if (ar_queue.size() > 0) begin
-      if (ar_wait < 0) ar_wait = $urandom_range(0, ar_delay_max);
+      burst = ar_queue[0];
+      if (burst.ar_cycle >= 0) ar_wait = (cycle < burst.ar_cycle) ? 1 : 0;
+      else if (ar_wait < 0) ar_wait = $urandom_range(0, ar_delay_max);
       if (ar_wait == 0) begin
-        burst = ar_queue[0];
         vif.arid <= burst.id;
         vif.araddr <= burst.address;
         vif.arlen <= 8'(burst.length - 1);

@@ -554,7 +554,8 @@
     dbg_finish(10);
   endtask
 
-  // Core reset in the middle of a spy burst, and a read raised as it ends
+  // Core reset in the middle of a spy burst, and a read whose AR is valid
+  // from the first cycle after the release
   task automatic test_spy_reset();
     amu_axi_burst long_burst;
     amu_axi_burst burst;
@@ -572,11 +573,8 @@
       repeat ($urandom_range(1, 5)) @(posedge clk);
       rst_n <= 1;
       reset_release = cycle + 1;
-      // a read raised with the release, answered after the third edge
-      burst = spy_master.read_start(4'h5, 20'h0, 4);
       spy_master.rready_per_mille = 700;
-      spy_master.wait_done(burst);
-      foreach (burst.resp[b]) expect_value("read after the reset", burst.resp[b], AXI_SLVERR);
+      spy_read_at_release(4'h5, 4, burst);
       read_reg("STATUS", status);
       fill_shadow(identity_bank(15'h0A00 + 15'(round), 1, 0), 0);
       commit(tx_base + 32'(tx_slot) + 2);
@@ -587,6 +585,24 @@
     wait_slots(20);
     read_registers();
     dbg_finish(18);
+  endtask
+
+  // A read of spy entry 0, called at the edge after which rst_n rises. The
+  // core is released at the second edge after the rise, so AR is raised there
+  // and first seen at the third edge, the first at which the port may raise
+  // arready. The spies are armed after a reset, so every beat answers SLVERR.
+  task automatic spy_read_at_release(bit [3:0] id, int length, output amu_axi_burst burst);
+    longint rise;
+
+    // Queued after the master's step of this edge, which still sees rst_n
+    // low and would drop the burst
+    #1;
+    rise = spy_master.cycle;
+    burst = spy_master.read_start_at(id, 20'h0, length, rise + 2);
+    spy_master.wait_done(burst);
+    expect_value("edge of the first AR valid after the reset", burst.ar_seen_cycle - rise, 3);
+    expect_value("beats of the read after the reset", burst.resp.size(), length);
+    foreach (burst.resp[b]) expect_value("read after the reset", burst.resp[b], AXI_SLVERR);
   endtask
 
   // A new pulse length while the ports are idle. The length of a trigger held

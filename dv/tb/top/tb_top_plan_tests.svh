@@ -88,9 +88,8 @@
     reset_release = cycle + 1;
     fork
       begin
-        amu_axi_burst burst = spy_master.read_start(4'h6, 20'h0, 2);
-        spy_master.wait_done(burst);
-        foreach (burst.resp[b]) expect_value("spy read after the reset", burst.resp[b], AXI_SLVERR);
+        amu_axi_burst burst;
+        spy_read_at_release(4'h6, 2, burst);
       end
       begin
         edges = 0;
