@@ -311,7 +311,7 @@ alone took 66 in the large build.
    * - jtag_tck_reset
      - both
      -
-     - TRST at a random point of a bridge write, then a read at once, which waits for the cut write and gets its own outcome.
+     - TRST at a random point of a bridge write, then a read that waits for the cut write and gets its own outcome. TMS is high only at the two TCK edges that release TRST, the TAP enters Run-Test/Idle at the third and the read's IR scan starts at the fourth.
    * - jtag_wait_meet_disable
      - both
      -
@@ -695,8 +695,8 @@ top
 The JTAG, bridge, arbiter, debug-disable and TCK-reset cases run in CI in
 the dbg_access bench, under the same names. Of them the top level keeps in
 CI jtag_csr, for one bridge access through amu_cfg, and jtag_core_reset and
-jtag_tck_reset, each reset alone in traffic with an access raised in the
-first cycle after it, all three in the small build. The other JTAG
+jtag_tck_reset, each reset alone in traffic with an access raised as soon as
+the reset ends, all three in the small build. The other JTAG
 lines of the top level run in ``make test-full``.
 
 Every top-level test except dbg_models compares each frame the sink receives
@@ -1096,11 +1096,11 @@ Resets
    * - reset_noclk
      - both
      -
-     - Core reset with the clock stopped mid-frame, every output port at its reset value.
+     - Core reset with the clock stopped mid-frame, every output port at its reset value, then a spy read whose AR is valid from the first cycle after the release.
    * - jtag_core_reset
      - both
      -
-     - Core reset during a bridge write, which is never performed after the reset.
+     - Core reset during a bridge write, which is never performed after the reset, then a second reset with a bridge write and a host read raised in the first cycle after its pin rises.
    * - jtag_stopped_reset
      - both
      -
@@ -1108,7 +1108,7 @@ Resets
    * - jtag_tck_reset
      - both
      -
-     - TRST in the middle of a bridge write, the next access gets its own outcome.
+     - TRST in the middle of a bridge write, then a read started as in dbg_access/jtag_tck_reset, which gets its own outcome.
    * - jtag_answer_reset
      - both
      -
@@ -1124,7 +1124,7 @@ Resets
    * - spy_reset
      - both
      -
-     - Core reset in a long spy burst, a read raised with the release answered SLVERR.
+     - Core reset in a long spy burst, then a read whose AR is valid from the first cycle after the release and first seen at the third edge after the pin rises. Every beat answers SLVERR.
 
 JTAG, spies and cross-triggers
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
