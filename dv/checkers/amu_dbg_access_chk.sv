@@ -420,6 +420,33 @@ module amu_dbg_access_chk (
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_done |-> rd_open_q)
   else $error("amu_dbg_access: read response without a read in progress");
 
+  // Bridge halves taken and not yet answered
+  logic dbg_b_take, dbg_r_take;
+  logic dbg_aw_sent_q, dbg_w_sent_q, dbg_ar_sent_q;
+  assign dbg_b_take = dbg_bvalid && dbg_bready;
+  assign dbg_r_take = dbg_rvalid && dbg_rready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dbg_aw_sent_q <= 1'b0;
+      dbg_w_sent_q  <= 1'b0;
+      dbg_ar_sent_q <= 1'b0;
+    end else begin
+      dbg_aw_sent_q <= (dbg_aw_sent_q && !dbg_b_take) || dbg_aw_take;
+      dbg_w_sent_q  <= (dbg_w_sent_q && !dbg_b_take) || dbg_w_take;
+      dbg_ar_sent_q <= (dbg_ar_sent_q && !dbg_r_take) || dbg_ar_take;
+    end
+  end
+
+  p_b_once_bridge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dbg_b_take |-> dbg_aw_sent_q && dbg_w_sent_q)
+  else $error("amu_dbg_access: bridge took a write response for no write it had issued");
+
+  p_r_once_bridge :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dbg_r_take |-> dbg_ar_sent_q)
+  else $error("amu_dbg_access: bridge took a read response for no read it had issued");
+
   // The offer: one master at a time, through amu_cfg's ready, and a valid
   // shown to amu_cfg stays with its payload until it is taken.
   p_write_offer :
