@@ -1806,9 +1806,7 @@ described in ``dv/formal/README.rst``. Every ``p_*`` property also runs in
 simulation, as the concurrent assertion named in the Twin column of
 ``dv/formal/README.rst``. The sorter, commit, framer and spy twins are named
 ``a_*``, and those of the debug access path and the CRC-32 keep the
-property's name. The arbiter's ``p_b_once_bridge`` and ``p_r_once_bridge``
-have no twin of their own, because the checker's ``p_b_once`` and
-``p_r_once`` check the responses of both masters together. The properties
+property's name. The properties
 of the synchronizer model (``p_follow_within_three``, ``p_not_before_two``
 and ``p_pulse_over_two_seen``) check the proof's abstraction and have no
 twin, and neither has ``p_twin_same``, which only the planted-fault proofs

@@ -412,31 +412,49 @@ module amu_dbg_access_chk (
       && (!dbg_ar_take || (m_axil_araddr_o == dbg_araddr && m_axil_arprot_o == 3'd0)))
   else $error("amu_dbg_access: AR at amu_cfg does not match exactly one master's AR");
 
-  p_b_once :
+  p_b_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_done |-> wr_open_q)
   else $error("amu_dbg_access: write response without a write in progress");
 
-  p_r_once :
+  p_r_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) r_done |-> rd_open_q)
   else $error("amu_dbg_access: read response without a read in progress");
 
-  // Bridge halves taken and not yet answered
-  logic dbg_b_take, dbg_r_take;
+  // Halves of each master taken and not yet answered
+  logic host_b_take, host_r_take, dbg_b_take, dbg_r_take;
+  logic host_aw_sent_q, host_w_sent_q, host_ar_sent_q;
   logic dbg_aw_sent_q, dbg_w_sent_q, dbg_ar_sent_q;
-  assign dbg_b_take = dbg_bvalid && dbg_bready;
-  assign dbg_r_take = dbg_rvalid && dbg_rready;
+  assign host_b_take = s_axil_bvalid_o && s_axil_bready_i;
+  assign host_r_take = s_axil_rvalid_o && s_axil_rready_i;
+  assign dbg_b_take  = dbg_bvalid && dbg_bready;
+  assign dbg_r_take  = dbg_rvalid && dbg_rready;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dbg_aw_sent_q <= 1'b0;
-      dbg_w_sent_q  <= 1'b0;
-      dbg_ar_sent_q <= 1'b0;
+      host_aw_sent_q <= 1'b0;
+      host_w_sent_q  <= 1'b0;
+      host_ar_sent_q <= 1'b0;
+      dbg_aw_sent_q  <= 1'b0;
+      dbg_w_sent_q   <= 1'b0;
+      dbg_ar_sent_q  <= 1'b0;
     end else begin
-      dbg_aw_sent_q <= (dbg_aw_sent_q && !dbg_b_take) || dbg_aw_take;
-      dbg_w_sent_q  <= (dbg_w_sent_q && !dbg_b_take) || dbg_w_take;
-      dbg_ar_sent_q <= (dbg_ar_sent_q && !dbg_r_take) || dbg_ar_take;
+      host_aw_sent_q <= (host_aw_sent_q && !host_b_take) || host_aw_take;
+      host_w_sent_q  <= (host_w_sent_q && !host_b_take) || host_w_take;
+      host_ar_sent_q <= (host_ar_sent_q && !host_r_take) || host_ar_take;
+      dbg_aw_sent_q  <= (dbg_aw_sent_q && !dbg_b_take) || dbg_aw_take;
+      dbg_w_sent_q   <= (dbg_w_sent_q && !dbg_b_take) || dbg_w_take;
+      dbg_ar_sent_q  <= (dbg_ar_sent_q && !dbg_r_take) || dbg_ar_take;
     end
   end
+
+  p_b_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      host_b_take |-> host_aw_sent_q && host_w_sent_q)
+  else $error("amu_dbg_access: host took a write response for no write it had issued");
+
+  p_r_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) host_r_take |-> host_ar_sent_q)
+  else $error("amu_dbg_access: host took a read response for no read it had issued");
 
   p_b_once_bridge :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
