@@ -107,8 +107,8 @@ make lint test elab coverage formal
 | Target | In CI | What it runs |
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes (the Verilator read of every bench top runs in `make test-full`) |
-| `make test` | yes | the CI list: the lines of `dv/tb/*/tests` marked `ci` or `ci=<build>`, with assertions on. It holds every unit bench at one seed with one random-start run a bench, latency, throughput and random traffic with commits and link faults in both builds, every reset alone in traffic, the directed top-level tests in one build, most of them as scenarios of six suites (seven runs) that each share one bring-up, and the debug access bench with the JTAG cases; then the planted faults of the units in `dv/mutants/joined`, each on the cheapest test that kills it and ending at its first error, except the waived row |
-| `make test-full` | no | every line of every bench in every build it names (the other build of each CI line, the standalone form of every scenario, the random-start twins, second seeds, long unit runs, smoke and accuracy), the Verilator read of every bench top, and every planted fault of the joined units with the waived row |
+| `make test` | yes | the CI list: the lines of `dv/tb/*/tests` marked `ci` or `ci=<build>`, with assertions on. It holds every unit bench at one seed with one random-start run a bench, latency, throughput and random traffic with commits and link faults in both builds, every reset alone in traffic, the directed top-level tests in one build, most of them as scenarios of six suites (seven runs) that each share one bring-up, and the debug access bench with the JTAG cases; then the planted faults of the units in `dv/mutants/joined`, each on the cheapest CI line of its build that kills it and ending at its first error, except the waived row |
+| `make test-full` | no | every line of every bench in every build it names (the other build of each CI line, the standalone form of every scenario, the random-start twins, second seeds, long unit runs and accuracy), the 500-commit runs of `dv/tb/top/tests_long`, started first, the Verilator read of every bench top, and every planted fault of the joined units with the waived row |
 | `make elab` | yes | the whole design of each build in synthesis, for latches, loops and undriven or multiply driven nets |
 | `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (top-level tests in the small build, top/lrj_top_n in the large build, and the cfg, lnk, common_tb and debug access benches); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
 | `make formal` | yes | every SymbiYosys task of `FORMAL_JOBS`; an undecided or timed-out proof fails it |
@@ -285,10 +285,9 @@ doc/microarchitecture.rst ("Layout runs").
   amu_ofm's header word was proved equal for the shipped builds on that word
   alone, not for the whole module (the top-level tests compare whole
   frames).
-- Synthesis margins are thin: +14 ps in the small build (u_cfg, the drain
-  count after the event number compare) with a layout estimate 1 ps inside
-  the clock, and +56 ps in the large build with 13 ps to spare in the
-  estimate. Unit slacks moved by tens and at times hundreds of ps between
+- Synthesis margins are thin: +45 ps in the small build (u_lrj) and +74 ps
+  in the large build (u_sum), with 41 and 36 ps to spare in the layout
+  estimate (`make synth`). Unit slacks moved by tens and at times hundreds of ps between
   runs whose RTL differed elsewhere: with the τ finder added, u_jet went
   from +85 to −84 ps and u_cfg to −21 and then −36 ps, before the three
   changes to amu_jet_seed and amu_cfg_commit named under Synthesis. amu_sum's
@@ -475,10 +474,19 @@ doc/microarchitecture.rst ("Layout runs").
   switched 300 cycles after it, so dbg_access/jtag_commit checks the path
   only. The commit rules are checked in the cfg bench and at the top level,
   and top/jtag_csr keeps one bridge access through amu_cfg in CI.
-- Planted faults m55 and m56 (amu_tau) are killed in the large build only.
-  With either applied, top/tau_iso_bins and top/tau_top_n pass in the
-  small build. Why the small build's τ tests miss them was not looked
-  into.
+- Planted faults m55 and m56 (amu_tau) pass top/tau_iso_bins and
+  top/tau_top_n in the small build and are killed there by the
+  tau_had_min scenario of top/suite_tau. Why the standalone τ tests miss
+  them was not looked into.
+- `dv/mutants/run.sh` tells only a copy that the simulator refuses to
+  compile (NOBUILD) apart from a kill. A crash of the simulator during a
+  run still counts as a kill.
+- The bench's AXI master does not clear the wait count of a read or write
+  address that a reset cut, so a burst queued after such a reset waits the
+  rest of the old count. Its tests pass either way.
+- No directed top-level test fills the jet or e/γ list past its top-N
+  limit. Those limits are reached by random top-level traffic and by the
+  sorter bench (srt/srt_jet_*, srt/srt_eg_*) only.
 - The crossing proofs reduce their model with signal correspondence before
   PDR, so a counterexample does not map back onto the harness, and a
   failing task must be run again with plain PDR for a trace
