@@ -173,6 +173,11 @@ def main():
                         help="end each test at its first error (the planted-fault runs)")
     parser.add_argument("--full", action="store_true",
                         help="run every line in every build it names, not only the CI list")
+    parser.add_argument("--long-file", metavar="NAME", default="",
+                        help="also read the list NAME of each bench that has one, "
+                             "and start its runs first")
+    parser.add_argument("--long-timeout", type=int, metavar="SECONDS", default=0,
+                        help="time limit of the runs of --long-file (default: --timeout)")
     parser.add_argument("benches", nargs="*")
     options = parser.parse_args()
 
@@ -190,6 +195,17 @@ def main():
               for test in read_tests(bench, problems, options.tests_file)]
     tests = select(listed, options.only, options.builds, options.random_start,
                    ci=not options.full)
+    long_tests = []
+    if options.long_file:
+        long_listed = [test for bench in benches
+                       if os.path.isfile(f"dv/tb/{bench}/{options.long_file}")
+                       for test in read_tests(bench, problems, options.long_file)]
+        long_tests = select(long_listed, options.only, options.builds, options.random_start,
+                            ci=not options.full)
+        names = {(test["bench"], test["build"], test["name"]) for test in listed}
+        problems += [f"{test['bench']}/{test['build']}/{test['name']}: in both lists"
+                     for test in long_tests
+                     if (test["bench"], test["build"], test["name"]) in names]
     left = 0 if options.only or options.full else \
         len(select(listed, "", options.builds, options.random_start)) - len(tests)
     for problem in problems:
@@ -198,11 +214,16 @@ def main():
     # The top-level tests run up to a hundred times as long as a unit test, so
     # they start first, the large build ahead, and the run ends on short tests.
     tests.sort(key=lambda test: (test["bench"] != "top", test["build"] != "large"))
+    # The long runs go ahead of all, so that the rest runs beside them.
+    long_timeout = options.long_timeout or options.timeout
+    runs = [(test, long_timeout) for test in long_tests] + \
+        [(test, options.timeout) for test in tests]
+    tests = long_tests + tests
 
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         verdicts = list(pool.map(
-            lambda test: run(test, zlib, options.timeout, options.out, options.rtl_dir,
-                             options.first_error), tests))
+            lambda pair: run(pair[0], zlib, pair[1], options.out, options.rtl_dir,
+                             options.first_error), runs))
 
     passed = sum(verdict in ("PASS", "XPASS") for verdict in verdicts)
     xfailed = verdicts.count("XFAIL")
