@@ -7,6 +7,9 @@ UNIT ?=
 PARAMS ?=
 BENCH ?=
 
+# The runs of tests_long take longer than the runner's default time limit of 900 s
+LONG_TIMEOUT := 5400
+
 # Wrapper shapes (module:depth:width) that lint and elab build beside the
 # list's own tops, so that every macro branch of the wrappers is read.
 WRAPPER_SHAPES := \
@@ -39,11 +42,12 @@ ifeq ($(BENCH),)
 	dv/mutants/run.sh -j $(JOBS) --joined --no-waived
 endif
 
-# every line of every bench in every build it names, the lint checks that
-# make lint leaves out, and every planted fault of the joined units
+# every line of every bench in every build it names, the long runs of
+# tests_long among them, the lint checks that make lint leaves out, and every
+# planted fault of the joined units
 test-full:
 	scripts/lint.sh -j $(JOBS) --extra "$(WRAPPER_SHAPES)" $(BENCH)
-	$(TEST_RUNNER) -j $(JOBS) --full $(BENCH)
+	$(TEST_RUNNER) -j $(JOBS) --full --long-file tests_long --long-timeout $(LONG_TIMEOUT) $(BENCH)
 ifeq ($(BENCH),)
 	dv/mutants/run.sh -j $(JOBS) --joined
 endif
@@ -74,9 +78,8 @@ coverage:
 	exit $$status
 
 # 500 commits at random times under traffic with link faults, both builds
-# Each run takes longer than the runner's default time limit of 900 s
 reconfig-long:
-	$(TEST_RUNNER) -j $(JOBS) --timeout 5400 --tests-file tests_long top
+	$(TEST_RUNNER) -j $(JOBS) --timeout $(LONG_TIMEOUT) --tests-file tests_long top
 
 # jet ET, ET, HT, missing ET and missing HT against a double-precision model, both builds
 ACCURACY_DUMPS := $(foreach build,large small,$(foreach test,accuracy sum_accuracy,build/test/top/$(build)/$(test).dump))
