@@ -79,7 +79,7 @@ coverage:
 
 # 500 commits at random times under traffic with link faults, both builds
 reconfig-long:
-	$(TEST_RUNNER) -j $(JOBS) --timeout $(LONG_TIMEOUT) --tests-file tests_long top
+	$(TEST_RUNNER) -j $(JOBS) --full --timeout $(LONG_TIMEOUT) --tests-file tests_long top
 
 # jet ET, ET, HT, missing ET and missing HT against a double-precision model, both builds
 ACCURACY_DUMPS := $(foreach build,large small,$(foreach test,accuracy sum_accuracy,build/test/top/$(build)/$(test).dump))
