@@ -113,7 +113,7 @@ make lint test elab coverage formal
 | `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (top-level tests in the small build, top/lrj_top_n in the large build, and the cfg, lnk, common_tb and debug access benches); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
 | `make formal` | yes | every SymbiYosys task of `FORMAL_JOBS`; an undecided or timed-out proof fails it |
 | `make test-random` | no | every random-start line of every bench |
-| `make test-verilator` | no | every bench built and run in Verilator |
+| `make test-verilator` | no | every bench built and run in Verilator (the build of the whole top-level bench does not end, Known issues) |
 | `make mutants` | no | every planted fault of `dv/mutants/mutants.tsv`, joined units or not |
 | `make reconfig-long` | no | 500 commits at random times under traffic with link faults and the debug plane active, both builds |
 | `make accuracy` | no | jets, missing ET and missing HT of top-level runs against a double-precision NumPy model |
@@ -463,6 +463,11 @@ doc/microarchitecture.rst ("Layout runs").
   Verilator reads the bench tops for lint only in `make test-full`, so a
   bench change that Verilator refuses shows in CI only for the benches
   that `make coverage` builds (top, cfg, lnk, common_tb, dbg_access).
+- `make test-verilator` does not build the top-level bench with all of
+  its lines: one C++ file of 219 MB was still compiling at the runner's
+  build limit of 3,600 s (small build). Builds that hold some of the tests
+  pass (`make coverage`, `scripts/run_verilator.py --only`), and a build
+  stopped at that limit is reported with no CPU time.
 - A scenario of a suite checks only the frames it waits for (6 to 8 where
   it needs no commit), against at least 20 when its test runs alone, and a
   scenario whose bank differs from the active one only in CONFIG_ID runs
