@@ -1598,7 +1598,12 @@ tests with the same pass rule. A log with a ``TEST FAILED`` line or a
 Verilator error also fails. Verilator cannot start one module alone from
 random values, so the random-start lines run in the simulator only, and the
 target lists their count. The builds are compiled without C++ optimization,
-which cuts the build of the top-level bench to about a third.
+which cuts the build of the top-level bench to about a third. Even so, the
+top-level bench with every line in its dispatch did not finish building
+within the runner's limit of 3,600 s (small build, one C++ file of 219 MB),
+so the whole of ``make test-verilator`` does not pass. Builds that hold part
+of the lines, as ``make coverage`` and ``scripts/run_verilator.py --only``
+make them, finish.
 
 Coverage
 --------
