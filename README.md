@@ -172,9 +172,11 @@ their reasons, and the rows proved equal in `dv/mutants/equivalent`.
 
 The proofs cover the sorter, the commit and tag logic, the framer's record
 queue, the control of a spy buffer with the spy port, the host-port arbiter
-and the JTAG bridge crossing, each at small sizes. Every proof property is
-also a concurrent assertion in its unit's bound checker, run by `make
-test`. The properties, depths, bounds and assumptions are listed in
+and the JTAG bridge crossing, each at small sizes, and the XOR form of the
+CRC-32 against a bit-serial one. The proof properties of the design also
+run as concurrent assertions in `make test`, in the units' bound checkers
+or in `tb_crc32`. Those of the proofs' own models have none, as
+dv/formal/README.rst lists. The properties, depths, bounds and assumptions are listed in
 [dv/formal/README.rst](dv/formal/README.rst).
 
 ### Synthesis
@@ -321,7 +323,10 @@ doc/microarchitecture.rst ("Layout runs").
   to a bit-serial CRC-32 at 32 and 64 data bits (`make formal`, tasks
   amu_crc32:data32 and data64), but only after ABC collapses both sides to
   BDDs, because SAT and PDR did not decide the miter of two wide XOR
-  functions within minutes. Coverage counts lines 20, 28 and 32 of the
+  functions within minutes. With the serial form's polynomial changed in
+  one bit, data32 failed at step 0, but data64 ran past its limit of 600 s
+  in the collapse, so a fault in the 64-bit form would fail `make formal`
+  by a time-out, with no trace. Coverage counts lines 20, 28 and 32 of the
   module, the mask function that runs only at elaboration, as not hit.
 - `make pnr RUN=dbg` misses hold at the fast corner after the frame spy
   entry grew to 16 words: −3.2 ps on 11 endpoints, and −2.9 ps on 3
