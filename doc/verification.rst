@@ -1586,8 +1586,8 @@ in ``make test-full``.
 Each check line of ``scripts/lint.sh`` gives its CPU time. The bench reads
 took 379 of the 453 CPU-seconds of the former ``make lint`` (``scripts/lint.sh
 --all``, one job), the two reads of tb_top 189 of them. ``make lint JOBS=2``
-now takes 85 CPU-seconds (43 s wall) and ``make elab`` 11 CPU-seconds, both
-on a shared machine.
+took 86 CPU-seconds (43 s wall) and ``make elab`` 9 CPU-seconds in the
+two-core run of ``.ci/run`` on an otherwise idle machine.
 
 Verilator
 ---------
@@ -1708,13 +1708,14 @@ Figures
 Measured by ``make coverage JOBS=2`` with the list above, with the
 exclusions of ``dv/coverage/exclusions`` taken out of the counts. The
 required figures are 90 % of lines and 90 % of branches in total, every
-cover point hit, and at most 25 CPU-minutes. The run took 21.9 CPU-minutes
-(12.4 in the six builds, 9.5 in the 36 tests, the rest in the merge and the
-reports) and 665 s of wall time, on a machine shared with other work at a
-load of about 10. The top-level build of the small build took 312
-CPU-seconds and that of the large build 226. Under a load near 70 the same
-builds took up to twice their CPU time, so the margin to 25 CPU-minutes is
-small. All 148 cover points were hit.
+cover point hit, and at most 25 CPU-minutes. In the two-core run of
+``.ci/run`` on an otherwise idle machine it reached 726 of 751 lines
+(96.7 %) and 964 of 983 branches (98.1 %), hit all 148 cover points and
+took 20.3 CPU-minutes (1,220 CPU-seconds) and 617 s of wall time. An
+earlier run, at a load of about 10, took 21.9 CPU-minutes (12.4 in the six
+builds, 9.5 in the 36 tests, the rest in the merge and the reports), and
+beside other work on the machine's other cores the same list took 26.7
+CPU-minutes, so the margin to 25 CPU-minutes is small.
 
 The 51 runs from which the list was chosen reached 726 of 751 lines and
 965 of 983 branches in 32.2 CPU-minutes. The one branch point lost is the
@@ -1857,11 +1858,14 @@ use.
      - abc BDD collapse, then pdr
      - combinational
 
-Run one at a time by ``make formal-job.<file>.<task>``, the tasks took
-1,400 CPU-s in all, above the CI share of 20 CPU-minutes. The figure of
-each task is in ``dv/formal/README.rst``. The time of a single task moves
-between runs of the same tree, so the shares of the tasks may trade while
-the total holds.
+In the two-core run of ``.ci/run`` on an otherwise idle machine the 28
+tasks passed in 1,066 CPU-seconds (17.8 CPU-minutes, 559 s of wall time),
+inside the CI share of 20 CPU-minutes. Run one at a time by ``make
+formal-job.<file>.<task>`` beside other work they took 1,513 CPU-seconds,
+and a run of the whole target beside other work 1,558, above the share.
+The figure of each task is in ``dv/formal/README.rst``. The time of a
+single task moves between runs of the same tree, so the shares of the
+tasks may trade while the total holds.
 
 The CRC-32 tasks replace the comparison of the XOR form with a chain of
 one-bit steps that was made in simulation. The bench ``tb_crc32`` keeps the
@@ -1928,8 +1932,9 @@ the tree that carries the cheaper tests above it took 520 CPU-seconds, 63
 rows (56 killed, 7 proved), inside its share of 12 CPU-minutes. With the
 rows on CI lines as above, ``dv/mutants/run.sh -j 4 --joined --no-waived``
 on six cores of a machine loaded with other work took 814 CPU-seconds for
-the same 63 rows (56 killed, 7 proved). The two-core run of ``.ci/run`` has
-not been timed on this tree.
+the same 63 rows (56 killed, 7 proved). In the two-core run of ``.ci/run``
+on an otherwise idle machine the rows took 610 CPU-seconds in all, 56
+killed and 7 proved, inside the share of 12 CPU-minutes.
 
 The accuracy test writes its dump to ``build/test/top/<build>/``. On a
 clean tree the folder was missing, the test failed at cycle 0 and m20 read

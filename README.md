@@ -136,23 +136,23 @@ the figures were measured on this tree.
 | Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 47 | 47 | `make test` (top/latency) |
 | Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 63 | 63 | `make test` (top/latency) |
 | Throughput at full link occupancy | one event per slot | one frame per slot | one frame per slot | `make test` (top/throughput) |
-| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (342 switched, the rest refused too late or on a CRC mismatch), 28,438 frames with 229,450 τs and 211,280 large-radius jets, no error | 500 commits (347 switched), 32,327 frames with 136,514 τs and 133,475 large-radius jets, no error | `make reconfig-long` |
+| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (342 switched, the rest refused too late or on a CRC mismatch), 28,438 frames with 229,450 τs and 211,280 large-radius jets, no error | 500 commits (347 switched), 32,327 frames with 136,514 τs and 133,475 large-radius jets, no error | `make reconfig-long` (run here by `make test-full`) |
 | Calibrated jet ET against a double-precision model | within 1 LSB | 7,565 jets, largest error 0.50 LSB | 4,384 jets, largest error 0.50 LSB | `make accuracy` |
 | Large-radius jet ET against the double-precision sum S / 256 | within 1 LSB | 5,902 jets (310 clamped, 1,144 saturated), largest error 0.50 LSB | 3,420 jets (45 clamped, 426 saturated), largest error 0.50 LSB | `make accuracy` |
 | Missing ET magnitude | within 2 LSB or 0.5% | 1,334 events, largest error 0.53 LSB, 0.12% | 1,366 events, largest error 0.51 LSB, 0.11% | `make accuracy` |
 | Missing HT magnitude | within 2 LSB or 0.5% | 966 events, largest error 0.58 LSB, 0.10% | 1,184 events, largest error 0.59 LSB, 0.07% | `make accuracy` |
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (33 events below 4 LSB not counted) | at most 1 bin (25 events below 4 LSB not counted) | `make accuracy` |
-| Line and branch coverage of `rtl/` | 90 % each | 96.7 % of lines (726 of 751), 97.7 % of branches (960 of 983), large build, points excluded with their reasons | | `make coverage` |
-| Cover points of the test plan | every point hit | 148 of 148 hit (7 of them the large-radius finder's, and the frame spy gap again) | | `make coverage` |
-| Planted faults | 30 killed or proved equivalent, at most two waived | 64 rows: 56 killed by their tests, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 8 rows of amu_lrj and the shared seed-row module are 5 killed and 3 proved | 26 of the killed rows run their killing test in the small build (`top/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 63 rows not waived) |
-| Formal proofs | every job proved or passed at its stated depth | 25 tasks pass: 14 proved for all depths (7 by k-induction, the spy control now also at the large build's frame length, 7 by PDR, the bridge crossing on the synchronizer model among them), 7 bounded checks of the sorter at depth 31 or 24, 4 cover runs reached; 22 minutes on three jobs of a loaded machine | | `make formal JOBS=3` |
+| Line and branch coverage of `rtl/` | 90 % each | 96.7 % of lines (726 of 751), 98.1 % of branches (964 of 983), top-level tests in the small build with top/lrj_top_n in the large build, points excluded with their reasons | | `make coverage` (in `.ci/run`) |
+| Cover points of the test plan | every point hit | 148 of 148 hit | | `make coverage` (in `.ci/run`) |
+| Planted faults | 30 killed or proved equivalent, at most two waived | 64 rows: 56 killed, each by a CI line of its build, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 8 rows of amu_lrj and the shared seed-row module are 5 killed and 3 proved | 30 of the killed rows run their killing test in the small build (`top/small/<test>` or `dbg_access/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 63 rows not waived); the waived row in `make test-full` |
+| Formal proofs | every job proved or passed at its stated depth | 28 tasks pass: 14 proved for all depths (7 by k-induction, 7 by PDR, the bridge crossing on the synchronizer model among them), 2 CRC-32 comparisons proved, 8 bounded checks of the sorter at depth 31 or 24, 4 cover runs reached | | `make formal` (in `.ci/run`) |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +74 ps worst slack (u_sum), 916,851 cells | +45 ps worst slack (u_lrj), 849,692 cells | `make synth` |
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 16 of 17 runs pass; dbg misses hold at BC by 2.9 ps after two attempts (Known issues). Four runs on the RTL of this tree, five on this tree before two changes that do not touch their units, eight on unchanged RTL of earlier trees (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | not met. Six jobs pinned to six cores of this machine, on this tree before the m66 line was updated, with other work running: lint 412 s wall and 564 CPU-s, test 1,553 s and 7,957 CPU-s (334 simulator runs passed, 2 expected failures; planted faults 56 killed, 6 proved, 1 waived row left to `make test-full`, and m66 reported GONE because its line had moved, since mended), elab 12 s and 13 CPU-s, coverage and formal run apart from it on the same tree: coverage passed (37 min wall, 70 CPU-minutes on three jobs), formal run apart from it on the same tree (25 of 25 pass, 34 CPU-minutes) | | `.ci/run` |
-| CI run on two cores (`JOBS=2`, pinned to two of this machine's cores) | at most 60 minutes | not measured on this tree: the pinned run was stopped in its lint stage to leave the machine to the run above. By its CPU time (about 246 CPU-minutes) two cores need at least 123 minutes (Known issues) | | `.ci/run` |
-| `make test-full`, three jobs on a loaded machine | | simulator part on this tree before the timing changes of amu_lrj and amu_crc32 and the last fault rows: 422 runs passed, 2 expected failures. Its planted-fault part was stopped, and the waived row m33 was run alone on this tree (survives, waived) | | `make test-full JOBS=3`, `dv/mutants/run.sh m33` |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | 72.6 CPU-minutes (4,358 CPU-s): lint 86 s, test 1,976 s (220 simulator runs, 2 of them expected failures, 1,354 s; planted faults 610 s, 56 killed and 7 proved), elab 9 s, coverage 1,220 s, formal 1,066 s | | `.ci/run` with `JOBS=2`, pinned to cores 0 and 1 of an otherwise idle machine |
+| CI run on two cores | at most 60 minutes | 37 minutes (2,226 s): lint 43 s, test 998 s, elab 9 s, coverage 617 s, formal 559 s | | the same run of `.ci/run` |
+| `make test-full` | passes | passes: lint with the bench reads, 826 runs (822 passed, the 4 expected failures of jet_plateau_claim, the two 500-commit runs among them), planted faults 56 killed, 7 proved, 1 waived; 44 minutes wall and 311 CPU-minutes | | `make test-full JOBS=8`, on this tree before its last changes to the documents and to the Verilator dispatch of `scripts/run_verilator.py`, which it does not use |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
@@ -420,35 +420,17 @@ doc/microarchitecture.rst ("Layout runs").
   level. The bound checkers do not run on the netlist, and
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
-- CI is not inside its budget of 100 CPU-minutes, and not inside 60
-  minutes on two cores. The six-job run of `.ci/run` on this tree took
-  246 CPU-minutes (test 133, of which the top-level simulation about
-  119 and the planted faults most of the rest, 70 coverage,
-  34 formal, lint 9), on a machine with other work running, so two
-  cores need at least 123 minutes, past the cut of 120, so CI lands only on a machine with more than two cores. This
-  tree cut cost where measurement showed it, and the large-radius finder
-  added more than the cuts saved:
-  - Each directed top-level test that measures no target, tests no reset
-    and no figure that differs between the builds runs in one build in CI
-    (`ci=large` on 41 lines and `ci=small` on 39 in `dv/tb/top/tests`),
-    and its other build in `make test-full`.
-  - The top-level bench holds no foreign code, so the simulator keeps one
-    compiled design per bench and build. The model's CRC is checked against
-    zlib in the model bench and the register package against
-    `sw/amu_regs.h` in `dv/tb/regs`.
-  - Each planted fault ends its test at the first error, runs on a unit
-    test where one kills it (m35, m44 and the amu_lrj rows), and its
-    equivalence proof reads only the module that holds its line.
-  - Verilator copies every task and function call of the top-level bench
-    into one coroutine. Its C++ had grown to 262 MB, and the coverage build
-    did not end within its hour. The pure register, slot and CRC functions
-    are now kept out of line (79 MB, about 20 CPU-minutes to compile under
-    load), but tasks that touch the bench's signals cannot be, so the
-    coverage build is still the longest single step.
-  - The JTAG tests dominate the top-level cost (the 50 MHz TCK takes eight
-    core cycles a bit), from 50 to 180 CPU-seconds each, and every test
-    spends about a third of its cycles on the bank fill and the commit
-    check of its bring-up.
+- CI holds its budget with a margin that depends on the load. The run
+  pinned to two cores of an idle machine took 72.6 CPU-minutes and 37
+  minutes (`.ci/run`), every stage inside its share. A run of nearly the same
+  list (before the planted-fault rows moved onto CI lines) beside other
+  work on the remaining cores took 94.1 CPU-minutes
+  and 49 minutes (test 2,379 against 1,976 CPU-s, coverage 1,600 against
+  1,220, formal 1,558 against 1,066), because the simulator, the C++
+  builds of Verilator and the proofs slow down on a shared machine. A
+  machine loaded from elsewhere can therefore take CI past 100
+  CPU-minutes. The top-level coverage builds remain the longest single
+  steps, so a test that joins the CI list is weighed against this margin.
 - The coverage holes left are the bank re-read of a ring word when a host
   write meets an event in amu_cal and amu_pus, a few arms of the link
   unit's marker handling, default arms and a few single branches. None is
