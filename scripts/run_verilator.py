@@ -41,18 +41,6 @@ TEST_ARG = "+test="
 SUITE = "suite"
 SCENARIOS_ARG = "+scenarios="
 
-# Tests whose task takes an argument, called as the bench's own dispatch calls them
-CALLS = {
-    "orbit_close_markers": "begin int gap = 1; "
-                           "void'($value$plusargs(\"gap=%d\", gap)); "
-                           "test_orbit_close_markers(gap); end",
-    "orbit_close_markers_gap1": "test_orbit_close_markers(1);",
-    "orbit_close_markers_gap2": "test_orbit_close_markers(2);",
-    "orbit_close_markers_gap3": "test_orbit_close_markers(3);",
-    "orbit_two_markers": "test_orbit_two_markers($test$plusargs(\"after_tag\"));",
-    "orbit_two_markers_after_tag": "test_orbit_two_markers(1);",
-}
-
 
 def bench_files(bench):
     """Sources of bench.f for Verilator, and its C files apart."""
@@ -122,9 +110,7 @@ def test_names(tests):
 def write_selection(folder, names):
     """Dispatch of a bench built with SELECTED_TESTS, one case item a test."""
     lines = ["// Written by scripts/run_verilator.py for this build alone", "case (name)"]
-    for name in names:
-        if name != SUITE:
-            lines.append(f'  "{name}": ' + CALLS.get(name, f"test_{name}();"))
+    lines += [f'  "{name}": test_{name}();' for name in names if name != SUITE]
     lines += ["  default: begin",
               '    $display("ERROR: test %s is not in this build", name);',
               '    $fatal(1, "test not built");',

@@ -172,7 +172,7 @@
   // 5 of event n. The second comes long before the tag of the first one's
   // slot 0, which starts nothing and uses up no number, and leaves the cut of
   // n as the first marker made it.
-  task automatic test_orbit_close_markers(int gap);
+  task automatic orbit_close_markers_at(int gap);
     longint start;
     longint first;
     bit [31:0] number;
@@ -438,18 +438,32 @@
     endcase
   endfunction
 
-  task automatic run_hole_test(string name);
+  task automatic test_orbit_close_markers();
     int gap = 1;
+    void'($value$plusargs("gap=%d", gap));
+    orbit_close_markers_at(gap);
+  endtask
+
+  task automatic test_orbit_close_markers_gap1();
+    orbit_close_markers_at(1);
+  endtask
+
+  task automatic test_orbit_close_markers_gap2();
+    orbit_close_markers_at(2);
+  endtask
+
+  task automatic test_orbit_close_markers_gap3();
+    orbit_close_markers_at(3);
+  endtask
+
+  task automatic run_hole_test(string name);
     case (name)
       "commit_write_pending": test_commit_write_pending();
       "bank_read_meet": test_bank_read_meet();
-      "orbit_close_markers": begin
-        void'($value$plusargs("gap=%d", gap));
-        test_orbit_close_markers(gap);
-      end
-      "orbit_close_markers_gap1": test_orbit_close_markers(1);
-      "orbit_close_markers_gap2": test_orbit_close_markers(2);
-      "orbit_close_markers_gap3": test_orbit_close_markers(3);
+      "orbit_close_markers": test_orbit_close_markers();
+      "orbit_close_markers_gap1": test_orbit_close_markers_gap1();
+      "orbit_close_markers_gap2": test_orbit_close_markers_gap2();
+      "orbit_close_markers_gap3": test_orbit_close_markers_gap3();
       "first_marker_lead": test_first_marker_lead();
       "jtag_wait_meet": test_jtag_wait_meet();
       default: ;

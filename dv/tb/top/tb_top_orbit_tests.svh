@@ -665,7 +665,7 @@
   // nothing. With +after_tag it comes WINDOW + 9 cycles later instead, once
   // that slot has used up a number, and in the large build still in the
   // rows of n. The rows of n stay cut at the first marker.
-  task automatic test_orbit_two_markers(bit after_tag);
+  task automatic orbit_two_markers_at(bit after_tag);
     longint start;
     longint first;
     longint second;
@@ -817,6 +817,14 @@
     endcase
   endfunction
 
+  task automatic test_orbit_two_markers();
+    orbit_two_markers_at($test$plusargs("after_tag"));
+  endtask
+
+  task automatic test_orbit_two_markers_after_tag();
+    orbit_two_markers_at(1);
+  endtask
+
   task automatic run_orbit_test(string name);
     case (name)
       "orbit_cut": test_orbit_cut();
@@ -826,8 +834,8 @@
       "ispy_cut_record": test_ispy_cut_record();
       "cut_then_resync": test_cut_then_resync();
       "marker_in_tag_cycle": test_marker_in_tag_cycle();
-      "orbit_two_markers": test_orbit_two_markers($test$plusargs("after_tag"));
-      "orbit_two_markers_after_tag": test_orbit_two_markers(1);
+      "orbit_two_markers": test_orbit_two_markers();
+      "orbit_two_markers_after_tag": test_orbit_two_markers_after_tag();
       "orbit_move_window_early": test_orbit_move_window_early();
       default: ;
     endcase
