@@ -228,7 +228,6 @@ def main():
     long_timeout = options.long_timeout or options.timeout
     runs = [(test, long_timeout) for test in long_tests] + \
         [(test, options.timeout) for test in tests]
-    tests = long_tests + tests
 
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
         verdicts = list(pool.map(
@@ -238,7 +237,7 @@ def main():
     passed = sum(verdict in ("PASS", "XPASS") for verdict in verdicts)
     xfailed = verdicts.count("XFAIL")
     failed = verdicts.count("FAIL") + len(problems)
-    if not tests:
+    if not runs:
         print("run_tests: no test listed")
         failed += 1
     if left:
