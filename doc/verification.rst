@@ -1586,7 +1586,7 @@ in ``make test-full``.
 Each check line of ``scripts/lint.sh`` gives its CPU time. The bench reads
 took 379 of the 453 CPU-seconds of the former ``make lint`` (``scripts/lint.sh
 --all``, one job), the two reads of tb_top 189 of them. ``make lint JOBS=2``
-took 86 CPU-seconds (43 s wall) and ``make elab`` 9 CPU-seconds in the
+took 75 CPU-seconds (38 s wall) and ``make elab`` 9 CPU-seconds in the
 two-core run of ``.ci/run`` on an otherwise idle machine.
 
 Verilator
@@ -1711,7 +1711,8 @@ required figures are 90 % of lines and 90 % of branches in total, every
 cover point hit, and at most 25 CPU-minutes. In the two-core run of
 ``.ci/run`` on an otherwise idle machine it reached 726 of 751 lines
 (96.7 %) and 964 of 983 branches (98.1 %), hit all 148 cover points and
-took 20.3 CPU-minutes (1,220 CPU-seconds) and 617 s of wall time. An
+took 23.4 CPU-minutes (1,405 CPU-seconds) and 716 s of wall time (20.3
+CPU-minutes in an idle run of the tree before two later bench changes). An
 earlier run, at a load of about 10, took 21.9 CPU-minutes (12.4 in the six
 builds, 9.5 in the 36 tests, the rest in the merge and the reports), and
 beside other work on the machine's other cores the same list took 26.7
@@ -1859,8 +1860,10 @@ use.
      - combinational
 
 In the two-core run of ``.ci/run`` on an otherwise idle machine the 28
-tasks passed in 1,066 CPU-seconds (17.8 CPU-minutes, 559 s of wall time),
-inside the CI share of 20 CPU-minutes. Run one at a time by ``make
+tasks passed in 1,643 CPU-seconds (27.4 CPU-minutes, 860 s of wall time),
+above the CI share of 20 CPU-minutes, which the total allows. An idle run
+of the tree before two later bench changes, which touch no proof, took
+1,066 CPU-seconds, cross_outcome 90 of them against 318. Run one at a time by ``make
 formal-job.<file>.<task>`` beside other work they took 1,513 CPU-seconds,
 and a run of the whole target beside other work 1,558, above the share.
 The figure of each task is in ``dv/formal/README.rst``. The time of a
@@ -1933,7 +1936,7 @@ rows (56 killed, 7 proved), inside its share of 12 CPU-minutes. With the
 rows on CI lines as above, ``dv/mutants/run.sh -j 4 --joined --no-waived``
 on six cores of a machine loaded with other work took 814 CPU-seconds for
 the same 63 rows (56 killed, 7 proved). In the two-core run of ``.ci/run``
-on an otherwise idle machine the rows took 610 CPU-seconds in all, 56
+on an otherwise idle machine the rows took 432 CPU-seconds in all, 56
 killed and 7 proved, inside the share of 12 CPU-minutes.
 
 The accuracy test writes its dump to ``build/test/top/<build>/``. On a

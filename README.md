@@ -150,8 +150,8 @@ the figures were measured on this tree.
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 16 of 17 runs pass; dbg misses hold at BC by 2.9 ps after two attempts (Known issues). Four runs on the RTL of this tree, five on this tree before two changes that do not touch their units, eight on unchanged RTL of earlier trees (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | 72.6 CPU-minutes (4,358 CPU-s): lint 86 s, test 1,976 s (220 simulator runs, 2 of them expected failures, 1,354 s; planted faults 610 s, 56 killed and 7 proved), elab 9 s, coverage 1,220 s, formal 1,066 s | | `.ci/run` with `JOBS=2`, pinned to cores 0 and 1 of an otherwise idle machine |
-| CI run on two cores | at most 60 minutes | 37 minutes (2,226 s): lint 43 s, test 998 s, elab 9 s, coverage 617 s, formal 559 s | | the same run of `.ci/run` |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | 80.3 CPU-minutes (4,815 CPU-s): lint 75 s, test 1,683 s (220 simulator runs, 2 of them expected failures, 1,241 s; planted faults 432 s, 56 killed and 7 proved), elab 9 s, coverage 1,405 s, formal 1,643 s (above its share of 20 CPU-minutes, inside the total) | | `.ci/run` with `JOBS=2`, pinned to cores 0 and 1 of an otherwise idle machine |
+| CI run on two cores | at most 60 minutes | 41 minutes (2,472 s): lint 38 s, test 850 s, elab 8 s, coverage 716 s, formal 860 s | | the same run of `.ci/run` |
 | `make test-full` | passes | passes: lint with the bench reads, 826 runs (822 passed, the 4 expected failures of jet_plateau_claim, the two 500-commit runs among them), planted faults 56 killed, 7 proved, 1 waived; 44 minutes wall and 311 CPU-minutes | | `make test-full JOBS=8`, on this tree before its last changes to the documents and to the Verilator dispatch of `scripts/run_verilator.py`, which it does not use |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
@@ -421,12 +421,15 @@ doc/microarchitecture.rst ("Layout runs").
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
 - CI holds its budget with a margin that depends on the load. The run
-  pinned to two cores of an idle machine took 72.6 CPU-minutes and 37
-  minutes (`.ci/run`), every stage inside its share. A run of nearly the same
+  pinned to two cores of an idle machine took 80.3 CPU-minutes and 41
+  minutes (`.ci/run`). Formal took 27.4 CPU-minutes there, above its share
+  of 20, and 17.8 in a run of the tree before the last two bench and
+  runner changes, which touch no proof, so the time of the proofs alone
+  moves by half between idle runs (cross_outcome 90 and 318 CPU-s). A run of nearly the same
   list (before the planted-fault rows moved onto CI lines) beside other
   work on the remaining cores took 94.1 CPU-minutes
-  and 49 minutes (test 2,379 against 1,976 CPU-s, coverage 1,600 against
-  1,220, formal 1,558 against 1,066), because the simulator, the C++
+  and 49 minutes (test 2,379 against 1,683 CPU-s, coverage 1,600 against
+  1,405), because the simulator, the C++
   builds of Verilator and the proofs slow down on a shared machine. A
   machine loaded from elsewhere can therefore take CI past 100
   CPU-minutes. The top-level coverage builds remain the longest single
