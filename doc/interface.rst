@@ -892,7 +892,9 @@ payload word.
      - errored bits of input links 9k to 9k + 8 (bit 36 + j is link 9k + j)
    * - 45
      - rows cut: an orbit marker cut the event's rows (the same on every link)
-   * - 63:46
+   * - 46
+     - configuration error: a table word read for the event was uncorrectable (Protected tables, the same on every link)
+   * - 63:47
      - zero
 
 The payload is a sequence of 32-bit slots. Payload word p of output link k
@@ -954,6 +956,9 @@ address. Only whole aligned words are accessed.
   not in the map below, a write with a byte strobe clear, a write to a
   read-only register, a write to the active view, and a write to the shadow
   view or BANK_CRC while the shadow is locked.
+* A read of a banked table word that holds an uncorrectable error answers
+  SLVERR with data zero (Protected tables). This SLVERR comes with the read
+  data, after the read has been performed.
 * Reserved bits read as zero and writes to them are ignored.
 
 Address bits 1:0 are ignored. A write to a register held in amu_cfg that is
@@ -1010,7 +1015,7 @@ Configuration and commit block
      - COMMIT_STATUS
      - RO
      - 0
-     - 2:0 latest commit outcome (codes below)
+     - 3:0 latest commit outcome (codes below)
    * - 0x010
      - COMMIT
      - RW
@@ -1036,12 +1041,27 @@ Configuration and commit block
      - WO
      - 0
      - 0 write 1 to copy every counter into its snapshot (reads 0)
-   * - 0x040 to 0x070
+   * - 0x024
+     - ECC_CTRL
+     - RW
+     - 0x00040001
+     - 0 scrub enable, 23:8 SCRUB_PERIOD (Protected tables)
+   * - 0x028
+     - ECC_STATUS
+     - RW1C
+     - 0
+     - bit 2g corrected and bit 2g + 1 uncorrectable, sticky, for table group g
+   * - 0x02C
+     - ECC_ERROR_ADDR
+     - RW1C
+     - 0
+     - 31 valid (write 1 to clear), 26:24 group, 20 physical bank, 15:0 word
+   * - 0x040 to 0x090
      - counters, live
      - RO
      - 0
      - see below
-   * - 0x0C0 to 0x0F0
+   * - 0x0C0 to 0x110
      - counters, snapshot
      - RO
      - 0
@@ -1092,6 +1112,15 @@ Configuration and commit block
    * - 0x30
      - ROWS_CUT
      - frames sent with the rows cut flag, counted at the CRC word
+   * - 0x34
+     - REFUSED_UNCORRECTABLE
+     - commits refused with that code
+   * - 0x38 + 8g
+     - ECC_CORRECTED(g), g = 0 to 3
+     - scrubber write-backs performed in table group g
+   * - 0x3C + 8g
+     - ECC_UNCORRECTABLE(g), g = 0 to 3
+     - reads of an uncorrectable word of table group g, by any reader
 
 Link block
 ~~~~~~~~~~
@@ -1247,6 +1276,185 @@ EG_ISO and TAU_ISO word), each word as read (reserved bits zero) and taken
 least significant byte first. That is CFG_CRC_WORDS words, 1,974 in the
 large build and 854 in the small one.
 
+Protected tables
+----------------
+
+Every banked table held in a unit RAM carries an error-correcting code in
+both physical banks: the calibration rings (CAL_SEG with TOWER_MASK), the
+jet calibration rings (JCAL_SEG0 and JCAL_SEG1), EG_ISO and TAU_ISO. One
+error in a granule is corrected and two are detected. The banked scalars,
+the plain registers, the pipeline registers, the deskew buffers, the
+window, the sorters and the spy buffers are not protected.
+
+.. list-table:: Table groups
+   :header-rows: 1
+
+   * - Group g
+     - Table
+     - Word
+     - Data bits
+     - Granules
+     - Stored bits
+   * - 0
+     - CAL
+     - ring r: CAL_SEG s in bits 31s + 30 to 31s (breakpoint, slope, offset as in the register), TOWER_MASK in bits 319:248 (φ i at bit 248 + i)
+     - 320
+     - 5 of 64
+     - 360
+   * - 1
+     - JCAL
+     - ring r: segment s in bits 45s + 44 to 45s (breakpoint 16:0, slope 28:17, offset 44:29)
+     - 360
+     - 5 of 64, 1 of 40
+     - 407
+   * - 2
+     - EG_ISO
+     - one limit, η bin b and ET bin k
+     - 16
+     - 1 of 16
+     - 22
+   * - 3
+     - TAU_ISO
+     - one limit, η bin b and ET bin k
+     - 16
+     - 1 of 16
+     - 22
+
+The word number w of a table is r for CAL and JCAL and 16b + k for EG_ISO
+and TAU_ISO. A host register reaches the word that holds its fields.
+
+Code
+~~~~
+
+The data bits of a word are cut into granules from bit 0 up, 64 bits each,
+the last one shorter. A granule of k data bits carries r Hamming check bits,
+r the least number with 2^r ≥ k + r + 1, and one parity bit, so 8 check bits
+for 64 data bits, 7 for 40 and 6 for 16.
+
+* The Hamming positions run from 1 to k + r. Check bit j sits at position
+  2^j, and the data bits fill the other positions in ascending order (data
+  bit 0 at position 3, bit 1 at 5, bit 2 at 6, bit 3 at 7, bit 4 at 9).
+* Check bit j is the XOR of the data bits whose position has bit j set.
+* The parity bit is the XOR of the k data bits and the r check bits.
+* The stored word holds the data bits in its low bits and then the check
+  fields of granule 0, 1 and so on, each field the r check bits in its low
+  bits and the parity bit above them.
+
+An all-zero word is a valid codeword. On a read the syndrome s is the XOR of
+the stored and the recomputed check bits, and p is the XOR of every stored
+bit of the granule.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Syndrome and parity
+     - Granule
+   * - s = 0, p = 0
+     - clean
+   * - p = 1, s = 0 or s = 2^j
+     - corrected, the error is in a check or parity bit and the data are used as stored
+   * - p = 1, s a data position
+     - corrected, that data bit is inverted
+   * - p = 1, s > k + r
+     - uncorrectable
+   * - p = 0, s ≠ 0
+     - uncorrectable
+
+A word is corrected when no granule is uncorrectable and at least one is
+corrected, and uncorrectable when some granule is uncorrectable. Three or
+more errors in a granule can be taken for one and miscorrected.
+
+Readers
+~~~~~~~
+
+Every reader decodes the word it reads. A corrected word is used with its
+corrected data, and the RAM is not written by the read. An uncorrectable
+word is used as zero, except a CAL word, which is used with zero segments
+and every tower of its ring masked, so a masked tower stuck at raw ET 511
+cannot reappear as saturated.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reader
+     - Uncorrectable word
+   * - pipeline, for an event
+     - the word is used as above, and the event's frame has header word 1 bit 46 set on every link
+   * - host or JTAG read of the shadow or active view
+     - SLVERR with data zero
+   * - commit check
+     - the word is taken as zero in COMPUTED_CRC, and the commit is refused with UNCORRECTABLE
+   * - host field write into a CAL or JCAL word
+     - the other fields of the word are written as zero and the word gets a valid code; software rewrites every field of the word
+   * - scrubber
+     - the word is left as it is
+
+Every event reads every word of its bank's four tables once, so every event
+that runs on a bank with an uncorrectable word is flagged until the word is
+rewritten. A host write replaces the whole word for EG_ISO and TAU_ISO and
+one field for CAL and JCAL, whose word is read, corrected, merged and
+written again. A host field write into a corrected word writes the
+corrected word with the new field.
+
+Scrubbing
+~~~~~~~~~
+
+Each table group has a scrubber, which reads every word of its RAMs in both
+banks in turn and starts again. A scrub read takes a cycle in which neither
+the pipeline, nor the configuration bus, nor the sweep uses that RAM, and
+at most one scrub read of a group is made in any SCRUB_PERIOD consecutive
+cycles (ECC_CTRL bits 23:8, 0 is taken as 1). With scrubbing enabled
+(ECC_CTRL bit 0), every word of a group is therefore read within
+(number of words of the group in both banks) × SCRUB_PERIOD cycles plus
+the cycles in which its RAMs are busy. A group has, over both banks, 128
+CAL words (64 per bank, rings past NUM_ROWS − 1 included), 112 JCAL words
+and 448 EG_ISO or TAU_ISO words in the large build, and 64, 48 and 192 in
+the small one.
+
+* A scrub read that finds a corrected word writes the corrected codeword
+  back in a later cycle in which the RAM is free, and counts it in
+  ECC_CORRECTED(g) when it is written. No other scrub read of the group is
+  made until then.
+* A write to the same word by the configuration bus or the sweep in the
+  cycle of the scrub read or later, before the write-back, cancels the
+  write-back. A write-back never restores old data.
+* A write-back does not change the decoded value of the word. It is
+  allowed in a locked shadow and during a commit check, and it never makes a
+  write pending.
+* A scrub read that finds an uncorrectable word counts it and leaves it.
+* Scrubbing starts when the bank-clear sweep ends. A core reset drops a
+  pending write-back. A change of ECC_CTRL takes effect at the next scrub
+  read, and a pending write-back is still made when scrubbing is disabled.
+  A resync does not affect the RAMs or the scrubbers.
+
+Status and counts
+~~~~~~~~~~~~~~~~~
+
+* ECC_STATUS bit 2g is set by any read of group g that corrects a word,
+  pipeline, bus or scrubber, and bit 2g + 1 by any read that meets an
+  uncorrectable word. Writing 1 clears a bit. A set and a clear in one
+  cycle leave the bit set.
+* ECC_CORRECTED(g) counts write-backs made. Corrections by the pipeline and
+  the bus are not counted, because one upset would count once per event
+  until it is scrubbed.
+* ECC_UNCORRECTABLE(g) counts every read of an uncorrectable word, by the
+  pipeline, the bus, the commit check and the scrubber. The pipeline reads
+  every word of a table once per event (EG_ISO and TAU_ISO read the 16
+  words of an η bin together), so a word counts once per event on its bank,
+  and again at each scrub read and host read. Several reads of a group can
+  count in one cycle.
+* ECC_ERROR_ADDR records the first uncorrectable read while its valid bit
+  is clear, with the group, bank and word. When several meet in one cycle,
+  the lowest group is recorded, and inside a group the choice is free.
+  Writing 1 to bit 31 clears the valid bit.
+* IRQ_STATUS bit 1 (Debug block) is set by every uncorrectable read.
+* The counters are 32 bits, saturate and are copied by SNAPSHOT with the
+  others. None of these registers is banked or covered by the bank CRC.
+
+The bench can place errors in the RAMs directly. A double error in the
+active bank stays until the host rewrites the word, which it can do only
+after committing the other bank and waiting for the drain.
+
 Commit
 ------
 
@@ -1269,6 +1477,10 @@ Otherwise the commit is checking. The shadow is locked and read in the CRC
 order, one word per cycle. The check ends in cycle
 a + CFG_CHECK_CYCLES (1,982 in the large build, 862 in the small one).
 
+* A word read by the check that holds an uncorrectable error refuses the
+  commit with UNCORRECTABLE, which takes precedence over CRC_MISMATCH and
+  TOO_LATE. The check still reads every word, and the word is taken as zero
+  for COMPUTED_CRC (Protected tables).
 * A CRC mismatch with BANK_CRC refuses the commit with CRC_MISMATCH, which
   takes precedence over TOO_LATE.
 * When an event with number E or later has been tagged in cycle
@@ -1295,7 +1507,7 @@ and the decisions are taken again from the event that loads the count.
 Numbers are compared only after loading, so a resync that restarts the
 count cannot switch a bank early.
 
-.. list-table:: Commit outcome codes (COMMIT_STATUS bits 2:0)
+.. list-table:: Commit outcome codes (COMMIT_STATUS bits 3:0)
    :header-rows: 1
 
    * - Code
@@ -1325,6 +1537,9 @@ count cannot switch a bank early.
    * - 7
      - CRC_MISMATCH
      - refused, the shadow's CRC differs from BANK_CRC
+   * - 8
+     - UNCORRECTABLE
+     - refused, a word of the shadow held an uncorrectable error
 
 The field holds the most recent change, so a BUSY refusal of a second commit
 shows BUSY while the first stays armed (STATUS bits 5:4), and shows SWITCHED
@@ -1744,10 +1959,12 @@ its handshake.
 Interrupt
 ~~~~~~~~~
 
-IRQ_STATUS bit 0 is set by output lane 3 and cleared by writing 1 to it.
-When a set and a clear fall in one cycle, the bit stays set. ``irq_o`` is
-high from the cycle after IRQ_STATUS bit 0 and IRQ_ENABLE bit 0 are both
-set, and low from the cycle after either is clear.
+IRQ_STATUS bit 0 is set by output lane 3 and bit 1 by a read of an
+uncorrectable table word (Protected tables), and each is cleared by writing
+1 to it. When a set and a clear fall in one cycle, the bit stays set.
+``irq_o`` is high from the cycle after IRQ_STATUS bit i and IRQ_ENABLE bit i
+are both set for some i, and low from the cycle after no such pair is
+left.
 
 Spy buffers
 ~~~~~~~~~~~
@@ -1863,12 +2080,12 @@ to read-only registers.
      - IRQ_STATUS
      - RW1C
      - 0
-     - 0 set by output lane 3
+     - 0 set by output lane 3, 1 set by an uncorrectable table read
    * - 0x102C
      - IRQ_ENABLE
      - RW
      - 0
-     - 0 drives ``irq_o`` from IRQ_STATUS bit 0
+     - bit i drives ``irq_o`` from IRQ_STATUS bit i (i = 0, 1)
    * - 0x1030
      - SPY_CTRL
      - WO
@@ -2031,3 +2248,13 @@ Requests that meet
      - the handshake and the held trigger are abandoned, and XTRIG_LOST is unchanged
    * - core reset during a spy burst
      - the burst ends, and the first access after the reset is answered as any other
+   * - configuration bus write to a word between its scrub read and the write-back
+     - the write-back is cancelled and the written word stays
+   * - pipeline or bus access to a RAM in the cycle a scrub read or write-back would take it
+     - the pipeline, then the bus, then the sweep go first, and the scrubber waits for a free cycle
+   * - commit check while a write-back is pending on the shadow
+     - the write-back is made in a free cycle, the check reads the corrected value either way, and nothing becomes pending
+   * - core reset with a write-back pending
+     - the write-back is dropped; the word is still corrected by every reader and by the next sweep
+   * - uncorrectable read and a write of 1 to its ECC_STATUS bit in one cycle
+     - the bit stays set

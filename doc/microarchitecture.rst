@@ -246,6 +246,104 @@ amu_cfg selects the unit with a three-bit code: 0 amu_lnk, 1 amu_cal,
 further units. The commit check reads the scalars held in amu_cfg and then
 the tables in CRC order, amu_cal first, then amu_pus, amu_eg and amu_tau.
 
+Protected RAMs
+--------------
+
+The code of the banked tables (``interface.rst``, Protected tables) is
+formed and checked by two shared blocks, and each table's RAMs sit behind
+one ECC wrapper with its scrubber. The check-field widths come from the
+constant functions of ``rtl/include/amu_ecc.vh``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Parameters
+     - Ports
+   * - amu_ecc_enc
+     - DATA_W
+     - ``data_i`` (DATA_W) in, ``word_o`` (ecc_word_w(DATA_W)) out, combinational
+   * - amu_ecc_dec
+     - DATA_W
+     - ``word_i`` in, ``data_o`` (corrected data, zero when uncorrectable), ``word_o`` (corrected codeword), ``corrected_o``, ``uncorrectable_o``, combinational
+   * - amu_ecc_ram_sp
+     - RAMS, DEPTH, DATA_W
+     - per RAM i: ``en_i``, ``we_i``, ``addr_i``, ``wdata_i`` (data bits, encoded inside), ``rdata_o`` (stored codeword); scrubber: ``scrub_start_i``, ``scrub_en_i``, ``scrub_period_i``, ``scrub_corrected_o``, ``scrub_uncorrectable_o``, ``scrub_ram_o``, ``scrub_addr_o``, ``writeback_o``
+   * - amu_ram_flop_read
+     - DEPTH, WIDTH
+     - the zero-padded read select of the flop arrays of amu_ram_sp and amu_ram_1r1w
+
+The per-RAM ports of amu_ecc_ram_sp are packed vectors, RAM i at
+``[i*W +: W]``. ``rdata_o`` of RAM i behaves as amu_ram_sp's: the word read
+by the latest user read of that RAM, from the cycle after the read until
+the next user read. Scrub reads and write-backs never change it. The
+scrubber takes RAM i only in a cycle in which ``en_i[i]`` is low, so the
+users keep the priority they have among themselves (pipeline, bus, sweep).
+``scrub_start_i`` is the unit's own sweep-done flag. ``scrub_corrected_o``
+and ``scrub_uncorrectable_o`` pulse for one cycle when a scrub read has been
+decoded, with the RAM and word in ``scrub_ram_o`` and ``scrub_addr_o``, and
+``writeback_o`` pulses in the cycle a write-back is written.
+
+Every reader registers the stored codeword and decodes after that
+register: the pipeline reads after the register that took the RAM output
+before the code was added, so no table read moves earlier and no unit
+delay changes, and bus reads decode the RAM output on its way into the
+response register, so ``CFGBUS_RD_LAT`` stays 2. A field write is a read, a
+decode into a registered corrected word, and a merge and encode into the
+write in a later cycle.
+
+Units with a protected table have these ports beside the bus ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``cfgbus_rerr_o``
+     - out
+     - 1
+     - with ``cfgbus_rvalid_o``: the word read was uncorrectable, and ``cfgbus_rdata_o`` is zero
+   * - ``ecc_scrub_en_i``, ``ecc_scrub_period_i``
+     - in
+     - 1, ECC_PERIOD_W
+     - ECC_CTRL fields from amu_cfg
+   * - ``ecc_corrected_o``
+     - out
+     - 1
+     - some read of the group corrected a word in this cycle
+   * - ``ecc_writeback_o``
+     - out
+     - 1
+     - a scrub write-back was written in this cycle
+   * - ``ecc_uncorr_count_o``
+     - out
+     - ECC_COUNT_W
+     - reads of an uncorrectable word in this cycle, by every reader
+   * - ``ecc_uncorr_bank_o``, ``ecc_uncorr_word_o``
+     - out
+     - 1, ECC_WORD_NUM_W
+     - bank and word number of one of them, valid while the count is not zero
+   * - ``ecc_evt_err_o``
+     - out
+     - 1
+     - high in the cycle of the unit's last output row of an event (``cal_row_last_o`` for amu_cal, the last row to its sorter for amu_pus, amu_eg and amu_tau) when some pipeline read of the table for that event was uncorrectable
+
+amu_cfg takes these ports of amu_cal (group 0), amu_pus (1), amu_eg (2)
+and amu_tau (3), keeps ECC_CTRL, ECC_STATUS, ECC_ERROR_ADDR and the counts,
+turns ``cfgbus_rerr`` into SLVERR on the host read or into the
+UNCORRECTABLE refusal of the check, and pulses ``ecc_irq_o`` to amu_dbg in
+the cycle after an uncorrectable read. amu_ofm takes the four
+``ecc_evt_err`` signals, each delayed by a constant to the event's frame,
+and sets header word 1 bit 46.
+
+The bench reaches the stored words through the tasks
+``ecc_flip(group, bank, word, bit)`` and ``ecc_peek(group, bank, word)`` of
+``dv/tb/common_tb/amu_ecc_backdoor.svh``, where ``bit`` counts the stored
+word from bit 0 (data bits, then the check fields) and ``word`` is the word
+number of the interface. They act on the RAM models of both builds.
+
 Unit ports
 ----------
 

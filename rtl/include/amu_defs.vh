@@ -224,12 +224,26 @@ localparam integer HDR1_MASKED_LSB = 0;
 localparam integer HDR1_ERRORED_LSB = 36;
 localparam integer HDR1_CUT_BIT = 45;
 localparam integer CRCW_SAT_BIT = 32;  // in the CRC word, not covered by the CRC
+localparam integer HDR1_CFGERR_BIT = 46;  // uncorrectable table word read for the event
 
 // COMMIT CHECK
 localparam integer CFG_SCALAR_WORDS = 14;
 localparam integer CFG_CRC_WORDS = CFG_SCALAR_WORDS + NUM_ROWS * (CAL_SEGMENTS + CAL_MASK_WORDS
     + 2 * JCAL_SEGMENTS) + EG_ISO_WORDS + TAU_ISO_WORDS;
 localparam integer CFG_CHECK_CYCLES = CFG_CRC_WORDS + 8;
+
+// TABLE PROTECTION
+localparam integer ECC_GRANULE_W = 64;  // data bits per granule, the last one shorter
+localparam integer ECC_GROUPS = 4;
+localparam integer ECC_GROUP_W = 3;
+localparam [ECC_GROUP_W-1:0] ECC_GROUP_CAL = 3'd0;
+localparam [ECC_GROUP_W-1:0] ECC_GROUP_JCAL = 3'd1;
+localparam [ECC_GROUP_W-1:0] ECC_GROUP_EG_ISO = 3'd2;
+localparam [ECC_GROUP_W-1:0] ECC_GROUP_TAU_ISO = 3'd3;
+localparam integer ECC_WORD_NUM_W = 16;  // word number in ECC_ERROR_ADDR
+localparam integer ECC_COUNT_W = 5;  // uncorrectable reads of one group in one cycle
+localparam integer ECC_PERIOD_W = 16;
+localparam integer ECC_PERIOD_RESET = 1024;
 
 // CONFIGURATION BUS
 localparam integer CFGBUS_ADDR_W = 12;  // word address inside a unit

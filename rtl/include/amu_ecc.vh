@@ -1,0 +1,44 @@
+// Check-field widths of the table code, shared by the encoder, decoder and wrappers
+
+  function integer ecc_granule_check_w(input integer data_bits);
+    integer hamming;
+    begin
+      hamming = 1;
+      while ((1 << hamming) < data_bits + hamming + 1) begin
+        hamming = hamming + 1;
+      end
+      ecc_granule_check_w = hamming + 1;
+    end
+  endfunction
+
+  function integer ecc_granules(input integer data_w);
+    begin
+      ecc_granules = (data_w + ECC_GRANULE_W - 1) / ECC_GRANULE_W;
+    end
+  endfunction
+
+  function integer ecc_granule_data_w(input integer data_w, input integer granule);
+    begin
+      if ((granule + 1) * ECC_GRANULE_W <= data_w) begin
+        ecc_granule_data_w = ECC_GRANULE_W;
+      end else begin
+        ecc_granule_data_w = data_w - granule * ECC_GRANULE_W;
+      end
+    end
+  endfunction
+
+  function integer ecc_check_w(input integer data_w);
+    integer granule;
+    begin
+      ecc_check_w = 0;
+      for (granule = 0; granule < ecc_granules(data_w); granule = granule + 1) begin
+        ecc_check_w = ecc_check_w + ecc_granule_check_w(ecc_granule_data_w(data_w, granule));
+      end
+    end
+  endfunction
+
+  function integer ecc_word_w(input integer data_w);
+    begin
+      ecc_word_w = data_w + ecc_check_w(data_w);
+    end
+  endfunction
