@@ -37,7 +37,9 @@ else
   cp "$work/all" "$work/free"
 fi
 
-control='(valid|state|count|ptr|lock|mask|armed|pending|run|resync|first|last|ready|done|busy|commit|bank|phase|seq|good|loaded|drop|active|pop|push|start|sel|keep|_ok)'
+# A lock is a word of its own or after an underscore, so block and clock
+# lines stay datapath.
+control='(valid|state|count|ptr|(\b|_)lock|mask|armed|pending|run|resync|first|last|ready|done|busy|commit|bank|phase|seq|good|loaded|drop|active|pop|push|start|sel|keep|_ok)'
 grep -E -i "^[^	]*	[0-9]+	.*$control" "$work/free" > "$work/control" || true
 grep -v -E -i "^[^	]*	[0-9]+	.*$control" "$work/free" > "$work/data" || true
 
