@@ -980,6 +980,7 @@ module tb_top;
 `include "tb_top_lrj_tests.svh"
 `include "tb_top_hole_tests.svh"
 `include "tb_top_marker_tests.svh"
+`include "tb_top_topn_tests.svh"
 
   // SCENARIOS
 
@@ -1063,6 +1064,7 @@ module tb_top;
     else if (tau_test(name)) run_tau_test(name);
     else if (lrj_test(name)) run_lrj_test(name);
     else if (hole_test(name)) run_hole_test(name);
+    else if (topn_test(name)) run_topn_test(name);
     else if (name == "first_marker_lead_cut") test_first_marker_lead_cut();
     else run_test(name);
 `endif
