@@ -93,7 +93,7 @@ failure. model/model, regs/register_map and top/dbg_models have no design
 to start from random values and no such line (tb_regs checks a package
 against ``sw/amu_regs.h``). Neither have top/reset_midtraffic_seed110,
 top/jtag_busy_passes, top/jtag_late_core_reset, top/jtag_host_w_apart and
-the four suite lines of the shared bring-up.
+the five suite lines of the shared bring-up.
 The random-start lines of the top-level bench, of dbg_access and of
 common_tb/sync_reset add ``+random_start``, and those of top/accuracy and top/sum_accuracy write
 their dumps to files of their own. The random-start lines that
@@ -739,7 +739,8 @@ which build each line takes there:
 
 * latency, throughput and reconfig in both builds, because they measure a
   target or carry random traffic;
-* the six scenario suites below, suite_orbit in both builds;
+* the seven scenario suites below, suite_orbit and suite_top_n in both
+  builds;
 * one build of every directed test that runs alone, of every reset test
   (reset_midtraffic, reset_noclk, spy_reset, jtag_core_reset,
   jtag_tck_reset) and of sum_accuracy, whose directed sum events have no
@@ -811,9 +812,9 @@ Shared bring-up
 
 A top-level run spends 10 to 15 CPU seconds on reset, the bank sweep, the
 first commit and the 16 events that unmask the links before its first
-checked frame. The directed τ, large-radius, bank and orbit tests below
-need no reset of their own, so ``make test`` runs them as scenarios of four
-suite lines (``+test=suite``), which bring the block up once and play the
+checked frame. The directed τ, large-radius, bank, orbit and top-N tests
+below need no reset of their own, so ``make test`` runs them as scenarios of
+five suite lines (``+test=suite``), which bring the block up once and play the
 scenarios one after the other. Each scenario sets its towers, commits its
 bank where it differs from the active one in more than CONFIG_ID, and is
 checked against the model as in its own test. Its errors carry its name.
@@ -841,11 +842,18 @@ alone. Every test keeps its own line, which ``make test-full`` runs.
    * - suite_orbit
      - both
      - orbit_close_markers_gap1, orbit_close_markers_gap2, orbit_close_markers_gap3, orbit_cut, orbit_two_markers, orbit_two_markers_after_tag
+   * - suite_top_n
+     - both
+     - top_n_jets, top_n_eg, top_n_tau, top_n_lrj
 
 The orbit scenarios move the slot phase, which the links follow without
 losing lock, and they restore the transmitters before they end. suite_orbit
 runs in both builds because the second marker of orbit_two_markers_after_tag
-falls inside the cut event's rows only in the large build. The tests
+falls inside the cut event's rows only in the large build. suite_top_n runs
+in both because the lists differ in length (TOP_N of 12 and 6), and a block
+row holds more large-radius jets than the list only in the small build. One
+run cost 14.2 CPU-seconds in the large build and 11.3 in the small build
+(``tools/run_tests.py --only suite_top_n top``). The tests
 of these groups that reset or resync on purpose run alone:
 tau_cleared_bank and lrj_cleared_bank (the first events on the cleared
 bank), lrj_first_event, first_marker_lead, orbit_move_numbering,
@@ -853,7 +861,7 @@ sweep_first_marker, orbit_move_window_early, resync_then_phase_marker and
 cut_then_resync. So do lrj_frame_spy, ispy_cut_record and
 marker_in_tag_cycle, which freeze a spy or route a cross-trigger lane, and
 the spy and cross-trigger tests, whose spy references start at the reset.
-The four suites above have no random-start line, because each scenario's own
+The five suites above have no random-start line, because each scenario's own
 test has one. scenarios_large and scenarios_small have one each.
 
 Each spy and cross-trigger feature runs in CI in one build. The input spy
@@ -1445,6 +1453,99 @@ is named (block row, block column), and its jet lies at η 3r + 1, φ 3c + 1.
      -
      - A frozen frame spy entry read as one burst at 0x80000 + 0x200k, every word of every link against the frame the sink checked, then words OFM_FRAME_WORDS to 15 of the entry answered SLVERR with zero data, and the entry before it.
 
+Top-N limit
+^^^^^^^^^^^
+
+Each top-N test fills one list past its limit in one event, with equal ET
+at the list's last place, so that the position rule decides which
+candidates are kept. The candidates are single towers (for large-radius
+jets, one tower at the centre of its block) placed far enough apart that
+they share no seed comparison and no sum, so that each tower gives exactly
+one candidate of its own raw ET. One bank serves all four tests. It has an
+identity tower and jet calibration, pile-up mode 0, seed thresholds of one
+count, the other thresholds at zero and isolation limits of 0xFFFF, so
+every e/γ cluster and τ is isolated.
+
+Every layout has three rows, and every place of a row holds a candidate.
+The spacing, rows and places are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - List
+     - Place i of a row
+     - Rows (tower or block row)
+     - Candidates a row
+   * - jets
+     - φ 5i + 1
+     - 2, NUM_ROWS / 2, NUM_ROWS − 3
+     - 14
+   * - e/γ
+     - φ 2i + 1
+     - 2, NUM_ROWS / 2, NUM_ROWS − 3
+     - 36
+   * - τ
+     - φ 3i + 2
+     - 2, NUM_ROWS / 2, NUM_ROWS − 3
+     - 24
+   * - large-radius jets
+     - block column 3i + 1
+     - 1, LRJ_BLOCK_ROWS / 2, LRJ_BLOCK_ROWS − 1
+     - 8
+
+The TOP_N − 3 high candidates (ET 30 and above, distinct and out of raster
+order) take the first free places of the first two rows. The tied ET is
+20:
+
+* the last place of the first row is tied, and is kept, because its η is
+  lower than that of every other tie;
+* places 2, 4 and 6 of the middle row are tied, and so is every place after
+  place 6, so the middle row alone holds more candidates than the list in
+  the jet, e/γ and τ tests;
+* place 0 of the last row is tied, and place 3 holds the displacer at ET 21.
+
+Before the last row the list is full, with place 4 of the middle row at its
+end. The displacer enters above the ties and pushes place 4 out, so place 2
+of the middle row ends at the list's last place. The later ties of the
+middle row stay out on φ, and the tie of the last row stays out on η
+although its φ is the lowest. Every other place holds a candidate of ET 3
+to 7.
+
+Besides the comparison of every frame with the model, each test takes the
+model's event and checks that the model found at least TOP_N + 3
+candidates of the list, as many as towers were placed, with five or more
+tied, that its list equals the layout sorted by the list order, and that
+each named tie and the displacer are kept or left out as above. The e/γ
+clusters and τs are found again from the event's rows with the model's
+finder, and that list must equal the model's own. The design's list of the
+event must equal the model's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - top_n_jets
+     - both
+     -
+     - 42 jets in three rows, the middle row with 10 ties.
+   * - top_n_eg
+     - both
+     -
+     - 108 e/γ clusters in three rows, the middle row with 32 ties.
+   * - top_n_tau
+     - both
+     -
+     - 72 τs in three rows, the middle row with 20 ties.
+   * - top_n_lrj
+     - both
+     -
+     - 24 large-radius jets in three block rows, the middle row with 4 ties.
+
 Acceptance figures
 ------------------
 
@@ -1536,7 +1637,7 @@ every random-start line.
      - 6 (12 runs)
      - sum_banks_gap14 (small)
    * - top
-     - 115 (230 runs)
+     - 119 (238 runs)
      - lrj_first_event (small)
 
 Every reset pin (``rst_ni``, ``jtag_trst_ni`` and the reset of each unit
