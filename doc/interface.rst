@@ -1056,12 +1056,12 @@ Configuration and commit block
      - RW1C
      - 0
      - 31 valid (write 1 to clear), 26:24 group, 20 physical bank, 15:0 word
-   * - 0x040 to 0x090
+   * - 0x040 to 0x094
      - counters, live
      - RO
      - 0
      - see below
-   * - 0x0C0 to 0x110
+   * - 0x0C0 to 0x114
      - counters, snapshot
      - RO
      - 0
@@ -1444,7 +1444,8 @@ Status and counts
   and again at each scrub read and host read. Several reads of a group can
   count in one cycle.
 * ECC_ERROR_ADDR records the first uncorrectable read while its valid bit
-  is clear, with the group, bank and word. When several meet in one cycle,
+  is clear, with the group, bank and word. Its fields read zero while the valid bit is
+  clear. When several meet in one cycle,
   the lowest group is recorded, and inside a group the choice is free.
   Writing 1 to bit 31 clears the valid bit.
 * IRQ_STATUS bit 1 (Debug block) is set by every uncorrectable read.

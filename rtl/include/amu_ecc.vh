@@ -1,13 +1,13 @@
 // Check-field widths of the table code, shared by the encoder, decoder and wrappers
 
   function integer ecc_granule_check_w(input integer data_bits);
-    integer hamming;
+    integer hamming_bits;
     begin
-      hamming = 1;
-      while ((1 << hamming) < data_bits + hamming + 1) begin
-        hamming = hamming + 1;
+      hamming_bits = 1;
+      while ((1 << hamming_bits) < data_bits + hamming_bits + 1) begin
+        hamming_bits = hamming_bits + 1;
       end
-      ecc_granule_check_w = hamming + 1;
+      ecc_granule_check_w = hamming_bits + 1;
     end
   endfunction
 
@@ -17,22 +17,22 @@
     end
   endfunction
 
-  function integer ecc_granule_data_w(input integer data_w, input integer granule);
+  function integer ecc_granule_data_w(input integer data_w, input integer granule_index);
     begin
-      if ((granule + 1) * ECC_GRANULE_W <= data_w) begin
+      if ((granule_index + 1) * ECC_GRANULE_W <= data_w) begin
         ecc_granule_data_w = ECC_GRANULE_W;
       end else begin
-        ecc_granule_data_w = data_w - granule * ECC_GRANULE_W;
+        ecc_granule_data_w = data_w - granule_index * ECC_GRANULE_W;
       end
     end
   endfunction
 
   function integer ecc_check_w(input integer data_w);
-    integer granule;
+    integer granule_index;
     begin
       ecc_check_w = 0;
-      for (granule = 0; granule < ecc_granules(data_w); granule = granule + 1) begin
-        ecc_check_w = ecc_check_w + ecc_granule_check_w(ecc_granule_data_w(data_w, granule));
+      for (granule_index = 0; granule_index < ecc_granules(data_w); granule_index = granule_index + 1) begin
+        ecc_check_w = ecc_check_w + ecc_granule_check_w(ecc_granule_data_w(data_w, granule_index));
       end
     end
   endfunction
