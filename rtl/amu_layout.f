@@ -5,6 +5,7 @@ rtl/common/amu_reset_sync.v
 rtl/common/amu_crc32.v
 rtl/common/amu_ram_sp.v
 rtl/common/amu_ram_1r1w.v
+rtl/common/amu_ram_flop_read.v
 rtl/units/amu_cal.v
 rtl/units/amu_cal_tower.v
 rtl/units/amu_cfg.v

@@ -69,25 +69,20 @@ module amu_ram_1r1w #(
       wire [WIDTH-1:0] read_word;
 
       // READ SELECT
-      // Where DEPTH is not a power of two, the read selects from the entries
-      // padded with zero words up to the address range, so an address past
-      // the last entry reads zero and never x.
-      localparam integer SLOTS = 1 << ADDR_W;
-
-      if (SLOTS > DEPTH) begin : g_padded
-        wire [SLOTS*WIDTH-1:0] slot_words;
-        genvar slot;
-        for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-          if (slot < DEPTH) begin : g_entry
-            assign slot_words[slot*WIDTH+:WIDTH] = mem_q[slot];
-          end else begin : g_pad
-            assign slot_words[slot*WIDTH+:WIDTH] = {WIDTH{1'b0}};
-          end
-        end
-        assign read_word = slot_words[raddr_i*WIDTH+:WIDTH];
-      end else begin : g_direct
-        assign read_word = mem_q[raddr_i];
+      wire [DEPTH*WIDTH-1:0] mem_words;
+      genvar entry;
+      for (entry = 0; entry < DEPTH; entry = entry + 1) begin : g_entry
+        assign mem_words[entry*WIDTH+:WIDTH] = mem_q[entry];
       end
+
+      amu_ram_flop_read #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_read (
+          .words_i(mem_words),
+          .addr_i (raddr_i),
+          .word_o (read_word)
+      );
 
       always @(posedge clk_i) begin
         if (we_i) begin
