@@ -6,6 +6,9 @@ rtl/common/amu_crc32.v
 rtl/common/amu_ram_sp.v
 rtl/common/amu_ram_1r1w.v
 rtl/common/amu_ram_flop_read.v
+rtl/common/amu_ecc_enc.v
+rtl/common/amu_ecc_dec.v
+rtl/common/amu_ecc_ram_sp.v
 rtl/units/amu_cal.v
 rtl/units/amu_cal_tower.v
 rtl/units/amu_cfg.v
