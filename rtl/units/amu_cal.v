@@ -24,10 +24,20 @@ module amu_cal (
     cfgbus_addr_i,
     cfgbus_wdata_i,
     cfgbus_rvalid_o,
-    cfgbus_rdata_o
+    cfgbus_rdata_o,
+    cfgbus_rerr_o,
+    ecc_scrub_en_i,
+    ecc_scrub_period_i,
+    ecc_corrected_o,
+    ecc_writeback_o,
+    ecc_uncorr_count_o,
+    ecc_uncorr_bank_o,
+    ecc_uncorr_word_o,
+    ecc_evt_err_o
 );
 
   `include "amu_defs.vh"
+  `include "amu_ecc.vh"
 
   localparam integer BANKS = 2;
   localparam integer SEG_W = CAL_OFS_LSB + CAL_OFS_W;
@@ -36,6 +46,7 @@ module amu_cal (
   localparam integer WORD_W = SEGS_W + NUM_PHI;  // one ring
   localparam integer RAM_ADDR_W = $clog2(NUM_ROWS);
   localparam integer RAM_DEPTH = 1 << RAM_ADDR_W;
+  localparam integer CODE_W = ecc_word_w(WORD_W);  // stored ring word
   localparam integer FIELDS = CAL_SEGMENTS + CAL_MASK_WORDS;
   localparam integer FIELD_W = $clog2(FIELDS);
   localparam integer FIELD_SLOTS = 1 << FIELD_W;
@@ -80,6 +91,16 @@ module amu_cal (
   input wire [CFGBUS_DATA_W-1:0] cfgbus_wdata_i;
   output reg cfgbus_rvalid_o;
   output reg [CFGBUS_DATA_W-1:0] cfgbus_rdata_o;
+  output reg cfgbus_rerr_o;
+
+  input wire ecc_scrub_en_i;
+  input wire [ECC_PERIOD_W-1:0] ecc_scrub_period_i;
+  output reg ecc_corrected_o;
+  output reg ecc_writeback_o;
+  output reg [ECC_COUNT_W-1:0] ecc_uncorr_count_o;
+  output reg ecc_uncorr_bank_o;
+  output reg [ECC_WORD_NUM_W-1:0] ecc_uncorr_word_o;
+  output wire ecc_evt_err_o;
 
   genvar bank;
   genvar field;
@@ -137,14 +158,15 @@ module amu_cal (
       MASK_FIELD + {{(FIELD_W - 2) {1'b0}}, mask_word};
 
   // BUS REQUESTS
-  // A write is a read of the ring word followed by a merged write in the
-  // next cycle. Should the pipeline take that bank in between, the word is
-  // read again, so the write never stores a stale ring.
+  // A field write reads the ring word, registers it corrected and writes the
+  // merged word from that register, waiting while the pipeline holds the
+  // bank. The held word stays current because only the write itself can
+  // change the shadow ring in between.
   reg [BANKS-1:0] bus_ram_en;
   reg bus_ram_we;
   reg [RAM_ADDR_W-1:0] bus_ram_addr;
-  reg write_merge_q;  // ring word on the RAM output, merge and write
-  reg write_retry_q;  // ring word lost to the pipeline, read again
+  reg write_fetch_q;  // ring word on the RAM output, decode and hold
+  reg write_merge_q;  // merged word waits for its bank
   reg read_q;  // read word on the RAM output
   reg req_bank_q;
   reg req_mapped_q;
@@ -155,21 +177,18 @@ module amu_cal (
   reg [CFGBUS_DATA_W-1:0] req_wdata_q;
   /* verilator lint_on UNUSEDSIGNAL */
   wire bus_accept = cfgbus_valid_i & cfgbus_ready_o;
-  wire write_busy = write_merge_q | write_retry_q;
+  wire write_busy = write_fetch_q | write_merge_q;
   wire req_bank_free = ~pipe_ram_en[req_bank_q];
 
   assign cfgbus_ready_o = clear_done_q & ~write_busy & ~pipe_ram_en[cfgbus_bank_i];
 
   always @(*) begin
     bus_ram_en   = {BANKS{1'b0}};
-    bus_ram_we   = 1'b0;
+    bus_ram_we   = write_merge_q;
     bus_ram_addr = req_addr_q;
     if (write_merge_q) begin
       bus_ram_en[req_bank_q] = req_bank_free;
-      bus_ram_we = 1'b1;
-    end else if (write_retry_q) begin
-      bus_ram_en[req_bank_q] = req_bank_free;
-    end else begin
+    end else if (!write_fetch_q) begin
       bus_ram_en[cfgbus_bank_i] = bus_accept & bus_mapped;
       bus_ram_addr = bus_ring[RAM_ADDR_W-1:0];
     end
@@ -177,19 +196,16 @@ module amu_cal (
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      write_fetch_q <= 1'b0;
       write_merge_q <= 1'b0;
-      write_retry_q <= 1'b0;
       read_q        <= 1'b0;
     end else begin
-      read_q <= bus_accept & ~cfgbus_write_i;
-      if (write_merge_q) begin
+      read_q        <= bus_accept & ~cfgbus_write_i;
+      write_fetch_q <= bus_accept & cfgbus_write_i & bus_mapped;
+      if (write_fetch_q) begin
+        write_merge_q <= 1'b1;
+      end else if (req_bank_free) begin
         write_merge_q <= 1'b0;
-        write_retry_q <= ~req_bank_free;
-      end else if (write_retry_q) begin
-        write_merge_q <= req_bank_free;
-        write_retry_q <= ~req_bank_free;
-      end else begin
-        write_merge_q <= bus_accept & cfgbus_write_i & bus_mapped;
       end
     end
   end
@@ -207,36 +223,85 @@ module amu_cal (
   // RING RAMS, ONE PER BANK
   // The sweep owns both RAMs until it ends, then the pipeline has priority
   // over the bus, whose requests were already held off for its bank.
-  wire [BANKS*WORD_W-1:0] ram_rdata;
+  wire [BANKS-1:0] ram_en;
+  wire [BANKS-1:0] ram_we;
+  wire [BANKS*RAM_ADDR_W-1:0] ram_addr;
+  wire [BANKS*WORD_W-1:0] ram_wdata;
+  wire [BANKS*CODE_W-1:0] ram_rdata;
   wire [WORD_W-1:0] merged_word;
+  wire scrub_corrected;
+  wire scrub_uncorrectable;
+  wire scrub_bank;
+  wire [RAM_ADDR_W-1:0] scrub_ring;
+  wire scrub_writeback;
 
   generate
     for (bank = 0; bank < BANKS; bank = bank + 1) begin : g_bank
-      wire ram_en = ~clear_done_q | pipe_ram_en[bank] | bus_ram_en[bank];
-      wire ram_we = ~clear_done_q | (~pipe_ram_en[bank] & bus_ram_we);
-      wire [RAM_ADDR_W-1:0] ram_addr = ~clear_done_q ? clear_addr_q :
+      assign ram_en[bank] = ~clear_done_q | pipe_ram_en[bank] | bus_ram_en[bank];
+      assign ram_we[bank] = ~clear_done_q | (~pipe_ram_en[bank] & bus_ram_we);
+      assign ram_addr[bank*RAM_ADDR_W+:RAM_ADDR_W] = ~clear_done_q ? clear_addr_q :
           pipe_ram_en[bank] ? pipe_addr : bus_ram_addr;
-      wire [WORD_W-1:0] ram_wdata = clear_done_q ? merged_word : {WORD_W{1'b0}};
-
-      amu_ram_sp #(
-          .DEPTH(RAM_DEPTH),
-          .WIDTH(WORD_W)
-      ) u_ram (
-          .clk_i  (clk_i),
-          .rst_ni (rst_ni),
-          .en_i   (ram_en),
-          .we_i   (ram_we),
-          .addr_i (ram_addr),
-          .wdata_i(ram_wdata),
-          .rdata_o(ram_rdata[bank*WORD_W+:WORD_W])
-      );
+      assign ram_wdata[bank*WORD_W+:WORD_W] = clear_done_q ? merged_word : {WORD_W{1'b0}};
     end
   endgenerate
+
+  amu_ecc_ram_sp #(
+      .RAMS  (BANKS),
+      .DEPTH (RAM_DEPTH),
+      .DATA_W(WORD_W)
+  ) u_ecc (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .en_i                 (ram_en),
+      .we_i                 (ram_we),
+      .addr_i               (ram_addr),
+      .wdata_i              (ram_wdata),
+      .rdata_o              (ram_rdata),
+      .scrub_start_i        (clear_done_q),
+      .scrub_en_i           (ecc_scrub_en_i),
+      .scrub_period_i       (ecc_scrub_period_i),
+      .scrub_corrected_o    (scrub_corrected),
+      .scrub_uncorrectable_o(scrub_uncorrectable),
+      .scrub_ram_o          (scrub_bank),
+      .scrub_addr_o         (scrub_ring),
+      .writeback_o          (scrub_writeback)
+  );
+
+  // BUS DECODE
+  // Reads decode the RAM output into the response register. A field write
+  // holds the decoded word, which is zero when uncorrectable.
+  wire [WORD_W-1:0] bus_word;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [CODE_W-1:0] bus_fixed_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire bus_dec_corrected;
+  wire bus_dec_uncorrectable;
+  reg [WORD_W-1:0] merge_base_q;
+
+  amu_ecc_dec #(
+      .DATA_W(WORD_W)
+  ) u_bus_dec (
+      .word_i         (ram_rdata[req_bank_q*CODE_W+:CODE_W]),
+      .data_o         (bus_word),
+      .word_o         (bus_fixed_word),
+      .corrected_o    (bus_dec_corrected),
+      .uncorrectable_o(bus_dec_uncorrectable)
+  );
+
+  wire bus_read_decode = read_q & req_mapped_q;
+  wire bus_decode = bus_read_decode | write_fetch_q;
+  wire bus_corrected = bus_decode & bus_dec_corrected;
+  wire bus_uncorrectable = bus_decode & bus_dec_uncorrectable;
+
+  always @(posedge clk_i) begin
+    if (write_fetch_q) begin
+      merge_base_q <= bus_word;
+    end
+  end
 
   // BUS FIELDS
   // Each 32-bit field of the ring word is read out with reserved bits zero
   // and merged back from the write data.
-  wire [WORD_W-1:0] bus_word = ram_rdata[req_bank_q*WORD_W+:WORD_W];
   wire [FIELD_SLOTS*CFGBUS_DATA_W-1:0] bus_fields;
 
   generate
@@ -254,7 +319,7 @@ module amu_cal (
             {(CFGBUS_DATA_W - WIDTH) {1'b0}};
       end
       assign bus_fields[field*CFGBUS_DATA_W+:WIDTH] = bus_word[LSB+:WIDTH];
-      assign merged_word[LSB+:WIDTH] = hit ? req_wdata_q[WIDTH-1:0] : bus_word[LSB+:WIDTH];
+      assign merged_word[LSB+:WIDTH] = hit ? req_wdata_q[WIDTH-1:0] : merge_base_q[LSB+:WIDTH];
     end
   endgenerate
 
@@ -262,13 +327,16 @@ module amu_cal (
       {((FIELD_SLOTS - FIELDS) * CFGBUS_DATA_W) {1'b0}};
 
   // BUS READ RETURN
+  // An uncorrectable word decodes to zero, so the data need no extra select.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cfgbus_rvalid_o <= 1'b0;
       cfgbus_rdata_o  <= {CFGBUS_DATA_W{1'b0}};
+      cfgbus_rerr_o   <= 1'b0;
     end else begin
       cfgbus_rvalid_o <= read_q;
-      if (read_q && req_mapped_q) begin
+      cfgbus_rerr_o   <= bus_read_decode & bus_dec_uncorrectable;
+      if (bus_read_decode) begin
         cfgbus_rdata_o <= bus_fields[req_field_q*CFGBUS_DATA_W+:CFGBUS_DATA_W];
       end else begin
         cfgbus_rdata_o <= {CFGBUS_DATA_W{1'b0}};
@@ -303,17 +371,41 @@ module amu_cal (
   reg [NUM_PHI*TWR_ET_W-1:0] in_et_q;
   reg [NUM_PHI*TWR_HAD_W-1:0] in_had_q;
   reg [NUM_PHI-1:0] in_fg_q;
-  reg [WORD_W-1:0] in_word_q;
+  reg [CODE_W-1:0] in_word_q;
 
   always @(posedge clk_i) begin
     if (row_valid_i) begin
-      in_word_q <= ram_rdata[event_bank_q*WORD_W+:WORD_W];
+      in_word_q <= ram_rdata[event_bank_q*CODE_W+:CODE_W];
     end
   end
 
+  // RING DECODE
+  // The towers take the corrected data without the zeroing of an
+  // uncorrectable word, because every tower of such a ring is masked and a
+  // masked tower ignores its segments. This keeps the zero select off the
+  // compare path.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [WORD_W-1:0] ring_data;
+  wire [CODE_W-1:0] ring_fixed_word;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire ring_dec_corrected;
+  wire ring_dec_uncorrectable;
+
+  amu_ecc_dec #(
+      .DATA_W(WORD_W)
+  ) u_ring_dec (
+      .word_i         (in_word_q),
+      .data_o         (ring_data),
+      .word_o         (ring_fixed_word),
+      .corrected_o    (ring_dec_corrected),
+      .uncorrectable_o(ring_dec_uncorrectable)
+  );
+
+  wire [WORD_W-1:0] ring_word = ring_fixed_word[WORD_W-1:0];
+
   // TOWERS
   wire [ROW_CAL_W-1:0] tower_ctw;
-  wire [  NUM_PHI-1:0] tower_sat;
+  wire [NUM_PHI-1:0] tower_sat;
 
   generate
     for (phi = 0; phi < NUM_PHI; phi = phi + 1) begin : g_tower
@@ -330,8 +422,8 @@ module amu_cal (
           .raw_et_i  (in_et_q[phi*TWR_ET_W+:TWR_ET_W]),
           .raw_had_i (in_had_q[phi*TWR_HAD_W+:TWR_HAD_W]),
           .raw_fg_i  (in_fg_q[phi]),
-          .masked_i  (in_word_q[MASK_LSB+phi]),
-          .segments_i(in_word_q[SEGS_W-1:0]),
+          .masked_i  (ring_word[MASK_LSB+phi] | ring_dec_uncorrectable),
+          .segments_i(ring_word[SEGS_W-1:0]),
           .ctw_o     (tower_ctw[phi*CTW_W+:CTW_W])
       );
 
@@ -351,6 +443,65 @@ module amu_cal (
       cal_row_satany_o <= 1'b0;
     end else begin
       cal_row_satany_o <= add_valid & (|tower_sat);
+    end
+  end
+
+  // EVENT ERROR FLAG
+  // The flag gathers the ring decodes of an event's rows in the compare
+  // stage and travels with the sideband to the last row out.
+  wire [SIDE_W-1:0] side_compare = side_q[SIDE_W-1:0];
+  wire ring_valid = side_compare[SIDE_W-1];
+  wire ring_corrected = ring_valid & ring_dec_corrected;
+  wire ring_uncorrectable = ring_valid & ring_dec_uncorrectable;
+  reg [PIPE_STAGES-2:0] event_err_q;  // stage s + 1 of the sideband
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_err_q <= {(PIPE_STAGES - 1) {1'b0}};
+    end else begin
+      event_err_q[PIPE_STAGES-2:1] <= event_err_q[PIPE_STAGES-3:0];
+      if (ring_valid) begin
+        event_err_q[0] <= (event_err_q[0] & ~side_compare[SIDE_W-2]) | ring_dec_uncorrectable;
+      end
+    end
+  end
+
+  assign ecc_evt_err_o = cal_row_last_o & event_err_q[PIPE_STAGES-2];
+
+  // ECC REPORT
+  // Every reader's result is registered once before it leaves the unit.
+  wire [ECC_COUNT_W-1:0] uncorr_count = {{(ECC_COUNT_W - 1) {1'b0}}, ring_uncorrectable}
+      + {{(ECC_COUNT_W - 1) {1'b0}}, bus_uncorrectable}
+      + {{(ECC_COUNT_W - 1) {1'b0}}, scrub_uncorrectable};
+  reg uncorr_bank;
+  reg [RAM_ADDR_W-1:0] uncorr_ring;
+
+  always @(*) begin
+    if (ring_uncorrectable) begin
+      uncorr_bank = side_compare[0];
+      uncorr_ring = side_compare[1+:RAM_ADDR_W];
+    end else if (bus_uncorrectable) begin
+      uncorr_bank = req_bank_q;
+      uncorr_ring = req_addr_q;
+    end else begin
+      uncorr_bank = scrub_bank;
+      uncorr_ring = scrub_ring;
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_corrected_o    <= 1'b0;
+      ecc_writeback_o    <= 1'b0;
+      ecc_uncorr_count_o <= {ECC_COUNT_W{1'b0}};
+      ecc_uncorr_bank_o  <= 1'b0;
+      ecc_uncorr_word_o  <= {ECC_WORD_NUM_W{1'b0}};
+    end else begin
+      ecc_corrected_o    <= ring_corrected | bus_corrected | scrub_corrected;
+      ecc_writeback_o    <= scrub_writeback;
+      ecc_uncorr_count_o <= uncorr_count;
+      ecc_uncorr_bank_o  <= uncorr_bank;
+      ecc_uncorr_word_o  <= {{(ECC_WORD_NUM_W - RAM_ADDR_W) {1'b0}}, uncorr_ring};
     end
   end
 
