@@ -22,7 +22,16 @@ module amu_pus (
     cfgbus_wdata_i,
     cfgbus_rvalid_o,
     cfgbus_rdata_o,
+    cfgbus_rerr_o,
     clear_done_o,
+    ecc_scrub_en_i,
+    ecc_scrub_period_i,
+    ecc_corrected_o,
+    ecc_writeback_o,
+    ecc_uncorr_count_o,
+    ecc_uncorr_bank_o,
+    ecc_uncorr_word_o,
+    ecc_evt_err_o,
     pus_row_valid_o,
     pus_row_first_o,
     pus_row_last_o,
@@ -34,6 +43,7 @@ module amu_pus (
 
   localparam integer STAGES = PUS_DLY;
   localparam integer ETA_STAGE = STAGES - 1;  // the candidate word takes eta in the last stage
+  localparam integer TABLE_STAGE = 1;  // sideband stage of the decoded ring word
   localparam integer STRIPS = 4;
   localparam integer SLOT_STRIPS_W = STRIPS * STRIP_SUM_W;
   localparam integer SEG_W = JCAL_BP_W + JCAL_SLOPE_W + JCAL_OFS_W;
@@ -61,7 +71,16 @@ module amu_pus (
   input wire [CFGBUS_DATA_W-1:0] cfgbus_wdata_i;
   output wire cfgbus_rvalid_o;
   output wire [CFGBUS_DATA_W-1:0] cfgbus_rdata_o;
+  output wire cfgbus_rerr_o;
   output wire clear_done_o;
+  input wire ecc_scrub_en_i;
+  input wire [ECC_PERIOD_W-1:0] ecc_scrub_period_i;
+  output wire ecc_corrected_o;
+  output wire ecc_writeback_o;
+  output wire [ECC_COUNT_W-1:0] ecc_uncorr_count_o;
+  output wire ecc_uncorr_bank_o;
+  output wire [ECC_WORD_NUM_W-1:0] ecc_uncorr_word_o;
+  output wire ecc_evt_err_o;
   output wire pus_row_valid_o;
   output wire pus_row_first_o;
   output wire pus_row_last_o;
@@ -95,24 +114,52 @@ module amu_pus (
 
   // CALIBRATION TABLE
   wire [RING_W-1:0] ring_table;
+  wire ring_uncorr;
 
   amu_pus_table u_table (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .read_i         (jet_row_valid_i),
-      .read_bank_i    (jet_row_bank_i),
-      .read_ring_i    (jet_row_eta_i[RING_ADDR_W-1:0]),
-      .table_o        (ring_table),
-      .cfgbus_valid_i (cfgbus_valid_i),
-      .cfgbus_ready_o (cfgbus_ready_o),
-      .cfgbus_write_i (cfgbus_write_i),
-      .cfgbus_bank_i  (cfgbus_bank_i),
-      .cfgbus_addr_i  (cfgbus_addr_i),
-      .cfgbus_wdata_i (cfgbus_wdata_i),
-      .cfgbus_rvalid_o(cfgbus_rvalid_o),
-      .cfgbus_rdata_o (cfgbus_rdata_o),
-      .clear_done_o   (clear_done_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .read_i            (jet_row_valid_i),
+      .read_bank_i       (jet_row_bank_i),
+      .read_ring_i       (jet_row_eta_i[RING_ADDR_W-1:0]),
+      .table_o           (ring_table),
+      .table_uncorr_o    (ring_uncorr),
+      .cfgbus_valid_i    (cfgbus_valid_i),
+      .cfgbus_ready_o    (cfgbus_ready_o),
+      .cfgbus_write_i    (cfgbus_write_i),
+      .cfgbus_bank_i     (cfgbus_bank_i),
+      .cfgbus_addr_i     (cfgbus_addr_i),
+      .cfgbus_wdata_i    (cfgbus_wdata_i),
+      .cfgbus_rvalid_o   (cfgbus_rvalid_o),
+      .cfgbus_rdata_o    (cfgbus_rdata_o),
+      .cfgbus_rerr_o     (cfgbus_rerr_o),
+      .clear_done_o      (clear_done_o),
+      .ecc_scrub_en_i    (ecc_scrub_en_i),
+      .ecc_scrub_period_i(ecc_scrub_period_i),
+      .ecc_corrected_o   (ecc_corrected_o),
+      .ecc_writeback_o   (ecc_writeback_o),
+      .ecc_uncorr_count_o(ecc_uncorr_count_o),
+      .ecc_uncorr_bank_o (ecc_uncorr_bank_o),
+      .ecc_uncorr_word_o (ecc_uncorr_word_o)
   );
+
+  // EVENT ERROR FLAG
+  // The flag gathers the ring decodes of an event's rows and travels with
+  // the sideband to the last row out.
+  reg [STAGES-TABLE_STAGE-2:0] event_err_q;  // stage s + TABLE_STAGE + 1 of the sideband
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_err_q <= {(STAGES - TABLE_STAGE - 1) {1'b0}};
+    end else begin
+      event_err_q[STAGES-TABLE_STAGE-2:1] <= event_err_q[STAGES-TABLE_STAGE-3:0];
+      if (valid_q[TABLE_STAGE]) begin
+        event_err_q[0] <= (event_err_q[0] & ~first_q[TABLE_STAGE]) | ring_uncorr;
+      end
+    end
+  end
+
+  assign ecc_evt_err_o = pus_row_last_o & event_err_q[STAGES-TABLE_STAGE-2];
 
   // Breakpoints for the compare of stage 3, and the whole ring a cycle later
   // for the choice of stage 4
