@@ -19,7 +19,16 @@ module amu_eg (
     cfgbus_wdata_i,
     cfgbus_rvalid_o,
     cfgbus_rdata_o,
+    cfgbus_rerr_o,
     clear_done_o,
+    ecc_scrub_en_i,
+    ecc_scrub_period_i,
+    ecc_corrected_o,
+    ecc_writeback_o,
+    ecc_uncorr_count_o,
+    ecc_uncorr_bank_o,
+    ecc_uncorr_word_o,
+    ecc_evt_err_o,
     eg_row_valid_o,
     eg_row_first_o,
     eg_row_last_o,
@@ -58,6 +67,7 @@ module amu_eg (
   localparam integer SIDE_READ = 1;  // table read
   localparam integer SIDE_PICK = FIND_DLY - 1;  // cluster tests and slot choice
   localparam integer SIDE_OUT = EG_DLY - 1;
+  localparam integer SIDE_ERR = SIDE_OUT - 1;  // table error flag of the row
   localparam integer SIDE_TAU = TAU_PORT_DLY - 1;
 
   input wire clk_i;
@@ -82,7 +92,16 @@ module amu_eg (
   input wire [CFGBUS_DATA_W-1:0] cfgbus_wdata_i;
   output wire cfgbus_rvalid_o;
   output wire [CFGBUS_DATA_W-1:0] cfgbus_rdata_o;
+  output wire cfgbus_rerr_o;
   output wire clear_done_o;
+  input wire ecc_scrub_en_i;
+  input wire [ECC_PERIOD_W-1:0] ecc_scrub_period_i;
+  output wire ecc_corrected_o;
+  output wire ecc_writeback_o;
+  output wire [ECC_COUNT_W-1:0] ecc_uncorr_count_o;
+  output wire ecc_uncorr_bank_o;
+  output wire [ECC_WORD_NUM_W-1:0] ecc_uncorr_word_o;
+  output wire ecc_evt_err_o;
   output wire eg_row_valid_o;
   output wire eg_row_first_o;
   output wire eg_row_last_o;
@@ -192,25 +211,51 @@ module amu_eg (
   );
 
   // ISOLATION TABLE
+  wire limits_uncorr;  // a limit of the row read the cycle before was uncorrectable
   wire [EG_ET_BINS*EG_ISO_W-1:0] limits;  // the row's eta bin, in time for the lookup
 
   amu_eg_table u_table (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .read_i         (side_read[SIDE_W-1]),
-      .read_bank_i    (side_read[0]),
-      .read_bin_i     (side_read[1+ETA_BIN_LSB+:BIN_ADDR_W]),
-      .limits_o       (limits),
-      .cfgbus_valid_i (cfgbus_valid_i),
-      .cfgbus_ready_o (cfgbus_ready_o),
-      .cfgbus_write_i (cfgbus_write_i),
-      .cfgbus_bank_i  (cfgbus_bank_i),
-      .cfgbus_addr_i  (cfgbus_addr_i),
-      .cfgbus_wdata_i (cfgbus_wdata_i),
-      .cfgbus_rvalid_o(cfgbus_rvalid_o),
-      .cfgbus_rdata_o (cfgbus_rdata_o),
-      .clear_done_o   (clear_done_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .read_i            (side_read[SIDE_W-1]),
+      .read_bank_i       (side_read[0]),
+      .read_bin_i        (side_read[1+ETA_BIN_LSB+:BIN_ADDR_W]),
+      .limits_o          (limits),
+      .limits_uncorr_o   (limits_uncorr),
+      .cfgbus_valid_i    (cfgbus_valid_i),
+      .cfgbus_ready_o    (cfgbus_ready_o),
+      .cfgbus_write_i    (cfgbus_write_i),
+      .cfgbus_bank_i     (cfgbus_bank_i),
+      .cfgbus_addr_i     (cfgbus_addr_i),
+      .cfgbus_wdata_i    (cfgbus_wdata_i),
+      .cfgbus_rvalid_o   (cfgbus_rvalid_o),
+      .cfgbus_rdata_o    (cfgbus_rdata_o),
+      .cfgbus_rerr_o     (cfgbus_rerr_o),
+      .clear_done_o      (clear_done_o),
+      .ecc_scrub_en_i    (ecc_scrub_en_i),
+      .ecc_scrub_period_i(ecc_scrub_period_i),
+      .ecc_corrected_o   (ecc_corrected_o),
+      .ecc_writeback_o   (ecc_writeback_o),
+      .ecc_uncorr_count_o(ecc_uncorr_count_o),
+      .ecc_uncorr_bank_o (ecc_uncorr_bank_o),
+      .ecc_uncorr_word_o (ecc_uncorr_word_o)
   );
+
+  // EVENT ERROR FLAG
+  // The table flags a row one cycle after its limits, which is the stage
+  // before the row leaves, so the flag of the last row meets it.
+  wire [SIDE_W-1:0] side_err = side_q[SIDE_ERR*SIDE_W+:SIDE_W];
+  reg event_err_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_err_q <= 1'b0;
+    end else if (side_err[SIDE_W-1]) begin
+      event_err_q <= (event_err_q & ~side_err[SIDE_W-2]) | limits_uncorr;
+    end
+  end
+
+  assign ecc_evt_err_o = eg_row_last_o & event_err_q;
 
   // CLUSTER TESTS
   wire pick_valid = side_pick[SIDE_W-1];

@@ -19,7 +19,16 @@ module amu_tau (
     cfgbus_wdata_i,
     cfgbus_rvalid_o,
     cfgbus_rdata_o,
+    cfgbus_rerr_o,
     clear_done_o,
+    ecc_scrub_en_i,
+    ecc_scrub_period_i,
+    ecc_corrected_o,
+    ecc_writeback_o,
+    ecc_uncorr_count_o,
+    ecc_uncorr_bank_o,
+    ecc_uncorr_word_o,
+    ecc_evt_err_o,
     tau_row_valid_o,
     tau_row_first_o,
     tau_row_last_o,
@@ -47,6 +56,7 @@ module amu_tau (
   // has exactly four stages, so TAU_DLY must stay 4 unless stages are added.
   localparam integer SIDE_THR = 1;  // threshold test on T
   localparam integer SIDE_OUT = TAU_DLY - 1;
+  localparam integer SIDE_ERR = SIDE_OUT - 1;  // table error flag of the row
 
   input wire clk_i;
   input wire rst_ni;
@@ -67,7 +77,16 @@ module amu_tau (
   input wire [CFGBUS_DATA_W-1:0] cfgbus_wdata_i;
   output wire cfgbus_rvalid_o;
   output wire [CFGBUS_DATA_W-1:0] cfgbus_rdata_o;
+  output wire cfgbus_rerr_o;
   output wire clear_done_o;
+  input wire ecc_scrub_en_i;
+  input wire [ECC_PERIOD_W-1:0] ecc_scrub_period_i;
+  output wire ecc_corrected_o;
+  output wire ecc_writeback_o;
+  output wire [ECC_COUNT_W-1:0] ecc_uncorr_count_o;
+  output wire ecc_uncorr_bank_o;
+  output wire [ECC_WORD_NUM_W-1:0] ecc_uncorr_word_o;
+  output wire ecc_evt_err_o;
   output wire tau_row_valid_o;
   output wire tau_row_first_o;
   output wire tau_row_last_o;
@@ -94,25 +113,51 @@ module amu_tau (
   wire [SIDE_W-1:0] side_out = side_q[SIDE_OUT*SIDE_W+:SIDE_W];
 
   // ISOLATION TABLE
+  wire limits_uncorr;  // a limit of the row read the cycle before was uncorrectable
   wire [EG_ET_BINS*EG_ISO_W-1:0] limits;  // the row's eta bin, two cycles after the slots
 
   amu_eg_table u_table (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .read_i         (tau_valid_i),
-      .read_bank_i    (tau_bank_i),
-      .read_bin_i     (tau_eta_i[ETA_BIN_LSB+:BIN_ADDR_W]),
-      .limits_o       (limits),
-      .cfgbus_valid_i (cfgbus_valid_i),
-      .cfgbus_ready_o (cfgbus_ready_o),
-      .cfgbus_write_i (cfgbus_write_i),
-      .cfgbus_bank_i  (cfgbus_bank_i),
-      .cfgbus_addr_i  (cfgbus_addr_i),
-      .cfgbus_wdata_i (cfgbus_wdata_i),
-      .cfgbus_rvalid_o(cfgbus_rvalid_o),
-      .cfgbus_rdata_o (cfgbus_rdata_o),
-      .clear_done_o   (clear_done_o)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .read_i            (tau_valid_i),
+      .read_bank_i       (tau_bank_i),
+      .read_bin_i        (tau_eta_i[ETA_BIN_LSB+:BIN_ADDR_W]),
+      .limits_o          (limits),
+      .limits_uncorr_o   (limits_uncorr),
+      .cfgbus_valid_i    (cfgbus_valid_i),
+      .cfgbus_ready_o    (cfgbus_ready_o),
+      .cfgbus_write_i    (cfgbus_write_i),
+      .cfgbus_bank_i     (cfgbus_bank_i),
+      .cfgbus_addr_i     (cfgbus_addr_i),
+      .cfgbus_wdata_i    (cfgbus_wdata_i),
+      .cfgbus_rvalid_o   (cfgbus_rvalid_o),
+      .cfgbus_rdata_o    (cfgbus_rdata_o),
+      .cfgbus_rerr_o     (cfgbus_rerr_o),
+      .clear_done_o      (clear_done_o),
+      .ecc_scrub_en_i    (ecc_scrub_en_i),
+      .ecc_scrub_period_i(ecc_scrub_period_i),
+      .ecc_corrected_o   (ecc_corrected_o),
+      .ecc_writeback_o   (ecc_writeback_o),
+      .ecc_uncorr_count_o(ecc_uncorr_count_o),
+      .ecc_uncorr_bank_o (ecc_uncorr_bank_o),
+      .ecc_uncorr_word_o (ecc_uncorr_word_o)
   );
+
+  // EVENT ERROR FLAG
+  // The table flags a row one cycle after its limits, which is the stage
+  // before the row leaves, so the flag of the last row meets it.
+  wire [SIDE_W-1:0] side_err = side_q[SIDE_ERR*SIDE_W+:SIDE_W];
+  reg event_err_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_err_q <= 1'b0;
+    end else if (side_err[SIDE_W-1]) begin
+      event_err_q <= (event_err_q & ~side_err[SIDE_W-2]) | limits_uncorr;
+    end
+  end
+
+  assign ecc_evt_err_o = tau_row_last_o & event_err_q;
 
   // BANK SCALARS
   wire [TAU_SEED_THR_W-1:0] seed_thr =
