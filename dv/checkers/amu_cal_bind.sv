@@ -27,5 +27,12 @@ bind amu_cal amu_cal_chk u_amu_cal_chk (
     .cfgbus_rvalid_o (cfgbus_rvalid_o),
     .cfgbus_rdata_o  (cfgbus_rdata_o),
     .pipe_ram_en_i   (pipe_ram_en),
-    .bus_ram_en_i    (bus_ram_en)
+    .bus_ram_en_i    (bus_ram_en),
+    .cfgbus_rerr_o   (cfgbus_rerr_o),
+    .ecc_evt_err_o   (ecc_evt_err_o),
+    .ring_uncorr_i   (ring_uncorrectable),
+    .write_wipe_i    (write_fetch_q & bus_dec_uncorrectable),
+    .write_wipe_bank_i(req_bank_q),
+    .write_wipe_ring_i(req_addr_q),
+    .write_wipe_field_i(4'(req_field_q))
 );

@@ -27,7 +27,14 @@ module amu_cal_chk (
     cfgbus_rvalid_o,
     cfgbus_rdata_o,
     pipe_ram_en_i,
-    bus_ram_en_i
+    bus_ram_en_i,
+    cfgbus_rerr_o,
+    ecc_evt_err_o,
+    ring_uncorr_i,
+    write_wipe_i,
+    write_wipe_bank_i,
+    write_wipe_ring_i,
+    write_wipe_field_i
 );
 
   `include "amu_defs.vh"
@@ -69,6 +76,13 @@ module amu_cal_chk (
   input logic [CFGBUS_DATA_W-1:0] cfgbus_rdata_o;
   input logic [BANKS-1:0] pipe_ram_en_i;  // RAM read for the pipeline
   input logic [BANKS-1:0] bus_ram_en_i;  // RAM access for the bus
+  input logic cfgbus_rerr_o;
+  input logic ecc_evt_err_o;
+  input logic ring_uncorr_i;  // ring word of the row in the compare stage is uncorrectable
+  input logic write_wipe_i;  // field write into an uncorrectable word, the rest becomes zero
+  input logic write_wipe_bank_i;
+  input logic [RING_W-1:0] write_wipe_ring_i;
+  input logic [3:0] write_wipe_field_i;  // 0 to 7 segments, 8 to 10 mask words
 
   localparam int SIDE_W = ETA_W + 3;  // valid, first, last, eta
 
@@ -119,13 +133,29 @@ module amu_cal_chk (
           end
         end
       end
-    end else if (bus_accept && cfgbus_write_i && bus_mapped) begin
-      if (bus_is_seg) begin
-        seg_model[cfgbus_bank_i][bus_ring][bus_index] <= cfgbus_wdata_i[SEG_W-1:0];
-      end else begin
-        for (int bit_index = 0; bit_index < 32; bit_index++) begin
-          if (32 * bus_index + bit_index < NUM_PHI) begin
-            mask_model[cfgbus_bank_i][bus_ring][32*bus_index+bit_index] <= cfgbus_wdata_i[bit_index];
+    end else begin
+      if (bus_accept && cfgbus_write_i && bus_mapped) begin
+        if (bus_is_seg) begin
+          seg_model[cfgbus_bank_i][bus_ring][bus_index] <= cfgbus_wdata_i[SEG_W-1:0];
+        end else begin
+          for (int bit_index = 0; bit_index < 32; bit_index++) begin
+            if (32 * bus_index + bit_index < NUM_PHI) begin
+              mask_model[cfgbus_bank_i][bus_ring][32*bus_index+bit_index] <=
+                  cfgbus_wdata_i[bit_index];
+            end
+          end
+        end
+      end
+      // The write that follows keeps only its own field
+      if (write_wipe_i) begin
+        for (int seg = 0; seg < CAL_SEGMENTS; seg++) begin
+          if (seg != int'(write_wipe_field_i)) begin
+            seg_model[write_wipe_bank_i][write_wipe_ring_i][seg] <= '0;
+          end
+        end
+        for (int bit_index = 0; bit_index < NUM_PHI; bit_index++) begin
+          if (CAL_SEGMENTS + bit_index / 32 != int'(write_wipe_field_i)) begin
+            mask_model[write_wipe_bank_i][write_wipe_ring_i][bit_index] <= 1'b0;
           end
         end
       end
@@ -238,6 +268,29 @@ module amu_cal_chk (
     prev_write_bank_q <= cfgbus_bank_i;
   end
 
+  // UNCORRECTABLE RINGS
+  // The verdict is the unit's own decoder's. Such a ring reads with every
+  // tower masked, and its event ends with the error flag on the last row.
+  logic [CAL_DLY-2:0] dead_hist_q;
+  logic out_dead;
+  logic event_dead_q;
+  logic event_dead;
+
+  assign out_dead = dead_hist_q[CAL_DLY-2];
+  assign event_dead = (event_dead_q && !cal_row_first_o) || out_dead;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dead_hist_q  <= '0;
+      event_dead_q <= 1'b0;
+    end else begin
+      dead_hist_q <= {dead_hist_q[CAL_DLY-3:0], ring_uncorr_i};
+      if (cal_row_valid_o) begin
+        event_dead_q <= event_dead;
+      end
+    end
+  end
+
   // EXPECTED ROW
   logic [ROW_CAL_W-1:0] expected_row;
   logic [  NUM_PHI-1:0] masked_nonzero;
@@ -248,9 +301,9 @@ module amu_cal_chk (
     logic [RING_W-1:0] ring;
     ring = int'(cal_row_eta_o) < NUM_ROWS ? RING_W'(cal_row_eta_o) : '0;
     for (int phi = 0; phi < NUM_PHI; phi++) begin
-      expected_row[phi*CTW_W+:CTW_W] =
+      expected_row[phi*CTW_W+:CTW_W] = out_dead ? '0 :
           calibrate(hist_data_q[CAL_DLY-1][phi*TWR_W+:TWR_W], cal_row_bank_o, ring, PHI_W'(phi));
-      masked_nonzero[phi] = mask_model[cal_row_bank_o][ring][phi]
+      masked_nonzero[phi] = (mask_model[cal_row_bank_o][ring][phi] || out_dead)
           && cal_row_data_o[phi*CTW_W+:CTW_W] != '0;
       out_sat[phi] = cal_row_data_o[phi*CTW_W+CTW_SAT_BIT];
       tower_wrong[phi] = cal_row_data_o[phi*CTW_W+:CTW_W] != expected_row[phi*CTW_W+:CTW_W];
@@ -376,7 +429,7 @@ module amu_cal_chk (
   // CONFIGURATION BUS
   a_read_data :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      cfgbus_rvalid_o |-> cfgbus_rdata_o == hist_expected_q[CFGBUS_RD_LAT-1])
+      cfgbus_rvalid_o && !cfgbus_rerr_o |-> cfgbus_rdata_o == hist_expected_q[CFGBUS_RD_LAT-1])
   else $error("amu_cal: read data %h differs from the bank model", seen_rdata_q);
 
   a_ready_yields :
@@ -397,5 +450,16 @@ module amu_cal_chk (
   assert property (@(posedge clk_i) disable iff (in_reset)
       pipe_ram_en_i == (spec_read ? (BANKS'(1) << spec_bank) : '0))
   else $error("amu_cal: pipeline RAM read off the schedule");
+
+  // TABLE ERRORS
+  a_rerr_with_rvalid :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      cfgbus_rerr_o |-> cfgbus_rvalid_o && cfgbus_rdata_o == '0)
+  else $error("amu_cal: read error without read data valid and zero data");
+
+  a_evt_err :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      ecc_evt_err_o == (cal_row_valid_o && cal_row_last_o && event_dead))
+  else $error("amu_cal: event table error flag wrong on ring %0d", seen_out_eta_q);
 
 endmodule

@@ -39,5 +39,8 @@ bind amu_eg amu_eg_chk u_amu_eg_chk (
     .table_read_bin      (u_table.read_bin_i),
     .table_host_read     (u_table.host_read),
     .table_host_bin      (u_table.req_eta),
-    .limits              (limits)
+    .limits              (limits),
+    .cfgbus_rerr_o       (cfgbus_rerr_o),
+    .ecc_evt_err_o       (ecc_evt_err_o),
+    .limits_uncorr       (u_table.limit_uncorrectable)
 );

@@ -39,7 +39,10 @@ module amu_eg_chk (
     table_read_bin,
     table_host_read,
     table_host_bin,
-    limits
+    limits,
+    cfgbus_rerr_o,
+    ecc_evt_err_o,
+    limits_uncorr
 );
 
   `include "amu_defs.vh"
@@ -94,6 +97,9 @@ module amu_eg_chk (
   input logic table_host_read;  // host read of one limit, enabled at its RAM
   input logic [BIN_ADDR_W-1:0] table_host_bin;
   input logic [EG_ET_BINS*EG_ISO_W-1:0] limits;
+  input logic cfgbus_rerr_o;
+  input logic ecc_evt_err_o;
+  input logic [EG_ET_BINS-1:0] limits_uncorr;  // limit k decoded as uncorrectable
 
   logic in_reset;
   assign in_reset = !rst_ni;
@@ -382,15 +388,36 @@ module amu_eg_chk (
     end
   end
 
+  // An uncorrectable limit, as the table's decoder finds it, reads as zero.
+  logic [EG_ET_BINS*EG_ISO_W-1:0] limits_expected;
+
+  always_comb begin
+    for (int et_bin = 0; et_bin < EG_ET_BINS; et_bin++) begin
+      limits_expected[et_bin*EG_ISO_W+:EG_ISO_W] = limits_uncorr[et_bin] ? '0 :
+          limits_want_q[TABLE_LAG-1][et_bin*EG_ISO_W+:EG_ISO_W];
+    end
+  end
+
+  // TABLE ERRORS
+  a_rerr_with_rvalid :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      cfgbus_rerr_o |-> cfgbus_rvalid_o && cfgbus_rdata_o == '0)
+  else $error("amu_eg: read error without read data valid and zero data");
+
+  a_evt_err_last_row :
+  assert property (@(posedge clk_i) disable iff (in_reset) ecc_evt_err_o |-> eg_row_last_o)
+  else $error("amu_eg: event table error outside the last row");
+
   a_read_data :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      cfgbus_rvalid_o |-> cfgbus_rdata_o[EG_ISO_W-1:0] == read_want_q[CFGBUS_RD_LAT-1])
+      cfgbus_rvalid_o && !cfgbus_rerr_o |->
+          cfgbus_rdata_o[EG_ISO_W-1:0] == read_want_q[CFGBUS_RD_LAT-1])
   else $error("amu_eg: EG_ISO read returned %h, last written %h", cfgbus_rdata_o,
               read_want_q[CFGBUS_RD_LAT-1]);
 
   a_table_row :
   assert property (@(posedge clk_i) disable iff (in_reset)
-      limits_due_q[TABLE_LAG-1] |-> limits == limits_want_q[TABLE_LAG-1])
+      limits_due_q[TABLE_LAG-1] |-> limits == limits_expected)
   else $error("amu_eg: pipeline limits differ from the last writes of their bank and eta bin");
 
 endmodule

@@ -27,5 +27,7 @@ bind amu_pus amu_pus_chk u_amu_pus_chk (
     .pus_row_first_o  (pus_row_first_o),
     .pus_row_last_o   (pus_row_last_o),
     .pus_row_eta_o    (pus_row_eta_o),
-    .pus_row_cand_o   (pus_row_cand_o)
+    .pus_row_cand_o   (pus_row_cand_o),
+    .cfgbus_rerr_o    (cfgbus_rerr_o),
+    .ecc_evt_err_o    (ecc_evt_err_o)
 );

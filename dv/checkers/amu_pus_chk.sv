@@ -27,7 +27,9 @@ module amu_pus_chk (
     pus_row_first_o,
     pus_row_last_o,
     pus_row_eta_o,
-    pus_row_cand_o
+    pus_row_cand_o,
+    cfgbus_rerr_o,
+    ecc_evt_err_o
 );
 
   `include "amu_defs.vh"
@@ -62,6 +64,8 @@ module amu_pus_chk (
   input logic pus_row_last_o;
   input logic [ETA_W-1:0] pus_row_eta_o;
   input logic [JET_SLOTS*CAND_W-1:0] pus_row_cand_o;
+  input logic cfgbus_rerr_o;
+  input logic ecc_evt_err_o;
 
   localparam int GROUP = NUM_PHI / JET_SLOTS;
   localparam logic [CAND_ET_W-1:0] ET_MAX = '1;
@@ -214,5 +218,15 @@ module amu_pus_chk (
       cfgbus_rvalid_o && word_hist_q[CFGBUS_RD_LAT-1] |->
           cfgbus_rdata_o[CFGBUS_DATA_W-1:WORD1_BITS] == '0)
   else $error("amu_pus: reserved bits of JCAL_SEG1 read as set");
+
+  // TABLE ERRORS
+  a_rerr_with_rvalid :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      cfgbus_rerr_o |-> cfgbus_rvalid_o && cfgbus_rdata_o == '0)
+  else $error("amu_pus: read error without read data valid and zero data");
+
+  a_evt_err_last_row :
+  assert property (@(posedge clk_i) disable iff (in_reset) ecc_evt_err_o |-> pus_row_last_o)
+  else $error("amu_pus: event table error outside the last row");
 
 endmodule
