@@ -13,6 +13,9 @@
 #define AMU_COMPUTED_CRC            0x0018u
 #define AMU_INFLIGHT                0x001Cu
 #define AMU_SNAPSHOT                0x0020u
+#define AMU_ECC_CTRL                0x0024u
+#define AMU_ECC_STATUS              0x0028u
+#define AMU_ECC_ERROR_ADDR          0x002Cu
 
 #define AMU_STATUS_SWEEP_DONE       (1u << 0)
 #define AMU_STATUS_RUNNING          (1u << 1)
@@ -31,6 +34,25 @@
 #define AMU_COMMIT_BUSY             5u
 #define AMU_COMMIT_TOO_LATE         6u
 #define AMU_COMMIT_CRC_MISMATCH     7u
+#define AMU_COMMIT_UNCORRECTABLE    8u
+#define AMU_COMMIT_OUTCOME(v)       ((v) & 0xFu)
+
+/* Table protection */
+#define AMU_ECC_GROUP_CAL           0u
+#define AMU_ECC_GROUP_JCAL          1u
+#define AMU_ECC_GROUP_EG_ISO        2u
+#define AMU_ECC_GROUP_TAU_ISO       3u
+#define AMU_ECC_GROUPS              4u
+#define AMU_ECC_CTRL_SCRUB_EN       (1u << 0)
+#define AMU_ECC_CTRL_PERIOD(p)      (((unsigned)(p) & 0xFFFFu) << 8)
+#define AMU_ECC_CTRL_PERIOD_OF(v)   (((v) >> 8) & 0xFFFFu)
+#define AMU_ECC_CTRL_RESET          0x00040001u
+#define AMU_ECC_CORRECTED(g)        (1u << (2u * (g)))
+#define AMU_ECC_UNCORRECTABLE(g)    (1u << (2u * (g) + 1u))
+#define AMU_ECC_ADDR_VALID          (1u << 31)
+#define AMU_ECC_ADDR_GROUP(v)       (((v) >> 24) & 0x7u)
+#define AMU_ECC_ADDR_BANK(v)        (((v) >> 20) & 0x1u)
+#define AMU_ECC_ADDR_WORD(v)        ((v) & 0xFFFFu)
 
 /* Counters, live and snapshot */
 #define AMU_CNT_LIVE                0x0040u
@@ -48,6 +70,9 @@
 #define AMU_CNT_SATURATIONS         0x28u
 #define AMU_CNT_DROPPED             0x2Cu
 #define AMU_CNT_ROWS_CUT            0x30u
+#define AMU_CNT_REFUSED_UNCORRECTABLE 0x34u
+#define AMU_CNT_ECC_CORRECTED(g)    (0x38u + 8u * (g))
+#define AMU_CNT_ECC_UNCORRECTABLE(g) (0x3Cu + 8u * (g))
 
 /* Link block */
 #define AMU_LNK_WINDOW              0x0400u
@@ -106,6 +131,8 @@
 #define AMU_XTRIG_BUSY(p)           (1u << (p))
 #define AMU_XTRIG_HELD(p)           (1u << (4u + (p)))
 #define AMU_XTRIG_ACK_OUT(p)        (1u << (8u + (p)))
+#define AMU_IRQ_LANE                (1u << 0)
+#define AMU_IRQ_ECC                 (1u << 1)
 
 /* Spy port (AXI4, byte addresses) */
 #define AMU_SPY_IN_ROW(k, eta, w)   (0x00000u + 0x4000u * (k) + 0x100u * (eta) + 8u * (w))
