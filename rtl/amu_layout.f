@@ -12,6 +12,7 @@ rtl/units/amu_cfg_axil.v
 rtl/units/amu_cfg_bus.v
 rtl/units/amu_cfg_commit.v
 rtl/units/amu_cfg_decode.v
+rtl/units/amu_cfg_ecc.v
 rtl/units/amu_cfg_regs.v
 rtl/units/amu_cfg_timing.v
 rtl/units/amu_dbg.v

@@ -32,18 +32,22 @@ module amu_cfg_chk (
     input logic        cal_cfgbus_valid_o,
     input logic        cal_cfgbus_ready_i,
     input logic        cal_cfgbus_rvalid_i,
+    input logic        cal_cfgbus_rerr_i,
     input logic        pus_cfgbus_valid_o,
     input logic        pus_cfgbus_ready_i,
     input logic        pus_cfgbus_rvalid_i,
+    input logic        pus_cfgbus_rerr_i,
     input logic        eg_cfgbus_valid_o,
     input logic        eg_cfgbus_ready_i,
     input logic        eg_cfgbus_rvalid_i,
+    input logic        eg_cfgbus_rerr_i,
     input logic        dbg_cfgbus_valid_o,
     input logic        dbg_cfgbus_ready_i,
     input logic        dbg_cfgbus_rvalid_i,
     input logic        tau_cfgbus_valid_o,
     input logic        tau_cfgbus_ready_i,
     input logic        tau_cfgbus_rvalid_i,
+    input logic        tau_cfgbus_rerr_i,
     // events
     input logic        lnk_evt_valid_i,
     input logic [31:0] lnk_evt_num_i,
@@ -54,6 +58,9 @@ module amu_cfg_chk (
     input logic        ofm_retire_bank_i,
     input logic        cfg_commit_pulse_o,
     input logic        tmg_resync_o,
+    // table protection
+    input logic [19:0] ecc_uncorr_count,  // four groups of ECC_COUNT_W
+    input logic        ecc_irq_o,
     // internal
     input logic        sweep_done,
     input logic        push_valid,
@@ -64,7 +71,7 @@ module amu_cfg_chk (
     input logic        queue_full,
     input logic        active_bank,
     input logic [ 1:0] commit_state,
-    input logic [ 2:0] commit_outcome,
+    input logic [ 3:0] commit_outcome,
     input logic [31:0] commit_event,
     input logic        shadow_locked,
     input logic [ 7:0] inflight,
@@ -85,14 +92,16 @@ module amu_cfg_chk (
   localparam logic [1:0] ST_IDLE = 2'd0;
   localparam logic [1:0] ST_CHECKING = 2'd1;
   localparam logic [1:0] ST_ARMED = 2'd2;
-  localparam logic [2:0] OUT_NONE = 3'd0;
-  localparam logic [2:0] OUT_CHECKING = 3'd1;
-  localparam logic [2:0] OUT_ARMED = 3'd2;
-  localparam logic [2:0] OUT_SWITCHED = 3'd3;
-  localparam logic [2:0] OUT_WRITE_PENDING = 3'd4;
-  localparam logic [2:0] OUT_BUSY = 3'd5;
-  localparam logic [2:0] OUT_TOO_LATE = 3'd6;
-  localparam logic [2:0] OUT_CRC_MISMATCH = 3'd7;
+  localparam logic [3:0] OUT_NONE = 4'd0;
+  localparam logic [3:0] OUT_CHECKING = 4'd1;
+  localparam logic [3:0] OUT_ARMED = 4'd2;
+  localparam logic [3:0] OUT_SWITCHED = 4'd3;
+  localparam logic [3:0] OUT_WRITE_PENDING = 4'd4;
+  localparam logic [3:0] OUT_BUSY = 4'd5;
+  localparam logic [3:0] OUT_TOO_LATE = 4'd6;
+  localparam logic [3:0] OUT_CRC_MISMATCH = 4'd7;
+  localparam logic [3:0] OUT_UNCORRECTABLE = 4'd8;
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_EXOKAY = 2'b01;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
@@ -265,6 +274,51 @@ module amu_cfg_chk (
     lnk_cfgbus_rvalid_i
   };
   assign bus_taken  = bus_valid & bus_ready;
+
+  // Read errors by unit code; amu_lnk and amu_dbg have no protected table
+  logic [UNITS-1:0] bus_rerr;
+  assign bus_rerr = {
+    tau_cfgbus_rerr_i, 1'b0, eg_cfgbus_rerr_i, pus_cfgbus_rerr_i, cal_cfgbus_rerr_i, 1'b0
+  };
+
+  // Source of every read taken, so that its answer can be told apart
+  logic [CFGBUS_RD_LAT-1:0] read_check_pipe_q;
+  logic [CFGBUS_RD_LAT-1:0] read_host_pipe_q;
+  logic check_read_err;
+  logic host_read_err;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_check_pipe_q <= '0;
+      read_host_pipe_q  <= '0;
+    end else begin
+      read_check_pipe_q <= {
+        read_check_pipe_q[CFGBUS_RD_LAT-2:0], |bus_taken && !cfgbus_write_o && req_check
+      };
+      read_host_pipe_q <= {
+        read_host_pipe_q[CFGBUS_RD_LAT-2:0], |bus_taken && !cfgbus_write_o && !req_check
+      };
+    end
+  end
+
+  assign check_read_err = read_check_pipe_q[CFGBUS_RD_LAT-1] && |(bus_rvalid & bus_rerr);
+  assign host_read_err  = read_host_pipe_q[CFGBUS_RD_LAT-1] && |(bus_rvalid & bus_rerr);
+
+  a_rerr_with_rvalid :
+  assert property (@(posedge clk_i) disable iff (in_reset) (bus_rerr & ~bus_rvalid) == '0)
+  else $error("amu_cfg: read error flag without read data");
+
+  a_rerr_slverr :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      host_read_err |=> s_axil_rvalid_o && s_axil_rresp_o == RESP_SLVERR && s_axil_rdata_o == '0)
+  else $error("amu_cfg: uncorrectable table read not answered SLVERR with zero data");
+
+  // Interrupt pulse in the cycle after every uncorrectable read
+  a_ecc_irq :
+  assert property (@(posedge clk_i) disable iff (in_reset) ecc_irq_o == $past(
+      ecc_uncorr_count != '0
+  ))
+  else $error("amu_cfg: ecc_irq_o differs from the uncorrectable reads of the previous cycle");
 
   a_bus_one_unit :
   assert property (@(posedge clk_i) disable iff (in_reset) $onehot0(bus_valid))
@@ -468,7 +522,7 @@ module amu_cfg_chk (
   endfunction
 
   logic [           1:0] model_state_q;
-  logic [           2:0] model_outcome_q;
+  logic [           3:0] model_outcome_q;
   logic [          31:0] model_event_q;
   logic                  model_active_q;
   logic [   TIMER_W-1:0] model_timer_q;  // cycles since acceptance
@@ -480,6 +534,9 @@ module amu_cfg_chk (
   logic [          31:0] pend_event_q;
   logic                  late_q;  // entered event of E or later since acceptance
   logic [          31:0] late_event_q;
+
+  // The running check read an uncorrectable word
+  logic                  model_uncorr_q;
 
   // Banked writes waiting
   logic                  banked_queued;
@@ -524,6 +581,8 @@ module amu_cfg_chk (
   assign model_decide = model_state_q == ST_CHECKING
       && model_timer_q == TIMER_W'(CFG_CHECK_CYCLES);
   assign decide_late = !tmg_resync_o && (late_q || (entered && reaches(lnk_evt_num_i, late_event_q)));
+  logic decide_uncorr;
+  assign decide_uncorr = model_uncorr_q || check_read_err;
   assign model_flip = model_state_q == ST_ARMED && entered && reaches(lnk_evt_num_i, model_event_q);
   assign bank_now = model_active_q ^ model_flip;
   assign model_locked = model_state_q != ST_IDLE || model_count_q[!model_active_q] != '0;
@@ -532,6 +591,7 @@ module amu_cfg_chk (
     if (!rst_ni) begin
       model_state_q    <= ST_IDLE;
       model_outcome_q  <= OUT_NONE;
+      model_uncorr_q   <= 1'b0;
       model_event_q    <= '0;
       model_active_q   <= 1'b0;
       model_timer_q    <= '0;
@@ -567,15 +627,17 @@ module amu_cfg_chk (
 
       // State and outcome, the running commit ahead of a refusal
       if (model_state_q == ST_CHECKING) model_timer_q <= model_timer_q + 1'b1;
+      if (pend_due && pend_code_q == CODE_START) model_uncorr_q <= 1'b0;
+      else if (model_state_q == ST_CHECKING && check_read_err) model_uncorr_q <= 1'b1;
       if (pend_due && pend_code_q == CODE_START) begin
         model_state_q   <= ST_CHECKING;
         model_outcome_q <= OUT_CHECKING;
         model_event_q   <= pend_event_q;
         model_timer_q   <= TIMER_W'(ACCEPT_LAG + 1);
       end else if (model_decide) begin
-        model_state_q   <= !check_crc_bad && !decide_late ? ST_ARMED : ST_IDLE;
-        model_outcome_q <= check_crc_bad ? OUT_CRC_MISMATCH
-            : (decide_late ? OUT_TOO_LATE : OUT_ARMED);
+        model_state_q   <= !decide_uncorr && !check_crc_bad && !decide_late ? ST_ARMED : ST_IDLE;
+        model_outcome_q <= decide_uncorr ? OUT_UNCORRECTABLE
+            : (check_crc_bad ? OUT_CRC_MISMATCH : (decide_late ? OUT_TOO_LATE : OUT_ARMED));
       end else if (model_flip) begin
         model_state_q   <= ST_IDLE;
         model_outcome_q <= OUT_SWITCHED;

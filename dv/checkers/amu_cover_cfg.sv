@@ -43,16 +43,18 @@ module amu_cover_cfg (
   localparam int WRITE_ACTIVE_VIEW = 9;
   localparam int WRITE_SHADOW_LOCKED = 10;
   localparam int WRITE_BANK_CRC_LOCKED = 11;
+  localparam int READ_UNCORRECTABLE = 12;
 
-  covergroup cg_commit_status with function sample (bit [2:0] code);
+  covergroup cg_commit_status with function sample (bit [3:0] code);
     outcome: coverpoint code {
-      bins checking = {3'd1};
-      bins armed = {3'd2};
-      bins switched = {3'd3};
-      bins write_pending = {3'd4};
-      bins busy = {3'd5};
-      bins too_late = {3'd6};
-      bins crc_mismatch = {3'd7};
+      bins checking = {4'd1};
+      bins armed = {4'd2};
+      bins switched = {4'd3};
+      bins write_pending = {4'd4};
+      bins busy = {4'd5};
+      bins too_late = {4'd6};
+      bins crc_mismatch = {4'd7};
+      bins uncorrectable = {4'd8};
     }
   endgroup
 
@@ -70,6 +72,7 @@ module amu_cover_cfg (
       bins write_active_view = {WRITE_ACTIVE_VIEW};
       bins write_shadow_locked = {WRITE_SHADOW_LOCKED};
       bins write_bank_crc_locked = {WRITE_BANK_CRC_LOCKED};
+      bins read_uncorrectable = {READ_UNCORRECTABLE};
     }
   endgroup
 
@@ -91,9 +94,9 @@ module amu_cover_cfg (
   // Registers of the configuration and link blocks
   function automatic bit plain_register(logic [15:0] address);
     int unsigned word = int'(address);
-    if (word <= 'h020) return 1'b1;
-    if (word >= 'h040 && word <= 'h06C) return 1'b1;
-    if (word >= 'h0C0 && word <= 'h0EC) return 1'b1;
+    if (word <= 'h02C) return 1'b1;
+    if (word >= 'h040 && word <= 'h094) return 1'b1;
+    if (word >= 'h0C0 && word <= 'h114) return 1'b1;
     if (word >= 'h400 && word <= 'h418) return 1'b1;
     if (word >= 'h800 && word < 'h800 + 16 * NUM_LINKS) return 1'b1;
     if (word >= 'hC00 && word < 'hC00 + 16 * NUM_LINKS) return ((word >> 2) % 4) < 3;
@@ -103,6 +106,7 @@ module amu_cover_cfg (
   function automatic int slverr_kind(bit write, logic [15:0] address, logic [3:0] strobe);
     logic [15:0] word = {address[15:2], 2'b00};
     if (write && strobe != 4'hF) return WRITE_STROBE;
+    if (!write && word >= 16'h8000 && banked_word(word)) return READ_UNCORRECTABLE;
     if (word >= 16'hC000) begin
       if (write) return WRITE_ACTIVE_VIEW;
       return READ_BANKED_GAP;
@@ -155,7 +159,7 @@ module amu_cover_cfg (
       if (s_axil_rvalid_o && s_axil_rready_i) begin
         if (s_axil_rresp_o == SLVERR) host_slverr_cov.sample(slverr_kind(1'b0, read_address, '0));
         else if ({read_address[15:2], 2'b00} == COMMIT_STATUS_ADDRESS)
-          commit_status_cov.sample(s_axil_rdata_o[2:0]);
+          commit_status_cov.sample(s_axil_rdata_o[3:0]);
       end
     end
   end

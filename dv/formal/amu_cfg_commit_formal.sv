@@ -23,6 +23,7 @@ module amu_cfg_commit_formal #(
     input wire [           31:0] scalar_data,
     input wire                   bus_load,
     input wire                   bus_rvalid,
+    input wire                   bus_rerr,
     input wire [           31:0] bus_rdata,
     input wire [           31:0] bank_crc
 );
@@ -34,14 +35,15 @@ module amu_cfg_commit_formal #(
   localparam [1:0] ST_IDLE = 2'd0;
   localparam [1:0] ST_CHECKING = 2'd1;
   localparam [1:0] ST_ARMED = 2'd2;
-  localparam [2:0] OUT_NONE = 3'd0;
-  localparam [2:0] OUT_CHECKING = 3'd1;
-  localparam [2:0] OUT_ARMED = 3'd2;
-  localparam [2:0] OUT_SWITCHED = 3'd3;
-  localparam [2:0] OUT_WRITE_PENDING = 3'd4;
-  localparam [2:0] OUT_BUSY = 3'd5;
-  localparam [2:0] OUT_TOO_LATE = 3'd6;
-  localparam [2:0] OUT_CRC_MISMATCH = 3'd7;
+  localparam [3:0] OUT_NONE = 4'd0;
+  localparam [3:0] OUT_CHECKING = 4'd1;
+  localparam [3:0] OUT_ARMED = 4'd2;
+  localparam [3:0] OUT_SWITCHED = 4'd3;
+  localparam [3:0] OUT_WRITE_PENDING = 4'd4;
+  localparam [3:0] OUT_BUSY = 4'd5;
+  localparam [3:0] OUT_TOO_LATE = 4'd6;
+  localparam [3:0] OUT_CRC_MISMATCH = 4'd7;
+  localparam [3:0] OUT_UNCORRECTABLE = 4'd8;
 
   // RESET
   reg  started_q = 1'b0;
@@ -90,7 +92,7 @@ module amu_cfg_commit_formal #(
   wire                 active_bank;
   wire                 shadow_locked;
   wire [          1:0] commit_state;
-  wire [          2:0] commit_outcome;
+  wire [          3:0] commit_outcome;
   wire [EVT_NUM_W-1:0] commit_event;
   wire [          7:0] inflight;
   wire                 commit_pulse;
@@ -131,6 +133,7 @@ module amu_cfg_commit_formal #(
       .chk_addr_o           (),
       .chk_load_i           (bus_load),
       .chk_rvalid_i         (bus_rvalid),
+      .chk_rerr_i           (bus_rerr),
       .chk_rdata_i          (bus_rdata),
       .active_bank_o        (active_bank),
       .shadow_locked_o      (shadow_locked),
@@ -147,12 +150,14 @@ module amu_cfg_commit_formal #(
       .inc_refused_pending_o(),
       .inc_refused_busy_o   (),
       .inc_refused_late_o   (),
-      .inc_refused_crc_o    ()
+      .inc_refused_crc_o    (),
+      .inc_refused_uncorr_o ()
   );
 
   // MODEL STATE
   reg [          1:0] state_q = ST_IDLE;
-  reg [          2:0] outcome_q = OUT_NONE;
+  reg [          3:0] outcome_q = OUT_NONE;
+  reg                 uncorr_q = 1'b0;  // the running check read an uncorrectable word
   reg                 active_q = 1'b0;
   reg [          4:0] event_q = 5'd0;  // E of the running commit, as an offset
   reg [EVT_NUM_W-1:0] event_full_q = {EVT_NUM_W{1'b0}};
@@ -204,7 +209,8 @@ module amu_cfg_commit_formal #(
   // free, so every verdict is explored but the CRC value is not proved.
   wire crc_good = ~u_dut.crc_bad;
   wire decide_late = late_for(entered_now, event_q);
-  wire decide_armed = crc_good && !decide_late;
+  wire decide_uncorr = uncorr_q || (bus_rvalid && bus_rerr);
+  wire decide_armed = !decide_uncorr && crc_good && !decide_late;
 
   always @(posedge clk_i) begin
     if (!rst_n) begin
@@ -215,6 +221,7 @@ module amu_cfg_commit_formal #(
       timer_q      <= {TIMER_W{1'b0}};
       pend_q       <= 1'b0;
       event_full_q <= {EVT_NUM_W{1'b0}};
+      uncorr_q     <= 1'b0;
     end else begin
       entered_q <= entered_now;
       active_q  <= bank_now;
@@ -231,17 +238,20 @@ module amu_cfg_commit_formal #(
       end
 
       if (state_q == ST_CHECKING) timer_q <= timer_q + 1'b1;
+      if (state_q == ST_CHECKING && bus_rvalid && bus_rerr) uncorr_q <= 1'b1;
 
       // A decision or switch of the running commit wins the outcome field
       if (pend_q && pend_age_q == 2'd2 && pend_code_q == 2'd0) begin
         state_q      <= ST_CHECKING;
         outcome_q    <= OUT_CHECKING;
+        uncorr_q     <= 1'b0;
         event_q      <= pend_event_q;
         event_full_q <= pend_event_full_q;
         timer_q      <= 3;
       end else if (decide) begin
         state_q   <= decide_armed ? ST_ARMED : ST_IDLE;
-        outcome_q <= !crc_good ? OUT_CRC_MISMATCH : (decide_late ? OUT_TOO_LATE : OUT_ARMED);
+        outcome_q <= decide_uncorr ? OUT_UNCORRECTABLE
+            : (!crc_good ? OUT_CRC_MISMATCH : (decide_late ? OUT_TOO_LATE : OUT_ARMED));
       end else if (flip) begin
         state_q   <= ST_IDLE;
         outcome_q <= OUT_SWITCHED;
@@ -364,6 +374,7 @@ module amu_cfg_commit_formal #(
           || u_dut.tracker_q == number_base + top_offset(entered_q));
       i_late : assert (state_q != ST_CHECKING || timer_q < 3
           || u_dut.late_q == late_for(entered_q, event_q));
+      i_uncorr : assert (state_q != ST_CHECKING || u_dut.uncorr_q == uncorr_q);
     end
   end
 

@@ -56,14 +56,17 @@ module amu_cfg (
     cal_cfgbus_valid_o,
     cal_cfgbus_ready_i,
     cal_cfgbus_rvalid_i,
+    cal_cfgbus_rerr_i,
     cal_cfgbus_rdata_i,
     pus_cfgbus_valid_o,
     pus_cfgbus_ready_i,
     pus_cfgbus_rvalid_i,
+    pus_cfgbus_rerr_i,
     pus_cfgbus_rdata_i,
     eg_cfgbus_valid_o,
     eg_cfgbus_ready_i,
     eg_cfgbus_rvalid_i,
+    eg_cfgbus_rerr_i,
     eg_cfgbus_rdata_i,
     dbg_cfgbus_valid_o,
     dbg_cfgbus_ready_i,
@@ -72,11 +75,35 @@ module amu_cfg (
     tau_cfgbus_valid_o,
     tau_cfgbus_ready_i,
     tau_cfgbus_rvalid_i,
+    tau_cfgbus_rerr_i,
     tau_cfgbus_rdata_i,
     cal_clear_done_i,
     pus_clear_done_i,
     eg_clear_done_i,
     tau_clear_done_i,
+    ecc_scrub_en_o,
+    ecc_scrub_period_o,
+    cal_ecc_corrected_i,
+    cal_ecc_writeback_i,
+    cal_ecc_uncorr_count_i,
+    cal_ecc_uncorr_bank_i,
+    cal_ecc_uncorr_word_i,
+    pus_ecc_corrected_i,
+    pus_ecc_writeback_i,
+    pus_ecc_uncorr_count_i,
+    pus_ecc_uncorr_bank_i,
+    pus_ecc_uncorr_word_i,
+    eg_ecc_corrected_i,
+    eg_ecc_writeback_i,
+    eg_ecc_uncorr_count_i,
+    eg_ecc_uncorr_bank_i,
+    eg_ecc_uncorr_word_i,
+    tau_ecc_corrected_i,
+    tau_ecc_writeback_i,
+    tau_ecc_uncorr_count_i,
+    tau_ecc_uncorr_bank_i,
+    tau_ecc_uncorr_word_i,
+    ecc_irq_o,
     cfg_jet_seed_thr_o,
     cfg_pus_mode_o,
     cfg_eg_seed_thr_o,
@@ -103,7 +130,7 @@ module amu_cfg (
   localparam integer HOST_ADDR_W = 16;
   localparam integer HOST_DATA_W = 32;
   localparam integer KIND_W = 2;
-  localparam integer INDEX_W = 6;
+  localparam integer INDEX_W = 7;
   localparam integer UNIT_W = CFGBUS_UNIT_W;
   localparam integer SCALAR_INDEX_W = 4;
   localparam integer INFLIGHT_W = 4;
@@ -129,7 +156,9 @@ module amu_cfg (
   localparam integer CNT_SATURATIONS = 10;
   localparam integer CNT_DROPPED = 11;
   localparam integer CNT_ROWS_CUT = 12;
-  localparam integer COUNTERS = 13;
+  localparam integer CNT_REFUSED_UNCORR = 13;
+  localparam integer COUNTERS = 14;
+  localparam integer OUTCOME_W = 4;
 
   input wire clk_i;
   input wire rst_ni;
@@ -187,14 +216,17 @@ module amu_cfg (
   output wire cal_cfgbus_valid_o;
   input wire cal_cfgbus_ready_i;
   input wire cal_cfgbus_rvalid_i;
+  input wire cal_cfgbus_rerr_i;
   input wire [CFGBUS_DATA_W-1:0] cal_cfgbus_rdata_i;
   output wire pus_cfgbus_valid_o;
   input wire pus_cfgbus_ready_i;
   input wire pus_cfgbus_rvalid_i;
+  input wire pus_cfgbus_rerr_i;
   input wire [CFGBUS_DATA_W-1:0] pus_cfgbus_rdata_i;
   output wire eg_cfgbus_valid_o;
   input wire eg_cfgbus_ready_i;
   input wire eg_cfgbus_rvalid_i;
+  input wire eg_cfgbus_rerr_i;
   input wire [CFGBUS_DATA_W-1:0] eg_cfgbus_rdata_i;
   output wire dbg_cfgbus_valid_o;
   input wire dbg_cfgbus_ready_i;
@@ -203,11 +235,35 @@ module amu_cfg (
   output wire tau_cfgbus_valid_o;
   input wire tau_cfgbus_ready_i;
   input wire tau_cfgbus_rvalid_i;
+  input wire tau_cfgbus_rerr_i;
   input wire [CFGBUS_DATA_W-1:0] tau_cfgbus_rdata_i;
   input wire cal_clear_done_i;
   input wire pus_clear_done_i;
   input wire eg_clear_done_i;
   input wire tau_clear_done_i;
+  output wire ecc_scrub_en_o;
+  output wire [ECC_PERIOD_W-1:0] ecc_scrub_period_o;
+  input wire cal_ecc_corrected_i;
+  input wire cal_ecc_writeback_i;
+  input wire [ECC_COUNT_W-1:0] cal_ecc_uncorr_count_i;
+  input wire cal_ecc_uncorr_bank_i;
+  input wire [ECC_WORD_NUM_W-1:0] cal_ecc_uncorr_word_i;
+  input wire pus_ecc_corrected_i;
+  input wire pus_ecc_writeback_i;
+  input wire [ECC_COUNT_W-1:0] pus_ecc_uncorr_count_i;
+  input wire pus_ecc_uncorr_bank_i;
+  input wire [ECC_WORD_NUM_W-1:0] pus_ecc_uncorr_word_i;
+  input wire eg_ecc_corrected_i;
+  input wire eg_ecc_writeback_i;
+  input wire [ECC_COUNT_W-1:0] eg_ecc_uncorr_count_i;
+  input wire eg_ecc_uncorr_bank_i;
+  input wire [ECC_WORD_NUM_W-1:0] eg_ecc_uncorr_word_i;
+  input wire tau_ecc_corrected_i;
+  input wire tau_ecc_writeback_i;
+  input wire [ECC_COUNT_W-1:0] tau_ecc_uncorr_count_i;
+  input wire tau_ecc_uncorr_bank_i;
+  input wire [ECC_WORD_NUM_W-1:0] tau_ecc_uncorr_word_i;
+  output wire ecc_irq_o;
   output wire [2*JET_SEED_THR_W-1:0] cfg_jet_seed_thr_o;
   output wire [1:0] cfg_pus_mode_o;
   output wire [2*EG_SEED_THR_W-1:0] cfg_eg_seed_thr_o;
@@ -233,7 +289,7 @@ module amu_cfg (
   wire                      active_bank;
   wire                      shadow_locked;
   wire [               1:0] commit_state;
-  wire [               2:0] commit_outcome;
+  wire [     OUTCOME_W-1:0] commit_outcome;
   wire [     EVT_NUM_W-1:0] commit_event;
   wire [              31:0] computed_crc;
   wire [  2*INFLIGHT_W-1:0] inflight;
@@ -267,6 +323,7 @@ module amu_cfg (
   wire                      hrd_waitable;
   wire                      hrd_taken;
   wire                      hrd_rvalid;
+  wire                      hrd_rerr;
   wire [ CFGBUS_DATA_W-1:0] hrd_rdata;
 
   wire [SCALAR_INDEX_W-1:0] chk_scalar_index;
@@ -278,6 +335,7 @@ module amu_cfg (
   wire [ CFGBUS_ADDR_W-1:0] chk_addr;
   wire                      chk_load;
   wire                      chk_rvalid;
+  wire                      chk_rerr;
   wire [ CFGBUS_DATA_W-1:0] chk_rdata;
   // Only the bound checker reads these three
   /* verilator lint_off UNUSEDSIGNAL */
@@ -292,6 +350,7 @@ module amu_cfg (
   wire                      inc_refused_busy;
   wire                      inc_refused_late;
   wire                      inc_refused_crc;
+  wire                      inc_refused_uncorr;
   wire                      inc_accepts;
   wire                      inc_resyncs;
   wire                      inc_orbit_errors;
@@ -348,6 +407,7 @@ module amu_cfg (
       .hrd_waitable_o  (hrd_waitable),
       .hrd_taken_i     (hrd_taken),
       .hrd_rvalid_i    (hrd_rvalid),
+      .hrd_rerr_i      (hrd_rerr),
       .hrd_rdata_i     (hrd_rdata)
   );
 
@@ -373,6 +433,7 @@ module amu_cfg (
       .hrd_waitable_i     (hrd_waitable),
       .hrd_taken_o        (hrd_taken),
       .hrd_rvalid_o       (hrd_rvalid),
+      .hrd_rerr_o         (hrd_rerr),
       .hrd_rdata_o        (hrd_rdata),
       .chk_start_i        (chk_start),
       .chk_valid_i        (chk_valid),
@@ -381,6 +442,7 @@ module amu_cfg (
       .chk_addr_i         (chk_addr),
       .chk_load_o         (chk_load),
       .chk_rvalid_o       (chk_rvalid),
+      .chk_rerr_o         (chk_rerr),
       .chk_rdata_o        (chk_rdata),
       .req_check_o        (req_check),
       .cfgbus_write_o     (cfgbus_write_o),
@@ -394,14 +456,17 @@ module amu_cfg (
       .cal_cfgbus_valid_o (cal_cfgbus_valid_o),
       .cal_cfgbus_ready_i (cal_cfgbus_ready_i),
       .cal_cfgbus_rvalid_i(cal_cfgbus_rvalid_i),
+      .cal_cfgbus_rerr_i  (cal_cfgbus_rerr_i),
       .cal_cfgbus_rdata_i (cal_cfgbus_rdata_i),
       .pus_cfgbus_valid_o (pus_cfgbus_valid_o),
       .pus_cfgbus_ready_i (pus_cfgbus_ready_i),
       .pus_cfgbus_rvalid_i(pus_cfgbus_rvalid_i),
+      .pus_cfgbus_rerr_i  (pus_cfgbus_rerr_i),
       .pus_cfgbus_rdata_i (pus_cfgbus_rdata_i),
       .eg_cfgbus_valid_o  (eg_cfgbus_valid_o),
       .eg_cfgbus_ready_i  (eg_cfgbus_ready_i),
       .eg_cfgbus_rvalid_i (eg_cfgbus_rvalid_i),
+      .eg_cfgbus_rerr_i   (eg_cfgbus_rerr_i),
       .eg_cfgbus_rdata_i  (eg_cfgbus_rdata_i),
       .dbg_cfgbus_valid_o (dbg_cfgbus_valid_o),
       .dbg_cfgbus_ready_i (dbg_cfgbus_ready_i),
@@ -410,6 +475,7 @@ module amu_cfg (
       .tau_cfgbus_valid_o (tau_cfgbus_valid_o),
       .tau_cfgbus_ready_i (tau_cfgbus_ready_i),
       .tau_cfgbus_rvalid_i(tau_cfgbus_rvalid_i),
+      .tau_cfgbus_rerr_i  (tau_cfgbus_rerr_i),
       .tau_cfgbus_rdata_i (tau_cfgbus_rdata_i)
   );
 
@@ -449,6 +515,7 @@ module amu_cfg (
       .chk_addr_o           (chk_addr),
       .chk_load_i           (chk_load),
       .chk_rvalid_i         (chk_rvalid),
+      .chk_rerr_i           (chk_rerr),
       .chk_rdata_i          (chk_rdata),
       .active_bank_o        (active_bank),
       .shadow_locked_o      (shadow_locked),
@@ -465,7 +532,8 @@ module amu_cfg (
       .inc_refused_pending_o(inc_refused_pending),
       .inc_refused_busy_o   (inc_refused_busy),
       .inc_refused_late_o   (inc_refused_late),
-      .inc_refused_crc_o    (inc_refused_crc)
+      .inc_refused_crc_o    (inc_refused_crc),
+      .inc_refused_uncorr_o (inc_refused_uncorr)
   );
 
   // TIMING
@@ -506,51 +574,100 @@ module amu_cfg (
     count_inc[CNT_SATURATIONS]     = ofm_retire_valid_i & ofm_retire_sent_i & ofm_retire_sat_i;
     count_inc[CNT_DROPPED]         = ofm_retire_valid_i & ~ofm_retire_sent_i;
     count_inc[CNT_ROWS_CUT]        = ofm_retire_valid_i & ofm_retire_sent_i & ofm_retire_cut_i;
+    count_inc[CNT_REFUSED_UNCORR]  = inc_refused_uncorr;
   end
+
+  // TABLE PROTECTION
+  wire [ECC_GROUPS-1:0] ecc_writeback;
+  wire [ECC_GROUPS*ECC_COUNT_W-1:0] ecc_uncorr_count;
+  wire [HOST_DATA_W-1:0] ecc_ctrl_word;
+  wire [HOST_DATA_W-1:0] ecc_status_word;
+  wire [HOST_DATA_W-1:0] ecc_error_addr_word;
+  wire [ECC_GROUPS-1:0] ecc_corrected = {
+    tau_ecc_corrected_i, eg_ecc_corrected_i, pus_ecc_corrected_i, cal_ecc_corrected_i
+  };
+  wire [ECC_GROUPS-1:0] ecc_writeback_in = {
+    tau_ecc_writeback_i, eg_ecc_writeback_i, pus_ecc_writeback_i, cal_ecc_writeback_i
+  };
+  wire [ECC_GROUPS*ECC_COUNT_W-1:0] ecc_uncorr_count_in = {
+    tau_ecc_uncorr_count_i, eg_ecc_uncorr_count_i, pus_ecc_uncorr_count_i, cal_ecc_uncorr_count_i
+  };
+  wire [ECC_GROUPS-1:0] ecc_uncorr_bank = {
+    tau_ecc_uncorr_bank_i, eg_ecc_uncorr_bank_i, pus_ecc_uncorr_bank_i, cal_ecc_uncorr_bank_i
+  };
+  wire [ECC_GROUPS*ECC_WORD_NUM_W-1:0] ecc_uncorr_word = {
+    tau_ecc_uncorr_word_i, eg_ecc_uncorr_word_i, pus_ecc_uncorr_word_i, cal_ecc_uncorr_word_i
+  };
+
+  amu_cfg_ecc u_ecc (
+      .clk_i(clk_i),
+      .rst_ni(rst_ni),
+      .csr_we_i(reg_csr_we),
+      .wr_index_i(reg_wr_index),
+      .wr_data_i(reg_wr_data),
+      .ecc_corrected_i(ecc_corrected),
+      .ecc_writeback_i(ecc_writeback_in),
+      .ecc_uncorr_count_i(ecc_uncorr_count_in),
+      .ecc_uncorr_bank_i(ecc_uncorr_bank),
+      .ecc_uncorr_word_i(ecc_uncorr_word),
+      .ecc_scrub_en_o(ecc_scrub_en_o),
+      .ecc_scrub_period_o(ecc_scrub_period_o),
+      .ecc_irq_o(ecc_irq_o),
+      .ctrl_word_o(ecc_ctrl_word),
+      .status_word_o(ecc_status_word),
+      .error_addr_word_o(ecc_error_addr_word),
+      .writeback_o(ecc_writeback),
+      .uncorr_count_o(ecc_uncorr_count)
+  );
 
   // REGISTERS AND COUNTERS
   amu_cfg_regs u_regs (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .csr_we_i            (reg_csr_we),
-      .scalar_we_i         (reg_scalar_we),
-      .wr_index_i          (reg_wr_index),
-      .wr_bank_i           (reg_wr_bank),
-      .wr_data_i           (reg_wr_data),
-      .rd_kind_i           (reg_rd_kind),
-      .rd_index_i          (reg_rd_index),
-      .rd_bank_i           (reg_rd_bank),
-      .rd_data_o           (reg_rd_data),
-      .chk_index_i         (chk_scalar_index),
-      .chk_bank_i          (chk_bank),
-      .chk_data_o          (chk_scalar_data),
-      .sweep_done_i        (sweep_done),
-      .running_i           (tmg_run_o),
-      .active_bank_i       (active_bank),
-      .shadow_locked_i     (shadow_locked),
-      .commit_state_i      (commit_state),
-      .commit_outcome_i    (commit_outcome),
-      .commit_event_i      (commit_event),
-      .computed_crc_i      (computed_crc),
-      .inflight_i          (inflight),
-      .count_inc_i         (count_inc),
-      .cnt_snapshot_i      (cnt_snapshot_i),
-      .cnt_snapshot_o      (cnt_snapshot_o),
-      .bank_crc_o          (bank_crc),
-      .cfg_config_id_o     (cfg_config_id),
-      .cfg_pus_mode_o      (cfg_pus_mode_o),
-      .cfg_jet_seed_thr_o  (cfg_jet_seed_thr_o),
-      .cfg_eg_seed_thr_o   (cfg_eg_seed_thr_o),
-      .cfg_eg_cluster_thr_o(cfg_eg_cluster_thr_o),
-      .cfg_eg_had_max_o    (cfg_eg_had_max_o),
-      .cfg_sum_eta_o       (cfg_sum_eta_o),
-      .cfg_ht_eta_o        (cfg_ht_eta_o),
-      .cfg_ht_thr_o        (cfg_ht_thr_o),
-      .cfg_tau_seed_thr_o  (cfg_tau_seed_thr_o),
-      .cfg_tau_thr_o       (cfg_tau_thr_o),
-      .cfg_tau_had_min_o   (cfg_tau_had_min_o),
-      .cfg_lrj_seed_thr_o  (cfg_lrj_seed_thr_o),
-      .cfg_lrj_thr_o       (cfg_lrj_thr_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .csr_we_i             (reg_csr_we),
+      .scalar_we_i          (reg_scalar_we),
+      .wr_index_i           (reg_wr_index),
+      .wr_bank_i            (reg_wr_bank),
+      .wr_data_i            (reg_wr_data),
+      .rd_kind_i            (reg_rd_kind),
+      .rd_index_i           (reg_rd_index),
+      .rd_bank_i            (reg_rd_bank),
+      .rd_data_o            (reg_rd_data),
+      .chk_index_i          (chk_scalar_index),
+      .chk_bank_i           (chk_bank),
+      .chk_data_o           (chk_scalar_data),
+      .sweep_done_i         (sweep_done),
+      .running_i            (tmg_run_o),
+      .active_bank_i        (active_bank),
+      .shadow_locked_i      (shadow_locked),
+      .commit_state_i       (commit_state),
+      .commit_outcome_i     (commit_outcome),
+      .commit_event_i       (commit_event),
+      .computed_crc_i       (computed_crc),
+      .inflight_i           (inflight),
+      .count_inc_i          (count_inc),
+      .ecc_writeback_i      (ecc_writeback),
+      .ecc_uncorr_count_i   (ecc_uncorr_count),
+      .ecc_ctrl_word_i      (ecc_ctrl_word),
+      .ecc_status_word_i    (ecc_status_word),
+      .ecc_error_addr_word_i(ecc_error_addr_word),
+      .cnt_snapshot_i       (cnt_snapshot_i),
+      .cnt_snapshot_o       (cnt_snapshot_o),
+      .bank_crc_o           (bank_crc),
+      .cfg_config_id_o      (cfg_config_id),
+      .cfg_pus_mode_o       (cfg_pus_mode_o),
+      .cfg_jet_seed_thr_o   (cfg_jet_seed_thr_o),
+      .cfg_eg_seed_thr_o    (cfg_eg_seed_thr_o),
+      .cfg_eg_cluster_thr_o (cfg_eg_cluster_thr_o),
+      .cfg_eg_had_max_o     (cfg_eg_had_max_o),
+      .cfg_sum_eta_o        (cfg_sum_eta_o),
+      .cfg_ht_eta_o         (cfg_ht_eta_o),
+      .cfg_ht_thr_o         (cfg_ht_thr_o),
+      .cfg_tau_seed_thr_o   (cfg_tau_seed_thr_o),
+      .cfg_tau_thr_o        (cfg_tau_thr_o),
+      .cfg_tau_had_min_o    (cfg_tau_had_min_o),
+      .cfg_lrj_seed_thr_o   (cfg_lrj_seed_thr_o),
+      .cfg_lrj_thr_o        (cfg_lrj_thr_o)
   );
 
 endmodule

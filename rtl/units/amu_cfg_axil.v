@@ -49,6 +49,7 @@ module amu_cfg_axil (
     hrd_waitable_o,
     hrd_taken_i,
     hrd_rvalid_i,
+    hrd_rerr_i,
     hrd_rdata_i
 );
 
@@ -58,7 +59,7 @@ module amu_cfg_axil (
   localparam integer HOST_DATA_W = 32;
   localparam integer STRB_W = HOST_DATA_W / 8;
   localparam integer KIND_W = 2;
-  localparam integer INDEX_W = 6;
+  localparam integer INDEX_W = 7;
   localparam integer UNIT_W = CFGBUS_UNIT_W;
 
   localparam [KIND_W-1:0] KIND_CSR = 2'd0;
@@ -130,6 +131,7 @@ module amu_cfg_axil (
   output wire hrd_waitable_o;
   input wire hrd_taken_i;
   input wire hrd_rvalid_i;
+  input wire hrd_rerr_i;
   input wire [HOST_DATA_W-1:0] hrd_rdata_i;
 
   // WRITE ADDRESS AND DATA
@@ -420,8 +422,8 @@ module amu_cfg_axil (
           if (hrd_rvalid_i) begin
             rd_state_q <= RD_RESP;
             rvalid_q   <= 1'b1;
-            rresp_q    <= RESP_OKAY;
-            rdata_q    <= hrd_rdata_i;
+            rresp_q    <= hrd_rerr_i ? RESP_SLVERR : RESP_OKAY;
+            rdata_q    <= hrd_rdata_i & {HOST_DATA_W{~hrd_rerr_i}};
           end
         end
         default: begin

@@ -18,6 +18,7 @@ module amu_cfg_bus (
     hrd_waitable_i,
     hrd_taken_o,
     hrd_rvalid_o,
+    hrd_rerr_o,
     hrd_rdata_o,
     chk_start_i,
     chk_valid_i,
@@ -26,6 +27,7 @@ module amu_cfg_bus (
     chk_addr_i,
     chk_load_o,
     chk_rvalid_o,
+    chk_rerr_o,
     chk_rdata_o,
     req_check_o,
     cfgbus_write_o,
@@ -39,14 +41,17 @@ module amu_cfg_bus (
     cal_cfgbus_valid_o,
     cal_cfgbus_ready_i,
     cal_cfgbus_rvalid_i,
+    cal_cfgbus_rerr_i,
     cal_cfgbus_rdata_i,
     pus_cfgbus_valid_o,
     pus_cfgbus_ready_i,
     pus_cfgbus_rvalid_i,
+    pus_cfgbus_rerr_i,
     pus_cfgbus_rdata_i,
     eg_cfgbus_valid_o,
     eg_cfgbus_ready_i,
     eg_cfgbus_rvalid_i,
+    eg_cfgbus_rerr_i,
     eg_cfgbus_rdata_i,
     dbg_cfgbus_valid_o,
     dbg_cfgbus_ready_i,
@@ -55,6 +60,7 @@ module amu_cfg_bus (
     tau_cfgbus_valid_o,
     tau_cfgbus_ready_i,
     tau_cfgbus_rvalid_i,
+    tau_cfgbus_rerr_i,
     tau_cfgbus_rdata_i
 );
 
@@ -95,6 +101,7 @@ module amu_cfg_bus (
   input wire hrd_waitable_i;
   output wire hrd_taken_o;
   output wire hrd_rvalid_o;
+  output wire hrd_rerr_o;
   output wire [CFGBUS_DATA_W-1:0] hrd_rdata_o;
   input wire chk_start_i;
   input wire chk_valid_i;
@@ -103,6 +110,7 @@ module amu_cfg_bus (
   input wire [CFGBUS_ADDR_W-1:0] chk_addr_i;
   output wire chk_load_o;
   output wire chk_rvalid_o;
+  output wire chk_rerr_o;
   output wire [CFGBUS_DATA_W-1:0] chk_rdata_o;
   output wire req_check_o;
   output wire cfgbus_write_o;
@@ -116,14 +124,17 @@ module amu_cfg_bus (
   output wire cal_cfgbus_valid_o;
   input wire cal_cfgbus_ready_i;
   input wire cal_cfgbus_rvalid_i;
+  input wire cal_cfgbus_rerr_i;
   input wire [CFGBUS_DATA_W-1:0] cal_cfgbus_rdata_i;
   output wire pus_cfgbus_valid_o;
   input wire pus_cfgbus_ready_i;
   input wire pus_cfgbus_rvalid_i;
+  input wire pus_cfgbus_rerr_i;
   input wire [CFGBUS_DATA_W-1:0] pus_cfgbus_rdata_i;
   output wire eg_cfgbus_valid_o;
   input wire eg_cfgbus_ready_i;
   input wire eg_cfgbus_rvalid_i;
+  input wire eg_cfgbus_rerr_i;
   input wire [CFGBUS_DATA_W-1:0] eg_cfgbus_rdata_i;
   output wire dbg_cfgbus_valid_o;
   input wire dbg_cfgbus_ready_i;
@@ -132,6 +143,7 @@ module amu_cfg_bus (
   output wire tau_cfgbus_valid_o;
   input wire tau_cfgbus_ready_i;
   input wire tau_cfgbus_rvalid_i;
+  input wire tau_cfgbus_rerr_i;
   input wire [CFGBUS_DATA_W-1:0] tau_cfgbus_rdata_i;
 
   // UNIT PORTS BY CODE
@@ -150,6 +162,10 @@ module amu_cfg_bus (
     pus_cfgbus_rvalid_i,
     cal_cfgbus_rvalid_i,
     lnk_cfgbus_rvalid_i
+  };
+  // amu_lnk and amu_dbg hold no protected table
+  wire [UNITS-1:0] unit_rerr = {
+    tau_cfgbus_rerr_i, 1'b0, eg_cfgbus_rerr_i, pus_cfgbus_rerr_i, cal_cfgbus_rerr_i, 1'b0
   };
   wire [UNITS*CFGBUS_DATA_W-1:0] unit_rdata = {
     tau_cfgbus_rdata_i,
@@ -338,6 +354,7 @@ module amu_cfg_bus (
   reg [CFGBUS_RD_LAT-1:0] ret_check_q;
   wire read_taken = req_taken & ~req_write_q;
   wire any_rvalid = |unit_rvalid;
+  wire any_rerr = |(unit_rvalid & unit_rerr);
   reg [CFGBUS_DATA_W-1:0] any_rdata;
   integer unit;
 
@@ -361,8 +378,10 @@ module amu_cfg_bus (
   wire ret_now = ret_valid_q[CFGBUS_RD_LAT-1] & any_rvalid;
 
   assign chk_rvalid_o = ret_now & ret_check_q[CFGBUS_RD_LAT-1];
+  assign chk_rerr_o   = any_rerr;
   assign chk_rdata_o  = any_rdata;
   assign hrd_rvalid_o = ret_now & ~ret_check_q[CFGBUS_RD_LAT-1];
+  assign hrd_rerr_o   = any_rerr;
   assign hrd_rdata_o  = any_rdata;
 
 endmodule

@@ -34,6 +34,7 @@ module amu_cfg_commit (
     chk_addr_o,
     chk_load_i,
     chk_rvalid_i,
+    chk_rerr_i,
     chk_rdata_i,
     active_bank_o,
     shadow_locked_o,
@@ -50,7 +51,8 @@ module amu_cfg_commit (
     inc_refused_pending_o,
     inc_refused_busy_o,
     inc_refused_late_o,
-    inc_refused_crc_o
+    inc_refused_crc_o,
+    inc_refused_uncorr_o
 );
 
   `include "amu_defs.vh"
@@ -58,7 +60,7 @@ module amu_cfg_commit (
   localparam integer CRC_W = 32;
   localparam integer UNIT_W = CFGBUS_UNIT_W;
   localparam integer STATE_W = 2;
-  localparam integer OUTCOME_W = 3;
+  localparam integer OUTCOME_W = 4;
   localparam integer INFLIGHT_W = 4;
   localparam integer PHASE_SEL_W = 3;
   localparam integer SCALAR_INDEX_W = 4;
@@ -75,14 +77,15 @@ module amu_cfg_commit (
   localparam [STATE_W-1:0] ST_CHECKING = 2'd1;
   localparam [STATE_W-1:0] ST_ARMED = 2'd2;
 
-  localparam [OUTCOME_W-1:0] OUT_NONE = 3'd0;
-  localparam [OUTCOME_W-1:0] OUT_CHECKING = 3'd1;
-  localparam [OUTCOME_W-1:0] OUT_ARMED = 3'd2;
-  localparam [OUTCOME_W-1:0] OUT_SWITCHED = 3'd3;
-  localparam [OUTCOME_W-1:0] OUT_WRITE_PENDING = 3'd4;
-  localparam [OUTCOME_W-1:0] OUT_BUSY = 3'd5;
-  localparam [OUTCOME_W-1:0] OUT_TOO_LATE = 3'd6;
-  localparam [OUTCOME_W-1:0] OUT_CRC_MISMATCH = 3'd7;
+  localparam [OUTCOME_W-1:0] OUT_NONE = 4'd0;
+  localparam [OUTCOME_W-1:0] OUT_CHECKING = 4'd1;
+  localparam [OUTCOME_W-1:0] OUT_ARMED = 4'd2;
+  localparam [OUTCOME_W-1:0] OUT_SWITCHED = 4'd3;
+  localparam [OUTCOME_W-1:0] OUT_WRITE_PENDING = 4'd4;
+  localparam [OUTCOME_W-1:0] OUT_BUSY = 4'd5;
+  localparam [OUTCOME_W-1:0] OUT_TOO_LATE = 4'd6;
+  localparam [OUTCOME_W-1:0] OUT_CRC_MISMATCH = 4'd7;
+  localparam [OUTCOME_W-1:0] OUT_UNCORRECTABLE = 4'd8;
 
   localparam [PHASE_SEL_W-1:0] PH_IDLE = 3'd0;
   localparam [PHASE_SEL_W-1:0] PH_SCALAR = 3'd1;
@@ -149,6 +152,7 @@ module amu_cfg_commit (
   output wire [CFGBUS_ADDR_W-1:0] chk_addr_o;
   input wire chk_load_i;
   input wire chk_rvalid_i;
+  input wire chk_rerr_i;
   input wire [CFGBUS_DATA_W-1:0] chk_rdata_i;
   output wire active_bank_o;
   output wire shadow_locked_o;
@@ -166,6 +170,7 @@ module amu_cfg_commit (
   output wire inc_refused_busy_o;
   output wire inc_refused_late_o;
   output wire inc_refused_crc_o;
+  output wire inc_refused_uncorr_o;
 
   reg [STATE_W-1:0] state_q;
   reg [OUTCOME_W-1:0] outcome_q;
@@ -385,13 +390,27 @@ module amu_cfg_commit (
   // DECISION
   // A check that has not folded every word by its deadline is refused as a
   // mismatch, which only happens if a unit held ready low during the check.
+  reg              uncorr_q;
   wire             complete = fold_count_q == FOLD_ALL;
   wire [CRC_W-1:0] final_crc = ~crc_q;
   wire             crc_bad = ~complete | (final_crc != bank_crc_i);
+  wire             check_uncorr = uncorr_q | (chk_rvalid_i & chk_rerr_i);
   wire             check_late = ~resync_i & (late_q | hit);
-  wire             decide_crc = decide & crc_bad;
-  wire             decide_late = decide & ~crc_bad & check_late;
-  wire             decide_armed = decide & ~crc_bad & ~check_late;
+  wire             decide_uncorr = decide & check_uncorr;
+  wire             decide_crc = decide & ~check_uncorr & crc_bad;
+  wire             decide_late = decide & ~check_uncorr & ~crc_bad & check_late;
+  wire             decide_armed = decide & ~check_uncorr & ~crc_bad & ~check_late;
+
+  // Uncorrectable word seen by the check
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      uncorr_q <= 1'b0;
+    end else if (start_check) begin
+      uncorr_q <= 1'b0;
+    end else if (checking && chk_rvalid_i && chk_rerr_i) begin
+      uncorr_q <= 1'b1;
+    end
+  end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -429,8 +448,16 @@ module amu_cfg_commit (
         outcome_q      <= OUT_CHECKING;
         commit_event_q <= wr_data_i;
       end else if (decide) begin
-        state_q        <= decide_armed ? ST_ARMED : ST_IDLE;
-        outcome_q      <= decide_crc ? OUT_CRC_MISMATCH : (decide_late ? OUT_TOO_LATE : OUT_ARMED);
+        state_q <= decide_armed ? ST_ARMED : ST_IDLE;
+        if (decide_uncorr) begin
+          outcome_q <= OUT_UNCORRECTABLE;
+        end else if (decide_crc) begin
+          outcome_q <= OUT_CRC_MISMATCH;
+        end else if (decide_late) begin
+          outcome_q <= OUT_TOO_LATE;
+        end else begin
+          outcome_q <= OUT_ARMED;
+        end
         computed_crc_q <= final_crc;
       end else if (flip) begin
         state_q   <= ST_IDLE;
@@ -511,5 +538,6 @@ module amu_cfg_commit (
   assign inc_refused_busy_o    = refuse_busy;
   assign inc_refused_late_o    = refuse_late | decide_late;
   assign inc_refused_crc_o     = decide_crc;
+  assign inc_refused_uncorr_o  = decide_uncorr;
 
 endmodule

@@ -18,7 +18,7 @@ module amu_cfg_decode (
 
   localparam integer HOST_ADDR_W = 16;
   localparam integer KIND_W = 2;
-  localparam integer INDEX_W = 6;
+  localparam integer INDEX_W = 7;
   localparam integer UNIT_W = CFGBUS_UNIT_W;
 
   localparam [KIND_W-1:0] KIND_CSR = 2'd0;
@@ -33,14 +33,17 @@ module amu_cfg_decode (
   localparam [UNIT_W-1:0] UNIT_TAU = 3'd5;
 
   // CSR word indices inside the configuration block
-  localparam [7:0] CSR_LAST_PLAIN = 8'h08;
+  localparam [7:0] CSR_LAST_PLAIN = 8'h0B;
   localparam [7:0] CSR_COMMIT = 8'h04;
   localparam [7:0] CSR_BANK_CRC = 8'h05;
   localparam [7:0] CSR_SNAPSHOT = 8'h08;
+  localparam [7:0] CSR_ECC_CTRL = 8'h09;
+  localparam [7:0] CSR_ECC_STATUS = 8'h0A;
+  localparam [7:0] CSR_ECC_ERROR_ADDR = 8'h0B;
   localparam [7:0] CSR_LIVE_FIRST = 8'h10;
-  localparam [7:0] CSR_LIVE_LAST = 8'h1C;
+  localparam [7:0] CSR_LIVE_LAST = 8'h25;
   localparam [7:0] CSR_SNAP_FIRST = 8'h30;
-  localparam [7:0] CSR_SNAP_LAST = 8'h3C;
+  localparam [7:0] CSR_SNAP_LAST = 8'h45;
 
   localparam integer SCALAR_END = CFG_SCALAR_WORDS - 1;
   localparam integer RING_END = NUM_ROWS - 1;
@@ -103,7 +106,7 @@ module amu_cfg_decode (
       casez (addr_i[13:11])
         3'b000: begin
           kind_o   = KIND_SCALAR;
-          index_o  = {2'd0, addr_i[5:2]};
+          index_o  = {3'd0, addr_i[5:2]};
           mapped_o = (addr_i[10:6] == 5'd0) && (addr_i[5:2] <= SCALAR_LAST);
         end
         3'b001: begin
@@ -157,7 +160,8 @@ module amu_cfg_decode (
             || ((csr_word >= CSR_LIVE_FIRST) && (csr_word <= CSR_LIVE_LAST))
             || ((csr_word >= CSR_SNAP_FIRST) && (csr_word <= CSR_SNAP_LAST));
         writable_o = (csr_word == CSR_COMMIT) || (csr_word == CSR_BANK_CRC)
-            || (csr_word == CSR_SNAPSHOT);
+            || (csr_word == CSR_SNAPSHOT) || (csr_word == CSR_ECC_CTRL)
+            || (csr_word == CSR_ECC_STATUS) || (csr_word == CSR_ECC_ERROR_ADDR);
         guarded_o = csr_word == CSR_BANK_CRC;
         commit_o = csr_word == CSR_COMMIT;
 

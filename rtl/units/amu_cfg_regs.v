@@ -24,6 +24,11 @@ module amu_cfg_regs (
     computed_crc_i,
     inflight_i,
     count_inc_i,
+    ecc_writeback_i,
+    ecc_uncorr_count_i,
+    ecc_ctrl_word_i,
+    ecc_status_word_i,
+    ecc_error_addr_word_i,
     cnt_snapshot_i,
     cnt_snapshot_o,
     bank_crc_o,
@@ -47,28 +52,39 @@ module amu_cfg_regs (
 
   localparam integer DATA_W = 32;
   localparam integer KIND_W = 2;
-  localparam integer INDEX_W = 6;
+  localparam integer INDEX_W = 7;
   localparam integer SCALAR_INDEX_W = 4;
   localparam integer STATE_W = 2;
-  localparam integer OUTCOME_W = 3;
+  localparam integer OUTCOME_W = 4;
   localparam integer INFLIGHT_W = 4;
-  localparam integer COUNTERS = 13;
-  localparam integer COUNTER_SEL_W = 4;
+  localparam integer COUNTERS = 14;  // counters that count one at a time
+  localparam integer ECC_COUNTER_FIRST = COUNTERS;  // ECC_CORRECTED(g), ECC_UNCORRECTABLE(g)
+  localparam integer ALL_COUNTERS = COUNTERS + 2 * ECC_GROUPS;
+  localparam integer COUNTER_SEL_W = 5;
+  localparam integer PAGE_W = 3;
 
   localparam [KIND_W-1:0] KIND_SCALAR = 2'd1;
 
   // CSR WORD INDICES
-  localparam [INDEX_W-1:0] CSR_ID = 6'h00;
-  localparam [INDEX_W-1:0] CSR_BUILD = 6'h01;
-  localparam [INDEX_W-1:0] CSR_STATUS = 6'h02;
-  localparam [INDEX_W-1:0] CSR_COMMIT_STATUS = 6'h03;
-  localparam [INDEX_W-1:0] CSR_COMMIT = 6'h04;
-  localparam [INDEX_W-1:0] CSR_BANK_CRC = 6'h05;
-  localparam [INDEX_W-1:0] CSR_COMPUTED_CRC = 6'h06;
-  localparam [INDEX_W-1:0] CSR_INFLIGHT = 6'h07;
-  localparam [INDEX_W-1:0] CSR_SNAPSHOT = 6'h08;
-  localparam [1:0] CSR_PAGE_LIVE = 2'd1;
-  localparam [1:0] CSR_PAGE_SNAP = 2'd3;
+  localparam [INDEX_W-1:0] CSR_ID = 7'h00;
+  localparam [INDEX_W-1:0] CSR_BUILD = 7'h01;
+  localparam [INDEX_W-1:0] CSR_STATUS = 7'h02;
+  localparam [INDEX_W-1:0] CSR_COMMIT_STATUS = 7'h03;
+  localparam [INDEX_W-1:0] CSR_COMMIT = 7'h04;
+  localparam [INDEX_W-1:0] CSR_BANK_CRC = 7'h05;
+  localparam [INDEX_W-1:0] CSR_COMPUTED_CRC = 7'h06;
+  localparam [INDEX_W-1:0] CSR_INFLIGHT = 7'h07;
+  localparam [INDEX_W-1:0] CSR_SNAPSHOT = 7'h08;
+  localparam [INDEX_W-1:0] CSR_ECC_CTRL = 7'h09;
+  localparam [INDEX_W-1:0] CSR_ECC_STATUS = 7'h0A;
+  localparam [INDEX_W-1:0] CSR_ECC_ERROR_ADDR = 7'h0B;
+
+  // Live counters sit at words 0x10 to 0x25 and snapshots at 0x30 to 0x45,
+  // so bits 6:4 of the word name the range.
+  localparam [PAGE_W-1:0] CSR_PAGE_LIVE_LOW = 3'd1;
+  localparam [PAGE_W-1:0] CSR_PAGE_LIVE_HIGH = 3'd2;
+  localparam [PAGE_W-1:0] CSR_PAGE_SNAP_LOW = 3'd3;
+  localparam [PAGE_W-1:0] CSR_PAGE_SNAP_HIGH = 3'd4;
 
   localparam [DATA_W-1:0] ID_VALUE = 32'h414D_5543;
   localparam [7:0] BUILD_ROWS = NUM_ROWS[7:0];
@@ -118,6 +134,11 @@ module amu_cfg_regs (
   input wire [DATA_W-1:0] computed_crc_i;
   input wire [2*INFLIGHT_W-1:0] inflight_i;
   input wire [COUNTERS-1:0] count_inc_i;
+  input wire [ECC_GROUPS-1:0] ecc_writeback_i;
+  input wire [ECC_GROUPS*ECC_COUNT_W-1:0] ecc_uncorr_count_i;
+  input wire [DATA_W-1:0] ecc_ctrl_word_i;
+  input wire [DATA_W-1:0] ecc_status_word_i;
+  input wire [DATA_W-1:0] ecc_error_addr_word_i;
   input wire cnt_snapshot_i;
   output wire cnt_snapshot_o;
   output wire [DATA_W-1:0] bank_crc_o;
@@ -302,24 +323,44 @@ module amu_cfg_regs (
 
   // COUNTERS
   // Increments are registered once, so a counter reads one cycle behind its
-  // source. The snapshot copies every counter in the cycle of the pulse.
-  reg     [COUNTERS-1:0] count_inc_q;
-  reg     [  DATA_W-1:0] count_q     [0:COUNTERS-1];
-  reg     [  DATA_W-1:0] snap_q      [0:COUNTERS-1];
-  integer                counter;
+  // source. The ECC counts come registered from amu_cfg_ecc. The snapshot
+  // copies every counter in the cycle of the pulse.
+  reg     [   COUNTERS-1:0] count_inc_q;
+  reg     [ECC_COUNT_W-1:0] count_add   [0:ALL_COUNTERS-1];
+  reg     [     DATA_W-1:0] count_q     [0:ALL_COUNTERS-1];
+  reg     [     DATA_W-1:0] snap_q      [0:ALL_COUNTERS-1];
+  reg     [       DATA_W:0] count_sum   [0:ALL_COUNTERS-1];
+  integer                   counter;
+  integer                   group;
+
+  always @(*) begin
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
+      count_add[counter] = {{(ECC_COUNT_W - 1) {1'b0}}, count_inc_q[counter]};
+    end
+    for (group = 0; group < ECC_GROUPS; group = group + 1) begin
+      count_add[ECC_COUNTER_FIRST+2*group]   = {{(ECC_COUNT_W - 1) {1'b0}}, ecc_writeback_i[group]};
+      count_add[ECC_COUNTER_FIRST+2*group+1] = ecc_uncorr_count_i[group*ECC_COUNT_W+:ECC_COUNT_W];
+    end
+    for (counter = 0; counter < ALL_COUNTERS; counter = counter + 1) begin
+      count_sum[counter] = {1'b0, count_q[counter]}
+          + {{(DATA_W + 1 - ECC_COUNT_W) {1'b0}}, count_add[counter]};
+    end
+  end
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       count_inc_q <= {COUNTERS{1'b0}};
-      for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
+      for (counter = 0; counter < ALL_COUNTERS; counter = counter + 1) begin
         count_q[counter] <= {DATA_W{1'b0}};
         snap_q[counter]  <= {DATA_W{1'b0}};
       end
     end else begin
       count_inc_q <= count_inc_i;
-      for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
-        if (count_inc_q[counter] && (count_q[counter] != {DATA_W{1'b1}})) begin
-          count_q[counter] <= count_q[counter] + 1'b1;
+      for (counter = 0; counter < ALL_COUNTERS; counter = counter + 1) begin
+        if (count_sum[counter][DATA_W]) begin
+          count_q[counter] <= {DATA_W{1'b1}};
+        end else begin
+          count_q[counter] <= count_sum[counter][DATA_W-1:0];
         end
         if (snapshot_q) begin
           snap_q[counter] <= count_q[counter];
@@ -329,7 +370,10 @@ module amu_cfg_regs (
   end
 
   // HOST READ MUX
-  wire [COUNTER_SEL_W-1:0] rd_counter = rd_index_i[COUNTER_SEL_W-1:0];
+  wire [PAGE_W-1:0] rd_page = rd_index_i[INDEX_W-1:INDEX_W-PAGE_W];
+  wire [COUNTER_SEL_W-1:0] rd_counter = {~rd_index_i[4], rd_index_i[3:0]};
+  wire rd_live = (rd_page == CSR_PAGE_LIVE_LOW) | (rd_page == CSR_PAGE_LIVE_HIGH);
+  wire rd_snap = (rd_page == CSR_PAGE_SNAP_LOW) | (rd_page == CSR_PAGE_SNAP_HIGH);
   wire [DATA_W-1:0] status_word = {
     {(DATA_W - 6) {1'b0}}, commit_state_i, ~shadow_locked_i, active_bank_i, running_i, sweep_done_i
   };
@@ -343,7 +387,7 @@ module amu_cfg_regs (
   always @(*) begin
     live_word = {DATA_W{1'b0}};
     snap_word = {DATA_W{1'b0}};
-    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin
+    for (counter = 0; counter < ALL_COUNTERS; counter = counter + 1) begin
       if (rd_counter == counter[COUNTER_SEL_W-1:0]) begin
         live_word = count_q[counter];
         snap_word = snap_q[counter];
@@ -355,9 +399,9 @@ module amu_cfg_regs (
     rd_data_o = {DATA_W{1'b0}};
     if (rd_kind_i == KIND_SCALAR) begin
       rd_data_o = pick_scalar(rd_bank_words, rd_index_i[SCALAR_INDEX_W-1:0]);
-    end else if (rd_index_i[INDEX_W-1:INDEX_W-2] == CSR_PAGE_LIVE) begin
+    end else if (rd_live) begin
       rd_data_o = live_word;
-    end else if (rd_index_i[INDEX_W-1:INDEX_W-2] == CSR_PAGE_SNAP) begin
+    end else if (rd_snap) begin
       rd_data_o = snap_word;
     end else begin
       case (rd_index_i)
@@ -369,6 +413,9 @@ module amu_cfg_regs (
         CSR_BANK_CRC: rd_data_o = bank_crc_q;
         CSR_COMPUTED_CRC: rd_data_o = computed_crc_i;
         CSR_INFLIGHT: rd_data_o = inflight_word;
+        CSR_ECC_CTRL: rd_data_o = ecc_ctrl_word_i;
+        CSR_ECC_STATUS: rd_data_o = ecc_status_word_i;
+        CSR_ECC_ERROR_ADDR: rd_data_o = ecc_error_addr_word_i;
         default: rd_data_o = {DATA_W{1'b0}};
       endcase
     end

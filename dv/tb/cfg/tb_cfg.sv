@@ -17,7 +17,7 @@ module tb_cfg;
   import "DPI-C" function int unsigned cfg_tb_link_live(input int link);
   import "DPI-C" function int unsigned cfg_tb_link_snap(input int link);
 
-  localparam int COUNTERS = 13;
+  localparam int COUNTERS = 22;
   localparam int C_EVENTS = 0;
   localparam int C_FRAMES = 1;
   localparam int C_COMMITS = 2;
@@ -31,6 +31,9 @@ module tb_cfg;
   localparam int C_SATURATIONS = 10;
   localparam int C_DROPPED = 11;
   localparam int C_ROWS_CUT = 12;
+  localparam int C_REFUSED_UNCORR = 13;
+  localparam int C_ECC_CORRECTED = 14;  // group g at 14 + 2g
+  localparam int C_ECC_UNCORR = 15;  // group g at 15 + 2g
 
   localparam int S_IDLE = 0;
   localparam int S_CHECKING = 1;
@@ -44,6 +47,7 @@ module tb_cfg;
   localparam int O_BUSY = 5;
   localparam int O_TOO_LATE = 6;
   localparam int O_CRC_MISMATCH = 7;
+  localparam int O_UNCORRECTABLE = 8;
 
   localparam bit [1:0] OKAY = 2'b00;
   localparam bit [1:0] SLVERR = 2'b10;
@@ -61,6 +65,8 @@ module tb_cfg;
   localparam int U_TAU = 4;
   localparam int UNITS = 5;
   localparam int UNIT_WORDS = 1024;
+  localparam int GROUPS = ECC_GROUPS;
+  localparam bit [31:0] ECC_CTRL_FIELDS = 32'h00FF_FF01;
   localparam int MAX_ERRORS = 25;
 
   typedef struct {
@@ -160,6 +166,32 @@ module tb_cfg;
   logic eg_clear_done = 0;
   logic tau_clear_done = 0;
 
+  // Table protection reports. The bench drives its own reports beside those
+  // of the fake units, which count every bus read of a word marked bad.
+  logic [UNITS-1:0] unit_rerr = '0;
+  logic [GROUPS-1:0] ecc_corrected = '0;
+  logic [GROUPS-1:0] ecc_writeback = '0;
+  logic [ECC_COUNT_W-1:0] ecc_test_count[GROUPS] = '{default: '0};
+  logic [GROUPS-1:0] ecc_test_bank = '0;
+  logic [ECC_WORD_NUM_W-1:0] ecc_test_word[GROUPS] = '{default: '0};
+  logic [GROUPS-1:0] ecc_bus_uncorr = '0;
+  logic [GROUPS-1:0] ecc_bus_bank = '0;
+  logic [ECC_WORD_NUM_W-1:0] ecc_bus_word[GROUPS] = '{default: '0};
+  logic [ECC_COUNT_W-1:0] ecc_count[GROUPS];
+  logic [GROUPS-1:0] ecc_bank;
+  logic [ECC_WORD_NUM_W-1:0] ecc_word[GROUPS];
+  wire ecc_scrub_en;
+  wire [ECC_PERIOD_W-1:0] ecc_scrub_period;
+  wire ecc_irq;
+
+  always_comb begin
+    for (int group = 0; group < GROUPS; group++) begin
+      ecc_count[group] = ecc_test_count[group] + ECC_COUNT_W'(ecc_bus_uncorr[group]);
+      ecc_bank[group] = ecc_test_count[group] != 0 ? ecc_test_bank[group] : ecc_bus_bank[group];
+      ecc_word[group] = ecc_test_count[group] != 0 ? ecc_test_word[group] : ecc_bus_word[group];
+    end
+  end
+
   // The debug block is not modelled here. It takes every request and reads
   // as zero, and the bench touches its range only in the SLVERR test.
   wire dbg_valid;
@@ -248,18 +280,22 @@ module tb_cfg;
       .cal_cfgbus_valid_o (unit_valid[U_CAL]),
       .cal_cfgbus_ready_i (unit_ready[U_CAL]),
       .cal_cfgbus_rvalid_i(unit_rvalid[U_CAL]),
+      .cal_cfgbus_rerr_i(unit_rerr[U_CAL]),
       .cal_cfgbus_rdata_i (unit_rdata[U_CAL]),
       .pus_cfgbus_valid_o (unit_valid[U_PUS]),
       .pus_cfgbus_ready_i (unit_ready[U_PUS]),
       .pus_cfgbus_rvalid_i(unit_rvalid[U_PUS]),
+      .pus_cfgbus_rerr_i(unit_rerr[U_PUS]),
       .pus_cfgbus_rdata_i (unit_rdata[U_PUS]),
       .eg_cfgbus_valid_o  (unit_valid[U_EG]),
       .eg_cfgbus_ready_i  (unit_ready[U_EG]),
       .eg_cfgbus_rvalid_i (unit_rvalid[U_EG]),
+      .eg_cfgbus_rerr_i(unit_rerr[U_EG]),
       .eg_cfgbus_rdata_i  (unit_rdata[U_EG]),
       .tau_cfgbus_valid_o (unit_valid[U_TAU]),
       .tau_cfgbus_ready_i (unit_ready[U_TAU]),
       .tau_cfgbus_rvalid_i(unit_rvalid[U_TAU]),
+      .tau_cfgbus_rerr_i(unit_rerr[U_TAU]),
       .tau_cfgbus_rdata_i (unit_rdata[U_TAU]),
       .dbg_cfgbus_valid_o (dbg_valid),
       .dbg_cfgbus_ready_i (1'b1),
@@ -269,6 +305,29 @@ module tb_cfg;
       .pus_clear_done_i   (pus_clear_done),
       .eg_clear_done_i    (eg_clear_done),
       .tau_clear_done_i   (tau_clear_done),
+      .ecc_scrub_en_o(ecc_scrub_en),
+      .ecc_scrub_period_o(ecc_scrub_period),
+      .cal_ecc_corrected_i(ecc_corrected[0]),
+      .cal_ecc_writeback_i(ecc_writeback[0]),
+      .cal_ecc_uncorr_count_i(ecc_count[0]),
+      .cal_ecc_uncorr_bank_i(ecc_bank[0]),
+      .cal_ecc_uncorr_word_i(ecc_word[0]),
+      .pus_ecc_corrected_i(ecc_corrected[1]),
+      .pus_ecc_writeback_i(ecc_writeback[1]),
+      .pus_ecc_uncorr_count_i(ecc_count[1]),
+      .pus_ecc_uncorr_bank_i(ecc_bank[1]),
+      .pus_ecc_uncorr_word_i(ecc_word[1]),
+      .eg_ecc_corrected_i(ecc_corrected[2]),
+      .eg_ecc_writeback_i(ecc_writeback[2]),
+      .eg_ecc_uncorr_count_i(ecc_count[2]),
+      .eg_ecc_uncorr_bank_i(ecc_bank[2]),
+      .eg_ecc_uncorr_word_i(ecc_word[2]),
+      .tau_ecc_corrected_i(ecc_corrected[3]),
+      .tau_ecc_writeback_i(ecc_writeback[3]),
+      .tau_ecc_uncorr_count_i(ecc_count[3]),
+      .tau_ecc_uncorr_bank_i(ecc_bank[3]),
+      .tau_ecc_uncorr_word_i(ecc_word[3]),
+      .ecc_irq_o(ecc_irq),
       .cfg_jet_seed_thr_o (jet_seed_thr),
       .cfg_pus_mode_o     (pus_mode),
       .cfg_eg_seed_thr_o  (eg_seed_thr),
@@ -300,9 +359,12 @@ module tb_cfg;
 
   // fake units
   bit [31:0] unit_mem[UNITS][2][UNIT_WORDS];
+  bit bad_mem[UNITS][2][UNIT_WORDS];  // word placed as uncorrectable, cleared by a write
   bit [31:0] lnk_init[UNIT_WORDS];
   bit [UNITS-1:0] read_pipe[CFGBUS_RD_LAT-1];
   bit [31:0] read_data_pipe[CFGBUS_RD_LAT-1];
+  bit read_err_pipe[CFGBUS_RD_LAT-1];
+  bit [ECC_WORD_NUM_W:0] read_word_pipe[CFGBUS_RD_LAT-1];  // bank and word
   bit stall_writes[UNITS];
   bit stall_active_reads = 1'b1;
   bit stall_random[UNITS];
@@ -368,6 +430,13 @@ module tb_cfg;
   bit [31:0] bank_crc;
   bit [31:0] computed_crc;
   bit [31:0] check_crc;
+  bit check_uncorr;
+  bit [31:0] ecc_ctrl;
+  bit [2*GROUPS-1:0] ecc_status;
+  bit ecc_addr_valid;
+  bit [31:0] ecc_addr;
+  bit ecc_irq_due;
+  longint last_ctrl_write = -100;
   longint check_end;
   int inflight[2];
   bit [31:0] counter[COUNTERS];
@@ -405,6 +474,20 @@ module tb_cfg;
     if (counter[index] != '1) counter[index]++;
   endfunction
 
+  function automatic void add_count(int index, int amount);
+    longint sum = longint'(counter[index]) + amount;
+    counter[index] = sum > 32'hFFFF_FFFF ? 32'hFFFF_FFFF : 32'(sum);
+  endfunction
+
+  function automatic int unit_group(int unit);
+    case (unit)
+      U_CAL: return 0;
+      U_PUS: return 1;
+      U_EG: return 2;
+      default: return 3;
+    endcase
+  endfunction
+
   function automatic bit [31:0] scalar_implemented(int index);
     case (index)
       0: return 32'h7FFF;
@@ -431,9 +514,11 @@ module tb_cfg;
       d.kind = K_CFG;
       d.index = address;
       if (address == cfg_tb_offset("COMMIT") || address == cfg_tb_offset("BANK_CRC")
-          || address == cfg_tb_offset("SNAPSHOT")) d.read_only = 1'b0;
+          || address == cfg_tb_offset("SNAPSHOT") || address == cfg_tb_offset("ECC_CTRL")
+          || address == cfg_tb_offset("ECC_STATUS") || address == cfg_tb_offset("ECC_ERROR_ADDR"))
+        d.read_only = 1'b0;
       else d.read_only = 1'b1;
-      if (address <= cfg_tb_offset("SNAPSHOT")) return d;
+      if (address <= cfg_tb_offset("ECC_ERROR_ADDR")) return d;
       for (int index = 0; index < COUNTERS; index++) begin
         if (address == cfg_tb_offset("CNT_LIVE") + cfg_tb_counter(index)) return d;
         if (address == cfg_tb_offset("CNT_SNAP") + cfg_tb_counter(index)) return d;
@@ -517,7 +602,18 @@ module tb_cfg;
   function automatic bit [31:0] bank_word(bit bank, int unsigned offset);
     decode_t d = decode(cfg_tb_offset("BANK_SHADOW") + offset);
     if (d.kind == K_SCALAR) return scalar[bank][d.index];
+    if (bad_mem[d.unit][bank][d.unit_address]) return 0;
     return ref_mem[d.unit][bank][d.unit_address];
+  endfunction
+
+  function automatic bit bank_uncorr_of(bit bank);
+    int unsigned order[$];
+    crc_order(order);
+    foreach (order[index]) begin
+      decode_t d = decode(cfg_tb_offset("BANK_SHADOW") + order[index]);
+      if (d.kind == K_TABLE && bad_mem[d.unit][bank][d.unit_address]) return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit [31:0] bank_crc_of(bit bank);
@@ -558,7 +654,13 @@ module tb_cfg;
       end
       K_LNK: return ref_mem[U_LNK][0][d.unit_address];
       K_SCALAR: return scalar[d.active_view ? active : !active][d.index];
-      K_TABLE: return ref_mem[d.unit][d.active_view ? active : !active][d.unit_address];
+      K_TABLE: begin
+        if (bad_mem[d.unit][d.active_view ? active : !active][d.unit_address]) begin
+          resp = SLVERR;
+          return 0;
+        end
+        return ref_mem[d.unit][d.active_view ? active : !active][d.unit_address];
+      end
       default: begin
         for (int index = 0; index < COUNTERS; index++) begin
           if (address == cfg_tb_offset("CNT_LIVE") + cfg_tb_counter(index)) return counter[index];
@@ -575,6 +677,9 @@ module tb_cfg;
         if (address == cfg_tb_offset("BANK_CRC")) return bank_crc;
         if (address == cfg_tb_offset("COMPUTED_CRC")) return computed_crc;
         if (address == cfg_tb_offset("INFLIGHT")) return inflight[0] | (inflight[1] << 8);
+        if (address == cfg_tb_offset("ECC_CTRL")) return ecc_ctrl;
+        if (address == cfg_tb_offset("ECC_STATUS")) return 32'(ecc_status);
+        if (address == cfg_tb_offset("ECC_ERROR_ADDR")) return ecc_addr_valid ? ecc_addr | 32'h8000_0000 : 0;
         return 0;  // SNAPSHOT
       end
     endcase
@@ -593,6 +698,7 @@ module tb_cfg;
       O_WRITE_PENDING: bump(C_REFUSED_PENDING);
       O_BUSY: bump(C_REFUSED_BUSY);
       O_TOO_LATE: bump(C_REFUSED_LATE);
+      O_UNCORRECTABLE: bump(C_REFUSED_UNCORR);
       default: bump(C_REFUSED_CRC);
     endcase
   endfunction
@@ -630,6 +736,13 @@ module tb_cfg;
           bank_crc = data;
         end else if (address == cfg_tb_offset("SNAPSHOT")) begin
           if (data[0]) take_snapshot(at);
+        end else if (address == cfg_tb_offset("ECC_CTRL")) begin
+          ecc_ctrl = data & ECC_CTRL_FIELDS;
+          last_ctrl_write = at;
+        end else if (address == cfg_tb_offset("ECC_STATUS")) begin
+          ecc_status &= ~data[2*GROUPS-1:0];
+        end else if (address == cfg_tb_offset("ECC_ERROR_ADDR")) begin
+          if (data[31]) ecc_addr_valid = 1'b0;
         end else begin
           commit_reg = data;
           commit_reg_known = 1'b1;
@@ -642,6 +755,7 @@ module tb_cfg;
             commit_event = data;
             check_end = at + CFG_CHECK_CYCLES;
             check_crc = bank_crc_of(!active);
+            check_uncorr = bank_uncorr_of(!active);
           end
         end
       end
@@ -685,6 +799,13 @@ module tb_cfg;
     bank_crc = 0;
     computed_crc = 0;
     check_end = -1;
+    check_uncorr = 1'b0;
+    ecc_ctrl = cfg_tb_offset("ECC_CTRL_RESET");
+    ecc_status = '0;
+    ecc_addr_valid = 1'b0;
+    ecc_addr = 0;
+    ecc_irq_due = 1'b0;
+    last_ctrl_write = -100;
     inflight = '{0, 0};
     foreach (counter[index]) begin
       counter[index] = 0;
@@ -738,7 +859,10 @@ module tb_cfg;
       tau_clear_done <= 1'b0;
       foreach (unit_mem[unit, bank, address]) begin
         unit_mem[unit][bank][address] = unit == U_LNK && bank == 0 ? lnk_init[address] : 0;
+        bad_mem[unit][bank][address] = 1'b0;
       end
+      unit_rerr <= '0;
+      ecc_bus_uncorr <= '0;
       cycle <= cycle + 1;
     end else begin
       automatic longint now = cycle;
@@ -794,6 +918,12 @@ module tb_cfg;
             || ht_eta[bank*2*ETA_W+:2*ETA_W] !== {scalar[bank][7][13:8], scalar[bank][7][5:0]})
           fail($sformatf("bank %0d ring range outputs differ from the registers", bank));
       end
+      if (now - last_ctrl_write > PARAM_SETTLE
+          && (ecc_scrub_en !== ecc_ctrl[0] || ecc_scrub_period !== ecc_ctrl[8+:ECC_PERIOD_W]))
+        fail($sformatf("scrub controls %b %0d, expected %b %0d", ecc_scrub_en, ecc_scrub_period,
+                       ecc_ctrl[0], ecc_ctrl[8+:ECC_PERIOD_W]));
+      checks++;
+      if (ecc_irq !== ecc_irq_due) fail($sformatf("ecc_irq_o %b, expected %b", ecc_irq, ecc_irq_due));
       if (timing_known) begin
         if (tmg_phase !== PHASE_W'(phase) || tmg_bcid !== BCID_W'(bcid))
           fail($sformatf("timing: seen phase %0d bcid %0d, expected %0d %0d", tmg_phase, tmg_bcid,
@@ -822,6 +952,7 @@ module tb_cfg;
             if (unit == U_PUS) mask = bus_addr[0] ? 32'hFFFF : 32'h1FFF_FFFF;
             if (unit == U_EG || unit == U_TAU) mask = 32'hFFFF;
             unit_mem[unit][unit == U_LNK ? 0 : bus_bank][bus_addr] = bus_wdata & mask;
+            bad_mem[unit][unit == U_LNK ? 0 : bus_bank][bus_addr] = 1'b0;
             unit_write_taken[unit] = now;
             if (unit != U_LNK) pending_banked--;
             unit_writes_taken++;
@@ -834,18 +965,36 @@ module tb_cfg;
       begin
         automatic bit [UNITS-1:0] taken = unit_valid & unit_ready & {UNITS{!bus_write}};
         automatic bit [31:0] value = 0;
+        automatic bit error = 1'b0;
         for (int unit = 0; unit < UNITS; unit++)
-          if (taken[unit]) value = unit_mem[unit][unit == U_LNK ? 0 : bus_bank][bus_addr];
-        // data leaves CFGBUS_RD_LAT cycles after the cycle of acceptance
+          if (taken[unit]) begin
+            value = unit_mem[unit][unit == U_LNK ? 0 : bus_bank][bus_addr];
+            error = bad_mem[unit][unit == U_LNK ? 0 : bus_bank][bus_addr];
+            if (error) value = 0;
+          end
+        // data leaves CFGBUS_RD_LAT cycles after the cycle of acceptance, and
+        // an uncorrectable word is also counted by its unit then
         unit_rvalid <= read_pipe[CFGBUS_RD_LAT-2];
-        for (int unit = 0; unit < UNITS; unit++)
+        for (int unit = 0; unit < UNITS; unit++) begin
           unit_rdata[unit] <= read_pipe[CFGBUS_RD_LAT-2][unit] ? read_data_pipe[CFGBUS_RD_LAT-2] : '0;
+          unit_rerr[unit] <= read_pipe[CFGBUS_RD_LAT-2][unit] && read_err_pipe[CFGBUS_RD_LAT-2];
+        end
+        for (int group = 0; group < GROUPS; group++) begin
+          automatic int unit = group == 0 ? U_CAL : (group == 1 ? U_PUS : (group == 2 ? U_EG : U_TAU));
+          ecc_bus_uncorr[group] <= read_pipe[CFGBUS_RD_LAT-2][unit] && read_err_pipe[CFGBUS_RD_LAT-2];
+          ecc_bus_bank[group] <= read_word_pipe[CFGBUS_RD_LAT-2][ECC_WORD_NUM_W];
+          ecc_bus_word[group] <= read_word_pipe[CFGBUS_RD_LAT-2][ECC_WORD_NUM_W-1:0];
+        end
         for (int stage = CFGBUS_RD_LAT - 2; stage > 0; stage--) begin
           read_pipe[stage] = read_pipe[stage-1];
           read_data_pipe[stage] = read_data_pipe[stage-1];
+          read_err_pipe[stage] = read_err_pipe[stage-1];
+          read_word_pipe[stage] = read_word_pipe[stage-1];
         end
         read_pipe[0] = taken;
         read_data_pipe[0] = value;
+        read_err_pipe[0] = error;
+        read_word_pipe[0] = {bus_bank, ECC_WORD_NUM_W'(bus_addr)};
       end
 
       // TIMING INPUTS OF THIS CYCLE
@@ -893,9 +1042,29 @@ module tb_cfg;
           bump(C_DROPPED);
         end
       end
+      // TABLE PROTECTION REPORTS OF THIS CYCLE
+      begin
+        automatic bit any_uncorr = 1'b0;
+        for (int group = 0; group < GROUPS; group++) begin
+          if (ecc_corrected[group]) ecc_status[2*group] = 1'b1;
+          if (ecc_writeback[group]) bump(C_ECC_CORRECTED + 2 * group);
+          if (ecc_count[group] != 0) begin
+            ecc_status[2*group+1] = 1'b1;
+            add_count(C_ECC_UNCORR + 2 * group, int'(ecc_count[group]));
+            if (!ecc_addr_valid && !any_uncorr)
+              ecc_addr = (group << 24) | (ecc_bank[group] << 20) | ecc_word[group];
+            any_uncorr = 1'b1;
+          end
+        end
+        if (any_uncorr) ecc_addr_valid = 1'b1;
+        ecc_irq_due = any_uncorr;
+      end
       if (now == check_end && state == S_CHECKING) begin
         computed_crc = check_crc;
-        if (check_crc != bank_crc) begin
+        if (check_uncorr) begin
+          state = S_IDLE;
+          refuse(O_UNCORRECTABLE);
+        end else if (check_crc != bank_crc) begin
           state = S_IDLE;
           refuse(O_CRC_MISMATCH);
         end else if (entered_valid && serial_ge(entered_num, commit_event)) begin
@@ -1095,7 +1264,10 @@ module tb_cfg;
         cfg_tb_offset("BANK_CRC"),
         cfg_tb_offset("COMPUTED_CRC"),
         cfg_tb_offset("INFLIGHT"),
-        cfg_tb_offset("SNAPSHOT")
+        cfg_tb_offset("SNAPSHOT"),
+        cfg_tb_offset("ECC_CTRL"),
+        cfg_tb_offset("ECC_STATUS"),
+        cfg_tb_offset("ECC_ERROR_ADDR")
     };
     for (int index = 0; index < COUNTERS; index++) begin
       names.push_back(cfg_tb_offset("CNT_LIVE") + cfg_tb_counter(index));
@@ -1175,6 +1347,39 @@ module tb_cfg;
     fill_shadow(3);
     commit(number, accepted, 1'b1);
     wait_until(accepted + CFG_CHECK_CYCLES + 4);
+  endtask
+
+  // One cycle of table protection reports from the bench, driven after the
+  // falling edge so that the cycle that follows carries them
+  task automatic ecc_reports(int percent);
+    @(negedge clk);
+    for (int group = 0; group < GROUPS; group++) begin
+      ecc_corrected[group] = $urandom_range(99, 0) < percent;
+      ecc_writeback[group] = $urandom_range(99, 0) < percent;
+      ecc_test_count[group] = $urandom_range(99, 0) < percent ? ECC_COUNT_W'($urandom_range(3, 1)) : '0;
+      if ($urandom_range(99, 0) < 2) ecc_test_count[group] = '1;
+      ecc_test_bank[group] = 1'($urandom());
+      ecc_test_word[group] = ECC_WORD_NUM_W'($urandom());
+    end
+  endtask
+
+  task automatic ecc_quiet();
+    @(negedge clk);
+    ecc_corrected = '0;
+    ecc_writeback = '0;
+    ecc_test_count = '{default: '0};
+  endtask
+
+  // Marks a random table word of the bank as uncorrectable, returns its host offset
+  task automatic place_bad_word(bit bank, output int unsigned offset);
+    int unsigned order[$];
+    decode_t d;
+    crc_order(order);
+    do begin
+      offset = order[$urandom_range(order.size() - 1, 0)];
+      d = decode(cfg_tb_offset("BANK_SHADOW") + offset);
+    end while (d.kind != K_TABLE);
+    bad_mem[d.unit][bank][d.unit_address] = 1'b1;
   endtask
 
   // TESTS
@@ -1275,7 +1480,7 @@ module tb_cfg;
 
       "slverr": begin
         automatic int unsigned bad[$] = '{
-            'h024, 'h03C, 'h074, 'h0BC, 'h0F4, 'h3FC, 'h41C, 'h7FC, 'h80C + 16 * NUM_LINKS,
+            'h030, 'h03C, 'h098, 'h0BC, 'h118, 'h3FC, 'h41C, 'h7FC, 'h80C + 16 * NUM_LINKS,
             'hC0C, 'hC00 + 16 * NUM_LINKS, 'hFFC, 'h1058, 'h1FFC, 'h2000, 'h7FFC, 'h8038, 'h87FC,
             'hBFFC, 'hC038, 'hFFFC
         };
@@ -1332,6 +1537,92 @@ module tb_cfg;
         compare_units();
         checks++;
         if (counter[C_REFUSED_BUSY] != 0 || outcome != O_ARMED) fail("reference: commit not armed");
+      end
+
+      "ecc_registers": begin
+        check_plain_registers();
+        // control fields reach the unit ports
+        for (int round = 0; round < 6; round++) begin
+          write_ok(cfg_tb_offset("ECC_CTRL"), $urandom());
+          read_check(cfg_tb_offset("ECC_CTRL"));
+        end
+        // Reports in most cycles while the host clears status bits and the
+        // error address, then a quiet read of everything. The reference takes
+        // a report and a clear of the same edge in either order as set.
+        for (int round = 0; round < 40; round++) begin
+          host_delay_max = 0;
+          fork
+            begin
+              for (int step = 0; step < 30; step++) ecc_reports(round % 4 == 0 ? 60 : 15);
+              ecc_quiet();
+            end
+            begin
+              for (int write = 0; write < 4; write++) begin
+                if ($urandom_range(1, 0)) write_ok(cfg_tb_offset("ECC_STATUS"), $urandom());
+                else write_ok(cfg_tb_offset("ECC_ERROR_ADDR"), $urandom());
+              end
+            end
+          join
+          host_delay_max = 3;
+          wait_cycles(4);
+          read_check(cfg_tb_offset("ECC_STATUS"));
+          read_check(cfg_tb_offset("ECC_ERROR_ADDR"));
+          if (round % 8 == 7) check_plain_registers();
+        end
+        write_ok(cfg_tb_offset("SNAPSHOT"), 32'h1);
+        write_ok(cfg_tb_offset("ECC_STATUS"), '1);
+        write_ok(cfg_tb_offset("ECC_ERROR_ADDR"), 32'h8000_0000);
+        check_plain_registers();
+      end
+
+      "ecc_bus": begin
+        int unsigned offset;
+        retire_lag = 1500;
+        start_running();
+        // host reads of marked words, both views
+        fill_shadow(40);
+        for (int round = 0; round < 12; round++) begin
+          place_bad_word(round[0] ? active : !active, offset);
+          read_check(cfg_tb_offset(round[0] ? "BANK_ACTIVE" : "BANK_SHADOW") + offset);
+          read_check(cfg_tb_offset("BANK_SHADOW") + offset);
+          read_check(cfg_tb_offset("BANK_ACTIVE") + offset);
+        end
+        check_plain_registers();
+        // a marked shadow word refuses the commit, ahead of a CRC mismatch
+        // and of TOO_LATE, and counts as zero in COMPUTED_CRC
+        place_bad_word(!active, offset);
+        write_ok(cfg_tb_offset("BANK_CRC"), bank_crc_of(!active));
+        commit(32'd300, accepted);
+        wait_until(accepted + CFG_CHECK_CYCLES + 4);
+        expect_outcome(O_UNCORRECTABLE, "uncorrectable");
+        read_check(cfg_tb_offset("COMPUTED_CRC"));
+        write_ok(cfg_tb_offset("BANK_CRC"), bank_crc_of(!active) ^ 32'h10);
+        commit(32'd300, accepted);
+        wait_until(accepted + CFG_CHECK_CYCLES + 4);
+        expect_outcome(O_UNCORRECTABLE, "uncorrectable before crc");
+        write_ok(cfg_tb_offset("BANK_CRC"), bank_crc_of(!active));
+        commit(32'd300, accepted);
+        place_record(accepted + 200, 32'd300);
+        wait_until(accepted + CFG_CHECK_CYCLES + 4);
+        expect_outcome(O_UNCORRECTABLE, "uncorrectable before too late");
+        // every marked shadow word rewritten, so the next commit arms
+        begin
+          automatic int unsigned order[$];
+          crc_order(order);
+          foreach (order[index]) begin
+            automatic decode_t d = decode(cfg_tb_offset("BANK_SHADOW") + order[index]);
+            if (d.kind == K_TABLE && bad_mem[d.unit][!active][d.unit_address])
+              write_ok(cfg_tb_offset("BANK_SHADOW") + order[index], $urandom());
+          end
+        end
+        read_check(cfg_tb_offset("ID"));  // barrier, the units have taken the rewrites
+        write_ok(cfg_tb_offset("BANK_CRC"), bank_crc_of(!active));
+        commit(32'd900, accepted);
+        wait_until(accepted + CFG_CHECK_CYCLES + 4);
+        expect_outcome(O_ARMED, "armed after rewrite");
+        checks++;
+        if (counter[C_REFUSED_UNCORR] != 3) fail("reference: three uncorrectable refusals expected");
+        check_plain_registers();
       end
 
       "barrier": begin
