@@ -16,6 +16,10 @@ module amu_ofm_chk (
     tmg_resync_i,
     evt_bank_i,
     evt_num_i,
+    cal_ecc_evt_err_i,
+    pus_ecc_evt_err_i,
+    eg_ecc_evt_err_i,
+    tau_ecc_evt_err_i,
     ofm_data_o,
     ofm_valid_o,
     ofm_sof_o,
@@ -43,6 +47,10 @@ module amu_ofm_chk (
   input logic tmg_resync_i;
   input logic evt_bank_i;
   input logic [EVT_NUM_W-1:0] evt_num_i;
+  input logic cal_ecc_evt_err_i;
+  input logic pus_ecc_evt_err_i;
+  input logic eg_ecc_evt_err_i;
+  input logic tau_ecc_evt_err_i;
   input logic [OFM_LINKS*OFM_W-1:0] ofm_data_o;
   input logic [OFM_LINKS-1:0] ofm_valid_o;
   input logic [OFM_LINKS-1:0] ofm_sof_o;
@@ -300,6 +308,59 @@ module amu_ofm_chk (
         |-> ofm_data_o == payload_expect[word])
     else $error("amu_ofm: payload word %0d differs from the lists and sums given", word);
   end
+
+  // TABLE ERROR FLAG
+  // Each unit flags an event in the cycle of its last row of that event,
+  // which lies at a fixed distance from the tagged record by the schedule.
+  // Every distance must end before header word 1 is formed, one cycle
+  // before it leaves, or the flag would reach a later frame.
+  localparam int CAL_ERR_LAG = 1 + (NUM_ROWS - 1) + CAL_DLY;
+  localparam int EG_ERR_LAG = 1 + (NUM_ROWS - 1) + CAL_DLY + LBF_DLY + EG_DLY;
+  localparam int TAU_ERR_LAG = 1 + (NUM_ROWS - 1) + CAL_DLY + LBF_DLY + TAU_PORT_DLY + TAU_DLY;
+  localparam int PUS_ERR_LAG = 1 + (NUM_ROWS - 1) + CAL_DLY + LBF_DLY + JET_DLY + PUS_DLY;
+  localparam int HDR1_OUT_LAG = OFM_FRAME_START + 1;  // header word 1 on the links
+
+  initial begin
+    if (CAL_ERR_LAG >= HDR1_OUT_LAG - 1 || EG_ERR_LAG >= HDR1_OUT_LAG - 1
+        || TAU_ERR_LAG >= HDR1_OUT_LAG - 1 || PUS_ERR_LAG >= HDR1_OUT_LAG - 1)
+      $error("amu_ofm: a table error flag comes after header word 1 of its event is formed");
+  end
+
+  a_cal_err_event :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      cal_ecc_evt_err_i |-> $past(evt_valid_i, CAL_ERR_LAG))
+  else $error("amu_ofm: amu_cal table error flag not %0d cycles after a record", CAL_ERR_LAG);
+
+  a_eg_err_event :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      eg_ecc_evt_err_i |-> $past(evt_valid_i, EG_ERR_LAG))
+  else $error("amu_ofm: amu_eg table error flag not %0d cycles after a record", EG_ERR_LAG);
+
+  a_tau_err_event :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      tau_ecc_evt_err_i |-> $past(evt_valid_i, TAU_ERR_LAG))
+  else $error("amu_ofm: amu_tau table error flag not %0d cycles after a record", TAU_ERR_LAG);
+
+  a_pus_err_event :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      pus_ecc_evt_err_i |-> $past(evt_valid_i, PUS_ERR_LAG))
+  else $error("amu_ofm: amu_pus table error flag not %0d cycles after a record", PUS_ERR_LAG);
+
+  for (genvar link = 0; link < OFM_LINKS; link++) begin : g_cfgerr
+    a_cfgerr_bit :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        $past(ofm_sof_o[0]) && ofm_valid_o[0]
+        |-> ofm_data_o[link*OFM_W+HDR1_CFGERR_BIT] == ($past(cal_ecc_evt_err_i, HDR1_OUT_LAG - CAL_ERR_LAG)
+        || $past(eg_ecc_evt_err_i, HDR1_OUT_LAG - EG_ERR_LAG)
+        || $past(tau_ecc_evt_err_i, HDR1_OUT_LAG - TAU_ERR_LAG)
+        || $past(pus_ecc_evt_err_i, HDR1_OUT_LAG - PUS_ERR_LAG)))
+    else $error("amu_ofm: header word 1 bit %0d of link %0d differs from the table error flags of its event",
+                HDR1_CFGERR_BIT, link);
+  end
+
+  c_cfgerr_frame :
+  cover property (@(posedge clk_i) disable iff (in_reset)
+      $past(ofm_sof_o[0]) && ofm_valid_o[0] && ofm_data_o[HDR1_CFGERR_BIT]);
 
   c_resync_in_frame :
   cover property (@(posedge clk_i) disable iff (in_reset) tmg_resync_i && ofm_valid_o[0]);

@@ -15,6 +15,10 @@ module amu_ofm (
     lnk_err_cut_i,
     cal_row_valid_i,
     cal_row_satany_i,
+    cal_ecc_evt_err_i,
+    pus_ecc_evt_err_i,
+    eg_ecc_evt_err_i,
+    tau_ecc_evt_err_i,
     jet_list_valid_i,
     jet_list_i,
     eg_list_valid_i,
@@ -52,6 +56,19 @@ module amu_ofm (
   localparam integer SPARE_LSB = SUM_LSB + SUMS_W;
   localparam [31:0] CRC_INIT = 32'hFFFF_FFFF;
 
+  // Cycles from the tagged record to each unit's table error flag (its last
+  // row of the event) and to the cycle that forms header word 1
+  localparam integer CAL_ERR_LAG = NUM_ROWS + CAL_DLY;
+  localparam integer EG_ERR_LAG = NUM_ROWS + CAL_DLY + LBF_DLY + EG_DLY;
+  localparam integer TAU_ERR_LAG = NUM_ROWS + CAL_DLY + LBF_DLY + TAU_PORT_DLY + TAU_DLY;
+  localparam integer PUS_ERR_LAG = NUM_ROWS + CAL_DLY + SUM_JET_LAG;
+  localparam integer HDR1_LAG = OFM_FRAME_START;
+  localparam integer ERR_LINE = HDR1_LAG - CAL_ERR_LAG;
+  localparam integer CAL_ERR_STAGE = 0;
+  localparam integer EG_ERR_STAGE = EG_ERR_LAG - CAL_ERR_LAG;
+  localparam integer TAU_ERR_STAGE = TAU_ERR_LAG - CAL_ERR_LAG;
+  localparam integer PUS_ERR_STAGE = PUS_ERR_LAG - CAL_ERR_LAG;
+
   input wire clk_i;
   input wire rst_ni;
   input wire evt_valid_i;
@@ -67,6 +84,10 @@ module amu_ofm (
   input wire lnk_err_cut_i;
   input wire cal_row_valid_i;
   input wire cal_row_satany_i;
+  input wire cal_ecc_evt_err_i;
+  input wire pus_ecc_evt_err_i;
+  input wire eg_ecc_evt_err_i;
+  input wire tau_ecc_evt_err_i;
   // The list and sum strobes are checked by the bound checker only, because
   // their data holds until the next event.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -209,6 +230,32 @@ module amu_ofm (
     end
   end
 
+  // TABLE ERROR LINE
+  // Each unit flags an event at its own fixed distance from the tagged
+  // record. Every flag joins one shift line at the stage of its distance,
+  // so the line's end lines up with header word 1 of the same event.
+  reg     [ERR_LINE-1:0] err_line_q;
+  reg     [ERR_LINE-1:0] err_arrive;
+  wire                   cfgerr = err_line_q[ERR_LINE-1];
+  integer                stage;
+
+  always @(*) begin
+    for (stage = 0; stage < ERR_LINE; stage = stage + 1) begin
+      err_arrive[stage] = ((stage == CAL_ERR_STAGE) & cal_ecc_evt_err_i)
+          | ((stage == EG_ERR_STAGE) & eg_ecc_evt_err_i)
+          | ((stage == TAU_ERR_STAGE) & tau_ecc_evt_err_i)
+          | ((stage == PUS_ERR_STAGE) & pus_ecc_evt_err_i);
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_line_q <= {ERR_LINE{1'b0}};
+    end else begin
+      err_line_q <= {err_line_q[ERR_LINE-2:0], 1'b0} | err_arrive;
+    end
+  end
+
   // HEADER AND PAYLOAD
   genvar sum_word;
   wire [OFM_SUM_SLOTS-1:0] sum_word_overflow;
@@ -260,6 +307,7 @@ module amu_ofm (
         next_word[link*OFM_W+HDR1_ERRORED_LSB+:LINKS_PER_OFM] =
             frame_errored_q[link*LINKS_PER_OFM+:LINKS_PER_OFM];
         next_word[link*OFM_W+HDR1_CUT_BIT] = frame_cut_q;
+        next_word[link*OFM_W+HDR1_CFGERR_BIT] = cfgerr;
       end
       for (word = 0; word < OFM_PAYLOAD_WORDS; word = word + 1) begin
         if (frame_word_q[1+word]) begin
