@@ -15,6 +15,7 @@ bind amu_dbg_regs amu_dbg_chk u_amu_dbg_chk (
     }),
     .irq_status_q(irq_status_q),
     .irq_enable_q(irq_enable_q),
+    .ecc_irq_i(ecc_irq_i),
     .irq_o(irq_o)
 );
 

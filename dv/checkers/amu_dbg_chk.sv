@@ -10,13 +10,16 @@ module amu_dbg_chk (
     input logic [ 7:0] lane_in_i,
     input logic [ 7:0] lane_out_o,
     input logic [63:0] routes,
-    input logic        irq_status_q,
-    input logic        irq_enable_q,
+    input logic [ 1:0] irq_status_q,
+    input logic [ 1:0] irq_enable_q,
+    input logic        ecc_irq_i,
     input logic        irq_o
 );
 
   localparam int LANES = 8;
   localparam int IRQ_LANE = 3;
+  localparam int IRQ_BIT_LANE = 0;
+  localparam int IRQ_BIT_ECC = 1;
 
   logic in_reset;
   assign in_reset = !rst_ni;
@@ -50,14 +53,19 @@ module amu_dbg_chk (
 
   // INTERRUPT
   a_irq_set :
-  assert property (@(posedge clk_i) disable iff (in_reset) lane_out_o[IRQ_LANE] |=> irq_status_q)
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lane_out_o[IRQ_LANE] |=> irq_status_q[IRQ_BIT_LANE])
   else $error("amu_dbg: interrupt lane did not set IRQ_STATUS");
+
+  a_irq_ecc_set :
+  assert property (@(posedge clk_i) disable iff (in_reset) ecc_irq_i |=> irq_status_q[IRQ_BIT_ECC])
+  else $error("amu_dbg: uncorrectable table read did not set IRQ_STATUS bit 1");
 
   a_irq_pin :
   assert property (@(posedge clk_i) disable iff (in_reset) !$past(
       in_reset
   ) |-> irq_o == $past(
-      irq_status_q && irq_enable_q
+      |(irq_status_q & irq_enable_q)
   ))
   else $error("amu_dbg: irq_o differs from the enabled status of the cycle before");
 

@@ -28,6 +28,7 @@ module amu_dbg (
     retire_sent_i,
     retire_sat_i,
     tmg_accept_i,
+    ecc_irq_i,
     ofm_data_i,
     ofm_valid_i,
     ofm_sof_i,
@@ -103,6 +104,7 @@ module amu_dbg (
   input wire retire_sent_i;
   input wire retire_sat_i;
   input wire tmg_accept_i;
+  input wire ecc_irq_i;
   input wire [SPY_FRAME_W-1:0] ofm_data_i;
   input wire ofm_valid_i;
   input wire ofm_sof_i;
@@ -199,6 +201,7 @@ module amu_dbg (
       .err_valid_i        (lnk_err_valid_i),
       .frame_sof_i        (ofm_sof_i),
       .frame_num_i        (ofm_data_i[HDR0_EVT_LSB+:EVT_NUM_W]),
+      .ecc_irq_i          (ecc_irq_i),
       .irq_o              (irq_o),
       .p2p_o              (p2p),
       .stretch_o          (stretch),

@@ -16,6 +16,7 @@ module amu_dbg_regs (
     err_valid_i,
     frame_sof_i,
     frame_num_i,
+    ecc_irq_i,
     irq_o,
     p2p_o,
     stretch_o,
@@ -57,6 +58,9 @@ module amu_dbg_regs (
   localparam [WORD_W-1:0] WORD_FSPY_EVENT = DBG_FSPY_EVENT[WORD_W-1:0];
   localparam [WORD_W-1:0] WORD_LOST_FIRST = DBG_LOST0[WORD_W-1:0];
   localparam [WORD_W-1:0] WORD_LOST_LAST = DBG_LAST[WORD_W-1:0];
+  localparam integer IRQ_W = 2;
+  localparam integer IRQ_LANE = 0;  // output lane 3
+  localparam integer IRQ_ECC = 1;  // uncorrectable table read
   localparam [XTRIG_STRETCH_W-1:0] STRETCH_RESET = XTRIG_STRETCH_RESET[XTRIG_STRETCH_W-1:0];
 
   input wire clk_i;
@@ -78,6 +82,7 @@ module amu_dbg_regs (
   input wire err_valid_i;
   input wire frame_sof_i;
   input wire [EVT_NUM_W-1:0] frame_num_i;
+  input wire ecc_irq_i;
   output reg irq_o;
   output reg [XTRIG_PORTS-1:0] p2p_o;
   output reg [XTRIG_STRETCH_W-1:0] stretch_o;
@@ -111,8 +116,8 @@ module amu_dbg_regs (
   assign cfgbus_ready_o = 1'b1;
 
   reg [XTRIG_LANES-1:0] route_q[0:XTRIG_LANES-1];
-  reg irq_status_q;
-  reg irq_enable_q;
+  reg [IRQ_W-1:0] irq_status_q;
+  reg [IRQ_W-1:0] irq_enable_q;
   integer lane;
 
   always @(posedge clk_i or negedge rst_ni) begin
@@ -122,7 +127,7 @@ module amu_dbg_regs (
       end
       p2p_o        <= {XTRIG_PORTS{1'b0}};
       stretch_o    <= STRETCH_RESET;
-      irq_enable_q <= 1'b0;
+      irq_enable_q <= {IRQ_W{1'b0}};
       mode_write_o <= {XTRIG_PORTS{1'b0}};
     end else begin
       if (write & (word <= WORD_ROUTE_LAST)) begin
@@ -135,7 +140,7 @@ module amu_dbg_regs (
         stretch_o <= cfgbus_wdata_i[XTRIG_STRETCH_W-1:0];
       end
       if (write & (word == WORD_IRQ_ENABLE)) begin
-        irq_enable_q <= cfgbus_wdata_i[0];
+        irq_enable_q <= cfgbus_wdata_i[IRQ_W-1:0];
       end
       mode_write_o <= (write & (word == WORD_MODE)) ? (new_mode ^ p2p_o) : {XTRIG_PORTS{1'b0}};
     end
@@ -259,19 +264,21 @@ module amu_dbg_regs (
   end
 
   // INTERRUPT
-  wire irq_clear = write & (word == WORD_IRQ_STATUS) & cfgbus_wdata_i[0];
+  // A set and a clear in the same cycle leave the bit set.
+  wire [IRQ_W-1:0] irq_clear = cfgbus_wdata_i[IRQ_W-1:0]
+      & {IRQ_W{write & (word == WORD_IRQ_STATUS)}};
+  wire [IRQ_W-1:0] irq_set;
+
+  assign irq_set[IRQ_LANE] = lane_out_o[XTRIG_OUT_IRQ];
+  assign irq_set[IRQ_ECC]  = ecc_irq_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      irq_status_q <= 1'b0;
+      irq_status_q <= {IRQ_W{1'b0}};
       irq_o        <= 1'b0;
     end else begin
-      if (lane_out_o[XTRIG_OUT_IRQ]) begin
-        irq_status_q <= 1'b1;
-      end else if (irq_clear) begin
-        irq_status_q <= 1'b0;
-      end
-      irq_o <= irq_status_q & irq_enable_q;
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_o        <= |(irq_status_q & irq_enable_q);
     end
   end
 
@@ -293,8 +300,8 @@ module amu_dbg_regs (
       case (read_word_q)
         WORD_MODE: read_data[XTRIG_PORTS-1:0] = p2p_o;
         WORD_STRETCH: read_data[XTRIG_STRETCH_W-1:0] = stretch_o;
-        WORD_IRQ_STATUS: read_data[0] = irq_status_q;
-        WORD_IRQ_ENABLE: read_data[0] = irq_enable_q;
+        WORD_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;
+        WORD_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_q;
         WORD_XTRIG_STATUS: read_data[3*XTRIG_PORTS-1:0] = {port_ack_i, port_held_i, port_busy_i};
         WORD_ISPY_STATUS: read_data = input_status_i;
         WORD_ISPY_EVENT: read_data = input_event_i;
