@@ -236,6 +236,39 @@ module amu_top (
   wire [CFGBUS_DATA_W-1:0] dbg_cfgbus_rdata;
   wire dbg_snapshot;
 
+  // TABLE PROTECTION
+  wire ecc_scrub_en;
+  wire [ECC_PERIOD_W-1:0] ecc_scrub_period;
+  wire cal_cfgbus_rerr;
+  wire cal_ecc_corrected;
+  wire cal_ecc_writeback;
+  wire [ECC_COUNT_W-1:0] cal_ecc_uncorr_count;
+  wire cal_ecc_uncorr_bank;
+  wire [ECC_WORD_NUM_W-1:0] cal_ecc_uncorr_word;
+  wire cal_ecc_evt_err;
+  wire pus_cfgbus_rerr;
+  wire pus_ecc_corrected;
+  wire pus_ecc_writeback;
+  wire [ECC_COUNT_W-1:0] pus_ecc_uncorr_count;
+  wire pus_ecc_uncorr_bank;
+  wire [ECC_WORD_NUM_W-1:0] pus_ecc_uncorr_word;
+  wire pus_ecc_evt_err;
+  wire eg_cfgbus_rerr;
+  wire eg_ecc_corrected;
+  wire eg_ecc_writeback;
+  wire [ECC_COUNT_W-1:0] eg_ecc_uncorr_count;
+  wire eg_ecc_uncorr_bank;
+  wire [ECC_WORD_NUM_W-1:0] eg_ecc_uncorr_word;
+  wire eg_ecc_evt_err;
+  wire tau_cfgbus_rerr;
+  wire tau_ecc_corrected;
+  wire tau_ecc_writeback;
+  wire [ECC_COUNT_W-1:0] tau_ecc_uncorr_count;
+  wire tau_ecc_uncorr_bank;
+  wire [ECC_WORD_NUM_W-1:0] tau_ecc_uncorr_word;
+  wire tau_ecc_evt_err;
+  wire ecc_irq;
+
   // LINK RECORD AND ROWS
   wire lnk_evt_valid;
   wire [EVT_NUM_W-1:0] lnk_evt_num;
@@ -414,102 +447,129 @@ module amu_top (
 
   // CONFIGURATION, TIMING AND COMMIT
   amu_cfg u_cfg (
-      .clk_i               (clk_i),
-      .rst_ni              (core_rst_n),
-      .s_axil_awvalid_i    (cfg_axil_awvalid),
-      .s_axil_awready_o    (cfg_axil_awready),
-      .s_axil_awaddr_i     (cfg_axil_awaddr),
-      .s_axil_awprot_i     (cfg_axil_awprot),
-      .s_axil_wvalid_i     (cfg_axil_wvalid),
-      .s_axil_wready_o     (cfg_axil_wready),
-      .s_axil_wdata_i      (cfg_axil_wdata),
-      .s_axil_wstrb_i      (cfg_axil_wstrb),
-      .s_axil_bvalid_o     (cfg_axil_bvalid),
-      .s_axil_bready_i     (cfg_axil_bready),
-      .s_axil_bresp_o      (cfg_axil_bresp),
-      .s_axil_arvalid_i    (cfg_axil_arvalid),
-      .s_axil_arready_o    (cfg_axil_arready),
-      .s_axil_araddr_i     (cfg_axil_araddr),
-      .s_axil_arprot_i     (cfg_axil_arprot),
-      .s_axil_rvalid_o     (cfg_axil_rvalid),
-      .s_axil_rready_i     (cfg_axil_rready),
-      .s_axil_rdata_o      (cfg_axil_rdata),
-      .s_axil_rresp_o      (cfg_axil_rresp),
-      .tmg_bc_i            (tmg_bc_i),
-      .tmg_orbit_i         (tmg_orbit_i),
-      .tmg_accept_i        (tmg_accept_i),
-      .tmg_resync_i        (tmg_resync_i),
-      .tmg_phase_o         (tmg_phase),
-      .tmg_bcid_o          (tmg_bcid),
-      .tmg_run_o           (tmg_run),
-      .tmg_resync_o        (tmg_resync),
-      .cnt_snapshot_i      (dbg_snapshot),
-      .cnt_snapshot_o      (cnt_snapshot),
-      .lnk_evt_valid_i     (lnk_evt_valid),
-      .lnk_evt_num_i       (lnk_evt_num),
-      .lnk_evt_bcid_i      (lnk_evt_bcid),
-      .lnk_evt_masked_i    (lnk_evt_masked),
-      .lnk_evt_predicted_i (lnk_evt_predicted),
-      .lnk_evt_restart_i   (lnk_evt_restart),
-      .cfg_evt_valid_o     (cfg_evt_valid),
-      .cfg_evt_num_o       (cfg_evt_num),
-      .cfg_evt_bcid_o      (cfg_evt_bcid),
-      .cfg_evt_masked_o    (cfg_evt_masked),
-      .cfg_evt_predicted_o (cfg_evt_predicted),
-      .cfg_evt_restart_o   (cfg_evt_restart),
-      .cfg_evt_bank_o      (cfg_evt_bank),
-      .cfg_evt_cfgid_o     (cfg_evt_cfgid),
-      .cfgbus_write_o      (cfgbus_write),
-      .cfgbus_bank_o       (cfgbus_bank),
-      .cfgbus_addr_o       (cfgbus_addr),
-      .cfgbus_wdata_o      (cfgbus_wdata),
-      .lnk_cfgbus_valid_o  (lnk_cfgbus_valid),
-      .lnk_cfgbus_ready_i  (lnk_cfgbus_ready),
-      .lnk_cfgbus_rvalid_i (lnk_cfgbus_rvalid),
-      .lnk_cfgbus_rdata_i  (lnk_cfgbus_rdata),
-      .cal_cfgbus_valid_o  (cal_cfgbus_valid),
-      .cal_cfgbus_ready_i  (cal_cfgbus_ready),
-      .cal_cfgbus_rvalid_i (cal_cfgbus_rvalid),
-      .cal_cfgbus_rdata_i  (cal_cfgbus_rdata),
-      .pus_cfgbus_valid_o  (pus_cfgbus_valid),
-      .pus_cfgbus_ready_i  (pus_cfgbus_ready),
-      .pus_cfgbus_rvalid_i (pus_cfgbus_rvalid),
-      .pus_cfgbus_rdata_i  (pus_cfgbus_rdata),
-      .eg_cfgbus_valid_o   (eg_cfgbus_valid),
-      .eg_cfgbus_ready_i   (eg_cfgbus_ready),
-      .eg_cfgbus_rvalid_i  (eg_cfgbus_rvalid),
-      .eg_cfgbus_rdata_i   (eg_cfgbus_rdata),
-      .dbg_cfgbus_valid_o  (dbg_cfgbus_valid),
-      .dbg_cfgbus_ready_i  (dbg_cfgbus_ready),
-      .dbg_cfgbus_rvalid_i (dbg_cfgbus_rvalid),
-      .dbg_cfgbus_rdata_i  (dbg_cfgbus_rdata),
-      .tau_cfgbus_valid_o  (tau_cfgbus_valid),
-      .tau_cfgbus_ready_i  (tau_cfgbus_ready),
-      .tau_cfgbus_rvalid_i (tau_cfgbus_rvalid),
-      .tau_cfgbus_rdata_i  (tau_cfgbus_rdata),
-      .cal_clear_done_i    (cal_clear_done),
-      .pus_clear_done_i    (pus_clear_done),
-      .eg_clear_done_i     (eg_clear_done),
-      .tau_clear_done_i    (tau_clear_done),
-      .cfg_jet_seed_thr_o  (cfg_jet_seed_thr),
-      .cfg_pus_mode_o      (cfg_pus_mode),
-      .cfg_eg_seed_thr_o   (cfg_eg_seed_thr),
-      .cfg_eg_cluster_thr_o(cfg_eg_cluster_thr),
-      .cfg_eg_had_max_o    (cfg_eg_had_max),
-      .cfg_sum_eta_o       (cfg_sum_eta),
-      .cfg_ht_eta_o        (cfg_ht_eta),
-      .cfg_ht_thr_o        (cfg_ht_thr),
-      .cfg_tau_seed_thr_o  (cfg_tau_seed_thr),
-      .cfg_tau_thr_o       (cfg_tau_thr),
-      .cfg_tau_had_min_o   (cfg_tau_had_min),
-      .cfg_lrj_seed_thr_o  (cfg_lrj_seed_thr),
-      .cfg_lrj_thr_o       (cfg_lrj_thr),
-      .ofm_retire_valid_i  (ofm_retire_valid),
-      .ofm_retire_bank_i   (ofm_retire_bank),
-      .ofm_retire_sent_i   (ofm_retire_sent),
-      .ofm_retire_sat_i    (ofm_retire_sat),
-      .ofm_retire_cut_i    (ofm_retire_cut),
-      .cfg_commit_pulse_o  (cfg_commit_pulse)
+      .clk_i                 (clk_i),
+      .rst_ni                (core_rst_n),
+      .s_axil_awvalid_i      (cfg_axil_awvalid),
+      .s_axil_awready_o      (cfg_axil_awready),
+      .s_axil_awaddr_i       (cfg_axil_awaddr),
+      .s_axil_awprot_i       (cfg_axil_awprot),
+      .s_axil_wvalid_i       (cfg_axil_wvalid),
+      .s_axil_wready_o       (cfg_axil_wready),
+      .s_axil_wdata_i        (cfg_axil_wdata),
+      .s_axil_wstrb_i        (cfg_axil_wstrb),
+      .s_axil_bvalid_o       (cfg_axil_bvalid),
+      .s_axil_bready_i       (cfg_axil_bready),
+      .s_axil_bresp_o        (cfg_axil_bresp),
+      .s_axil_arvalid_i      (cfg_axil_arvalid),
+      .s_axil_arready_o      (cfg_axil_arready),
+      .s_axil_araddr_i       (cfg_axil_araddr),
+      .s_axil_arprot_i       (cfg_axil_arprot),
+      .s_axil_rvalid_o       (cfg_axil_rvalid),
+      .s_axil_rready_i       (cfg_axil_rready),
+      .s_axil_rdata_o        (cfg_axil_rdata),
+      .s_axil_rresp_o        (cfg_axil_rresp),
+      .tmg_bc_i              (tmg_bc_i),
+      .tmg_orbit_i           (tmg_orbit_i),
+      .tmg_accept_i          (tmg_accept_i),
+      .tmg_resync_i          (tmg_resync_i),
+      .tmg_phase_o           (tmg_phase),
+      .tmg_bcid_o            (tmg_bcid),
+      .tmg_run_o             (tmg_run),
+      .tmg_resync_o          (tmg_resync),
+      .cnt_snapshot_i        (dbg_snapshot),
+      .cnt_snapshot_o        (cnt_snapshot),
+      .lnk_evt_valid_i       (lnk_evt_valid),
+      .lnk_evt_num_i         (lnk_evt_num),
+      .lnk_evt_bcid_i        (lnk_evt_bcid),
+      .lnk_evt_masked_i      (lnk_evt_masked),
+      .lnk_evt_predicted_i   (lnk_evt_predicted),
+      .lnk_evt_restart_i     (lnk_evt_restart),
+      .cfg_evt_valid_o       (cfg_evt_valid),
+      .cfg_evt_num_o         (cfg_evt_num),
+      .cfg_evt_bcid_o        (cfg_evt_bcid),
+      .cfg_evt_masked_o      (cfg_evt_masked),
+      .cfg_evt_predicted_o   (cfg_evt_predicted),
+      .cfg_evt_restart_o     (cfg_evt_restart),
+      .cfg_evt_bank_o        (cfg_evt_bank),
+      .cfg_evt_cfgid_o       (cfg_evt_cfgid),
+      .cfgbus_write_o        (cfgbus_write),
+      .cfgbus_bank_o         (cfgbus_bank),
+      .cfgbus_addr_o         (cfgbus_addr),
+      .cfgbus_wdata_o        (cfgbus_wdata),
+      .lnk_cfgbus_valid_o    (lnk_cfgbus_valid),
+      .lnk_cfgbus_ready_i    (lnk_cfgbus_ready),
+      .lnk_cfgbus_rvalid_i   (lnk_cfgbus_rvalid),
+      .lnk_cfgbus_rdata_i    (lnk_cfgbus_rdata),
+      .cal_cfgbus_valid_o    (cal_cfgbus_valid),
+      .cal_cfgbus_ready_i    (cal_cfgbus_ready),
+      .cal_cfgbus_rvalid_i   (cal_cfgbus_rvalid),
+      .cal_cfgbus_rerr_i     (cal_cfgbus_rerr),
+      .cal_cfgbus_rdata_i    (cal_cfgbus_rdata),
+      .pus_cfgbus_valid_o    (pus_cfgbus_valid),
+      .pus_cfgbus_ready_i    (pus_cfgbus_ready),
+      .pus_cfgbus_rvalid_i   (pus_cfgbus_rvalid),
+      .pus_cfgbus_rerr_i     (pus_cfgbus_rerr),
+      .pus_cfgbus_rdata_i    (pus_cfgbus_rdata),
+      .eg_cfgbus_valid_o     (eg_cfgbus_valid),
+      .eg_cfgbus_ready_i     (eg_cfgbus_ready),
+      .eg_cfgbus_rvalid_i    (eg_cfgbus_rvalid),
+      .eg_cfgbus_rerr_i      (eg_cfgbus_rerr),
+      .eg_cfgbus_rdata_i     (eg_cfgbus_rdata),
+      .dbg_cfgbus_valid_o    (dbg_cfgbus_valid),
+      .dbg_cfgbus_ready_i    (dbg_cfgbus_ready),
+      .dbg_cfgbus_rvalid_i   (dbg_cfgbus_rvalid),
+      .dbg_cfgbus_rdata_i    (dbg_cfgbus_rdata),
+      .tau_cfgbus_valid_o    (tau_cfgbus_valid),
+      .tau_cfgbus_ready_i    (tau_cfgbus_ready),
+      .tau_cfgbus_rvalid_i   (tau_cfgbus_rvalid),
+      .tau_cfgbus_rerr_i     (tau_cfgbus_rerr),
+      .tau_cfgbus_rdata_i    (tau_cfgbus_rdata),
+      .cal_clear_done_i      (cal_clear_done),
+      .pus_clear_done_i      (pus_clear_done),
+      .eg_clear_done_i       (eg_clear_done),
+      .tau_clear_done_i      (tau_clear_done),
+      .ecc_scrub_en_o        (ecc_scrub_en),
+      .ecc_scrub_period_o    (ecc_scrub_period),
+      .cal_ecc_corrected_i   (cal_ecc_corrected),
+      .cal_ecc_writeback_i   (cal_ecc_writeback),
+      .cal_ecc_uncorr_count_i(cal_ecc_uncorr_count),
+      .cal_ecc_uncorr_bank_i (cal_ecc_uncorr_bank),
+      .cal_ecc_uncorr_word_i (cal_ecc_uncorr_word),
+      .pus_ecc_corrected_i   (pus_ecc_corrected),
+      .pus_ecc_writeback_i   (pus_ecc_writeback),
+      .pus_ecc_uncorr_count_i(pus_ecc_uncorr_count),
+      .pus_ecc_uncorr_bank_i (pus_ecc_uncorr_bank),
+      .pus_ecc_uncorr_word_i (pus_ecc_uncorr_word),
+      .eg_ecc_corrected_i    (eg_ecc_corrected),
+      .eg_ecc_writeback_i    (eg_ecc_writeback),
+      .eg_ecc_uncorr_count_i (eg_ecc_uncorr_count),
+      .eg_ecc_uncorr_bank_i  (eg_ecc_uncorr_bank),
+      .eg_ecc_uncorr_word_i  (eg_ecc_uncorr_word),
+      .tau_ecc_corrected_i   (tau_ecc_corrected),
+      .tau_ecc_writeback_i   (tau_ecc_writeback),
+      .tau_ecc_uncorr_count_i(tau_ecc_uncorr_count),
+      .tau_ecc_uncorr_bank_i (tau_ecc_uncorr_bank),
+      .tau_ecc_uncorr_word_i (tau_ecc_uncorr_word),
+      .ecc_irq_o             (ecc_irq),
+      .cfg_jet_seed_thr_o    (cfg_jet_seed_thr),
+      .cfg_pus_mode_o        (cfg_pus_mode),
+      .cfg_eg_seed_thr_o     (cfg_eg_seed_thr),
+      .cfg_eg_cluster_thr_o  (cfg_eg_cluster_thr),
+      .cfg_eg_had_max_o      (cfg_eg_had_max),
+      .cfg_sum_eta_o         (cfg_sum_eta),
+      .cfg_ht_eta_o          (cfg_ht_eta),
+      .cfg_ht_thr_o          (cfg_ht_thr),
+      .cfg_tau_seed_thr_o    (cfg_tau_seed_thr),
+      .cfg_tau_thr_o         (cfg_tau_thr),
+      .cfg_tau_had_min_o     (cfg_tau_had_min),
+      .cfg_lrj_seed_thr_o    (cfg_lrj_seed_thr),
+      .cfg_lrj_thr_o         (cfg_lrj_thr),
+      .ofm_retire_valid_i    (ofm_retire_valid),
+      .ofm_retire_bank_i     (ofm_retire_bank),
+      .ofm_retire_sent_i     (ofm_retire_sent),
+      .ofm_retire_sat_i      (ofm_retire_sat),
+      .ofm_retire_cut_i      (ofm_retire_cut),
+      .cfg_commit_pulse_o    (cfg_commit_pulse)
   );
 
   // LINK INPUT
@@ -547,6 +607,37 @@ module amu_top (
       .lnk_err_links_o    (lnk_err_links),
       .lnk_err_cut_o      (lnk_err_cut)
   );
+
+  // Units without their table code yet
+  assign cal_cfgbus_rerr = 1'b0;
+  assign cal_ecc_corrected = 1'b0;
+  assign cal_ecc_writeback = 1'b0;
+  assign cal_ecc_uncorr_count = {ECC_COUNT_W{1'b0}};
+  assign cal_ecc_uncorr_bank = 1'b0;
+  assign cal_ecc_uncorr_word = {ECC_WORD_NUM_W{1'b0}};
+  assign cal_ecc_evt_err = 1'b0;
+  assign pus_cfgbus_rerr = 1'b0;
+  assign pus_ecc_corrected = 1'b0;
+  assign pus_ecc_writeback = 1'b0;
+  assign pus_ecc_uncorr_count = {ECC_COUNT_W{1'b0}};
+  assign pus_ecc_uncorr_bank = 1'b0;
+  assign pus_ecc_uncorr_word = {ECC_WORD_NUM_W{1'b0}};
+  assign pus_ecc_evt_err = 1'b0;
+  assign eg_cfgbus_rerr = 1'b0;
+  assign eg_ecc_corrected = 1'b0;
+  assign eg_ecc_writeback = 1'b0;
+  assign eg_ecc_uncorr_count = {ECC_COUNT_W{1'b0}};
+  assign eg_ecc_uncorr_bank = 1'b0;
+  assign eg_ecc_uncorr_word = {ECC_WORD_NUM_W{1'b0}};
+  assign eg_ecc_evt_err = 1'b0;
+  assign tau_cfgbus_rerr = 1'b0;
+  assign tau_ecc_corrected = 1'b0;
+  assign tau_ecc_writeback = 1'b0;
+  assign tau_ecc_uncorr_count = {ECC_COUNT_W{1'b0}};
+  assign tau_ecc_uncorr_bank = 1'b0;
+  assign tau_ecc_uncorr_word = {ECC_WORD_NUM_W{1'b0}};
+  assign tau_ecc_evt_err = 1'b0;
+  wire unused_scrub = &{1'b0, ecc_scrub_en, ecc_scrub_period, 1'b0};
 
   // CALIBRATION
   amu_cal u_cal (
@@ -844,6 +935,10 @@ module amu_top (
       .lnk_err_cut_i     (lnk_err_cut),
       .cal_row_valid_i   (cal_row_valid),
       .cal_row_satany_i  (cal_row_satany),
+      .cal_ecc_evt_err_i (cal_ecc_evt_err),
+      .pus_ecc_evt_err_i (pus_ecc_evt_err),
+      .eg_ecc_evt_err_i  (eg_ecc_evt_err),
+      .tau_ecc_evt_err_i (tau_ecc_evt_err),
       .jet_list_valid_i  (jet_list_valid),
       .jet_list_i        (jet_list),
       .eg_list_valid_i   (eg_list_valid),
@@ -895,6 +990,7 @@ module amu_top (
       .retire_sent_i  (ofm_retire_sent),
       .retire_sat_i   (ofm_retire_sat),
       .tmg_accept_i   (tmg_accept_i),
+      .ecc_irq_i      (ecc_irq),
       .ofm_data_i     (ofm_data_o),
       .ofm_valid_i    (ofm_valid_o[0]),
       .ofm_sof_i      (ofm_sof_o[0]),
