@@ -432,6 +432,22 @@ amu_cfg
      - in
      - 1 each
      - bank-clear sweep finished
+   * - ``cal_cfgbus_rerr_i``, ``pus_cfgbus_rerr_i``, ``eg_cfgbus_rerr_i``, ``tau_cfgbus_rerr_i``
+     - in
+     - 1 each
+     - read error flag of the unit's bus answer (Protected RAMs)
+   * - ``ecc_scrub_en_o``, ``ecc_scrub_period_o``
+     - out
+     - 1, ECC_PERIOD_W
+     - ECC_CTRL fields, to the four table units
+   * - ``cal_ecc_*_i``, ``pus_ecc_*_i``, ``eg_ecc_*_i``, ``tau_ecc_*_i``
+     - in
+     -
+     - ``corrected``, ``writeback``, ``uncorr_count``, ``uncorr_bank`` and ``uncorr_word`` of table groups 0 to 3
+   * - ``ecc_irq_o``
+     - out
+     - 1
+     - pulse in the cycle after a cycle with an uncorrectable read, to amu_dbg
    * - ``cfg_jet_seed_thr_o``
      - out
      - 2 × 10
@@ -1112,6 +1128,10 @@ amu_ofm
      - in
      - 1 each
      - saturation of the event's calibrated towers
+   * - ``cal_ecc_evt_err_i``, ``pus_ecc_evt_err_i``, ``eg_ecc_evt_err_i``, ``tau_ecc_evt_err_i``
+     - in
+     - 1 each
+     - ``ecc_evt_err_o`` of the four table units, for header word 1 bit 46
    * - ``jet_list_valid_i``, ``jet_list_i``
      - in
      - 1, TOP_N × 32
@@ -1161,6 +1181,17 @@ is formed (6 cycles in the large build and 8 in the small one with
 payload word. The cut flag of the error record goes to bit 45 of header word
 1. amu_ofm queues up to four tagged records, and two are in flight at a
 time.
+
+The four table error flags come at fixed distances from the tagged record,
+each in the cycle of its unit's last row of the event (Schedule):
+NUM_ROWS + CAL_DLY for amu_cal, NUM_ROWS + CAL_DLY + LBF_DLY + EG_DLY for
+amu_eg, NUM_ROWS + CAL_DLY + LBF_DLY + TAU_PORT_DLY + TAU_DLY for amu_tau
+and NUM_ROWS + CAL_DLY + SUM_JET_LAG for amu_pus. Each flag joins one shift
+register at the stage of its distance, and the register ends in the cycle
+that forms header word 1, ``OFM_FRAME_START`` cycles after the record. The
+flag of an event therefore never reaches another event's frame, although
+in the small build the amu_pus flag of an event comes after the next
+event's record.
 
 amu_dbg_access
 ~~~~~~~~~~~~~~
@@ -1433,6 +1464,10 @@ never meet writes.
      - in
      - 1
      - accept strobe from the pin, lane 3 input
+   * - ``ecc_irq_i``
+     - in
+     - 1
+     - ``ecc_irq_o`` of amu_cfg, sets IRQ_STATUS bit 1
    * - ``ofm_data_i``, ``ofm_valid_i``, ``ofm_sof_i``
      - in
      - 4 × 64, 1, 1
