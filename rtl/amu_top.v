@@ -608,64 +608,42 @@ module amu_top (
       .lnk_err_cut_o      (lnk_err_cut)
   );
 
-  // Units without their table code yet
-  assign cal_cfgbus_rerr = 1'b0;
-  assign cal_ecc_corrected = 1'b0;
-  assign cal_ecc_writeback = 1'b0;
-  assign cal_ecc_uncorr_count = {ECC_COUNT_W{1'b0}};
-  assign cal_ecc_uncorr_bank = 1'b0;
-  assign cal_ecc_uncorr_word = {ECC_WORD_NUM_W{1'b0}};
-  assign cal_ecc_evt_err = 1'b0;
-  assign pus_cfgbus_rerr = 1'b0;
-  assign pus_ecc_corrected = 1'b0;
-  assign pus_ecc_writeback = 1'b0;
-  assign pus_ecc_uncorr_count = {ECC_COUNT_W{1'b0}};
-  assign pus_ecc_uncorr_bank = 1'b0;
-  assign pus_ecc_uncorr_word = {ECC_WORD_NUM_W{1'b0}};
-  assign pus_ecc_evt_err = 1'b0;
-  assign eg_cfgbus_rerr = 1'b0;
-  assign eg_ecc_corrected = 1'b0;
-  assign eg_ecc_writeback = 1'b0;
-  assign eg_ecc_uncorr_count = {ECC_COUNT_W{1'b0}};
-  assign eg_ecc_uncorr_bank = 1'b0;
-  assign eg_ecc_uncorr_word = {ECC_WORD_NUM_W{1'b0}};
-  assign eg_ecc_evt_err = 1'b0;
-  assign tau_cfgbus_rerr = 1'b0;
-  assign tau_ecc_corrected = 1'b0;
-  assign tau_ecc_writeback = 1'b0;
-  assign tau_ecc_uncorr_count = {ECC_COUNT_W{1'b0}};
-  assign tau_ecc_uncorr_bank = 1'b0;
-  assign tau_ecc_uncorr_word = {ECC_WORD_NUM_W{1'b0}};
-  assign tau_ecc_evt_err = 1'b0;
-  wire unused_scrub = &{1'b0, ecc_scrub_en, ecc_scrub_period, 1'b0};
-
   // CALIBRATION
   amu_cal u_cal (
-      .clk_i           (clk_i),
-      .rst_ni          (core_rst_n),
-      .evt_valid_i     (cfg_evt_valid),
-      .evt_bank_i      (cfg_evt_bank),
-      .row_valid_i     (lnk_row_valid),
-      .row_first_i     (lnk_row_first),
-      .row_last_i      (lnk_row_last),
-      .row_eta_i       (lnk_row_eta),
-      .row_data_i      (lnk_row_data),
-      .cfgbus_valid_i  (cal_cfgbus_valid),
-      .cfgbus_ready_o  (cal_cfgbus_ready),
-      .cfgbus_write_i  (cfgbus_write),
-      .cfgbus_bank_i   (cfgbus_bank),
-      .cfgbus_addr_i   (cfgbus_addr),
-      .cfgbus_wdata_i  (cfgbus_wdata),
-      .cfgbus_rvalid_o (cal_cfgbus_rvalid),
-      .cfgbus_rdata_o  (cal_cfgbus_rdata),
-      .clear_done_o    (cal_clear_done),
-      .cal_row_valid_o (cal_row_valid),
-      .cal_row_first_o (cal_row_first),
-      .cal_row_last_o  (cal_row_last),
-      .cal_row_eta_o   (cal_row_eta),
-      .cal_row_bank_o  (cal_row_bank),
-      .cal_row_data_o  (cal_row_data),
-      .cal_row_satany_o(cal_row_satany)
+      .clk_i             (clk_i),
+      .rst_ni            (core_rst_n),
+      .evt_valid_i       (cfg_evt_valid),
+      .evt_bank_i        (cfg_evt_bank),
+      .row_valid_i       (lnk_row_valid),
+      .row_first_i       (lnk_row_first),
+      .row_last_i        (lnk_row_last),
+      .row_eta_i         (lnk_row_eta),
+      .row_data_i        (lnk_row_data),
+      .cfgbus_valid_i    (cal_cfgbus_valid),
+      .cfgbus_ready_o    (cal_cfgbus_ready),
+      .cfgbus_write_i    (cfgbus_write),
+      .cfgbus_bank_i     (cfgbus_bank),
+      .cfgbus_addr_i     (cfgbus_addr),
+      .cfgbus_wdata_i    (cfgbus_wdata),
+      .cfgbus_rvalid_o   (cal_cfgbus_rvalid),
+      .cfgbus_rdata_o    (cal_cfgbus_rdata),
+      .cfgbus_rerr_o     (cal_cfgbus_rerr),
+      .ecc_scrub_en_i    (ecc_scrub_en),
+      .ecc_scrub_period_i(ecc_scrub_period),
+      .ecc_corrected_o   (cal_ecc_corrected),
+      .ecc_writeback_o   (cal_ecc_writeback),
+      .ecc_uncorr_count_o(cal_ecc_uncorr_count),
+      .ecc_uncorr_bank_o (cal_ecc_uncorr_bank),
+      .ecc_uncorr_word_o (cal_ecc_uncorr_word),
+      .ecc_evt_err_o     (cal_ecc_evt_err),
+      .clear_done_o      (cal_clear_done),
+      .cal_row_valid_o   (cal_row_valid),
+      .cal_row_first_o   (cal_row_first),
+      .cal_row_last_o    (cal_row_last),
+      .cal_row_eta_o     (cal_row_eta),
+      .cal_row_bank_o    (cal_row_bank),
+      .cal_row_data_o    (cal_row_data),
+      .cal_row_satany_o  (cal_row_satany)
   );
 
   // WINDOW
@@ -713,33 +691,42 @@ module amu_top (
 
   // PILE-UP AND JET CALIBRATION
   amu_pus u_pus (
-      .clk_i            (clk_i),
-      .rst_ni           (core_rst_n),
-      .jet_row_valid_i  (jet_row_valid),
-      .jet_row_first_i  (jet_row_first),
-      .jet_row_last_i   (jet_row_last),
-      .jet_row_eta_i    (jet_row_eta),
-      .jet_row_bank_i   (jet_row_bank),
-      .jet_slot_valid_i (jet_slot_valid),
-      .jet_slot_phi_i   (jet_slot_phi),
-      .jet_slot_sum_i   (jet_slot_sum),
-      .jet_slot_strips_i(jet_slot_strips),
-      .jet_slot_sat_i   (jet_slot_sat),
-      .cfg_pus_mode_i   (cfg_pus_mode),
-      .cfgbus_valid_i   (pus_cfgbus_valid),
-      .cfgbus_ready_o   (pus_cfgbus_ready),
-      .cfgbus_write_i   (cfgbus_write),
-      .cfgbus_bank_i    (cfgbus_bank),
-      .cfgbus_addr_i    (cfgbus_addr),
-      .cfgbus_wdata_i   (cfgbus_wdata),
-      .cfgbus_rvalid_o  (pus_cfgbus_rvalid),
-      .cfgbus_rdata_o   (pus_cfgbus_rdata),
-      .clear_done_o     (pus_clear_done),
-      .pus_row_valid_o  (pus_row_valid),
-      .pus_row_first_o  (pus_row_first),
-      .pus_row_last_o   (pus_row_last),
-      .pus_row_eta_o    (pus_row_eta),
-      .pus_row_cand_o   (pus_row_cand)
+      .clk_i             (clk_i),
+      .rst_ni            (core_rst_n),
+      .jet_row_valid_i   (jet_row_valid),
+      .jet_row_first_i   (jet_row_first),
+      .jet_row_last_i    (jet_row_last),
+      .jet_row_eta_i     (jet_row_eta),
+      .jet_row_bank_i    (jet_row_bank),
+      .jet_slot_valid_i  (jet_slot_valid),
+      .jet_slot_phi_i    (jet_slot_phi),
+      .jet_slot_sum_i    (jet_slot_sum),
+      .jet_slot_strips_i (jet_slot_strips),
+      .jet_slot_sat_i    (jet_slot_sat),
+      .cfg_pus_mode_i    (cfg_pus_mode),
+      .cfgbus_valid_i    (pus_cfgbus_valid),
+      .cfgbus_ready_o    (pus_cfgbus_ready),
+      .cfgbus_write_i    (cfgbus_write),
+      .cfgbus_bank_i     (cfgbus_bank),
+      .cfgbus_addr_i     (cfgbus_addr),
+      .cfgbus_wdata_i    (cfgbus_wdata),
+      .cfgbus_rvalid_o   (pus_cfgbus_rvalid),
+      .cfgbus_rdata_o    (pus_cfgbus_rdata),
+      .cfgbus_rerr_o     (pus_cfgbus_rerr),
+      .ecc_scrub_en_i    (ecc_scrub_en),
+      .ecc_scrub_period_i(ecc_scrub_period),
+      .ecc_corrected_o   (pus_ecc_corrected),
+      .ecc_writeback_o   (pus_ecc_writeback),
+      .ecc_uncorr_count_o(pus_ecc_uncorr_count),
+      .ecc_uncorr_bank_o (pus_ecc_uncorr_bank),
+      .ecc_uncorr_word_o (pus_ecc_uncorr_word),
+      .ecc_evt_err_o     (pus_ecc_evt_err),
+      .clear_done_o      (pus_clear_done),
+      .pus_row_valid_o   (pus_row_valid),
+      .pus_row_first_o   (pus_row_first),
+      .pus_row_last_o    (pus_row_last),
+      .pus_row_eta_o     (pus_row_eta),
+      .pus_row_cand_o    (pus_row_cand)
   );
 
   // E/GAMMA FINDER
@@ -763,6 +750,15 @@ module amu_top (
       .cfgbus_wdata_i      (cfgbus_wdata),
       .cfgbus_rvalid_o     (eg_cfgbus_rvalid),
       .cfgbus_rdata_o      (eg_cfgbus_rdata),
+      .cfgbus_rerr_o       (eg_cfgbus_rerr),
+      .ecc_scrub_en_i      (ecc_scrub_en),
+      .ecc_scrub_period_i  (ecc_scrub_period),
+      .ecc_corrected_o     (eg_ecc_corrected),
+      .ecc_writeback_o     (eg_ecc_writeback),
+      .ecc_uncorr_count_o  (eg_ecc_uncorr_count),
+      .ecc_uncorr_bank_o   (eg_ecc_uncorr_bank),
+      .ecc_uncorr_word_o   (eg_ecc_uncorr_word),
+      .ecc_evt_err_o       (eg_ecc_evt_err),
       .clear_done_o        (eg_clear_done),
       .eg_row_valid_o      (eg_row_valid),
       .eg_row_first_o      (eg_row_first),
@@ -813,6 +809,15 @@ module amu_top (
       .cfgbus_wdata_i    (cfgbus_wdata),
       .cfgbus_rvalid_o   (tau_cfgbus_rvalid),
       .cfgbus_rdata_o    (tau_cfgbus_rdata),
+      .cfgbus_rerr_o     (tau_cfgbus_rerr),
+      .ecc_scrub_en_i    (ecc_scrub_en),
+      .ecc_scrub_period_i(ecc_scrub_period),
+      .ecc_corrected_o   (tau_ecc_corrected),
+      .ecc_writeback_o   (tau_ecc_writeback),
+      .ecc_uncorr_count_o(tau_ecc_uncorr_count),
+      .ecc_uncorr_bank_o (tau_ecc_uncorr_bank),
+      .ecc_uncorr_word_o (tau_ecc_uncorr_word),
+      .ecc_evt_err_o     (tau_ecc_evt_err),
       .clear_done_o      (tau_clear_done),
       .tau_row_valid_o   (tau_row_valid),
       .tau_row_first_o   (tau_row_first),
