@@ -5,6 +5,10 @@ rtl/common/amu_reset_sync.v
 rtl/common/amu_crc32.v
 rtl/common/amu_ram_sp.v
 rtl/common/amu_ram_1r1w.v
+rtl/common/amu_ram_flop_read.v
+rtl/common/amu_ecc_enc.v
+rtl/common/amu_ecc_dec.v
+rtl/common/amu_ecc_ram_sp.v
 rtl/units/amu_cal.v
 rtl/units/amu_cal_tower.v
 rtl/units/amu_cfg.v
@@ -12,6 +16,7 @@ rtl/units/amu_cfg_axil.v
 rtl/units/amu_cfg_bus.v
 rtl/units/amu_cfg_commit.v
 rtl/units/amu_cfg_decode.v
+rtl/units/amu_cfg_ecc.v
 rtl/units/amu_cfg_regs.v
 rtl/units/amu_cfg_timing.v
 rtl/units/amu_dbg.v
