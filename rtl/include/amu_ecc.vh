@@ -1,5 +1,9 @@
 // Check-field widths of the table code, shared by the encoder, decoder and wrappers
 
+  // Every module of a wrapper hierarchy holds its own copy of these
+  // functions, which Verilator reports as hiding the enclosing module's copy.
+  /* verilator lint_off VARHIDDEN */
+
   function integer ecc_granule_check_w(input integer data_bits);
     integer hamming_bits;
     begin
@@ -42,3 +46,4 @@
       ecc_word_w = data_w + ecc_check_w(data_w);
     end
   endfunction
+  /* verilator lint_on VARHIDDEN */
