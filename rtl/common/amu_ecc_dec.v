@@ -22,7 +22,7 @@ module amu_ecc_dec (
   output wire uncorrectable_o;
 
   // CODE POSITIONS
-  function integer data_position(input integer data_bit);
+  function integer code_position(input integer data_bit);
     integer position;
     integer seen;
     begin
@@ -34,16 +34,16 @@ module amu_ecc_dec (
           seen = seen + 1;
         end
       end
-      data_position = position;
+      code_position = position;
     end
   endfunction
 
-  function integer field_lsb(input integer granule);
+  function integer check_field_lsb(input integer granule);
     integer previous;
     begin
-      field_lsb = DATA_W;
+      check_field_lsb = DATA_W;
       for (previous = 0; previous < granule; previous = previous + 1) begin
-        field_lsb = field_lsb + ecc_granule_check_w(ecc_granule_data_w(DATA_W, previous));
+        check_field_lsb = check_field_lsb + ecc_granule_check_w(ecc_granule_data_w(DATA_W, previous));
       end
     end
   endfunction
@@ -74,7 +74,7 @@ module amu_ecc_dec (
       localparam integer DATA_LSB = granule * ECC_GRANULE_W;
       localparam integer FIELD_W = ecc_granule_check_w(K);
       localparam integer HAMMING_W = FIELD_W - 1;
-      localparam integer LSB = field_lsb(granule);
+      localparam integer LSB = check_field_lsb(granule);
       localparam integer LAST_POSITION = K + HAMMING_W;
       localparam [HAMMING_W-1:0] LAST_CODE = LAST_POSITION[HAMMING_W-1:0];
 
@@ -89,7 +89,7 @@ module amu_ecc_dec (
 
       // CORRECTING FLIP
       for (bit_index = 0; bit_index < K; bit_index = bit_index + 1) begin : g_data
-        localparam integer POSITION = data_position(bit_index);
+        localparam integer POSITION = code_position(bit_index);
         localparam [HAMMING_W-1:0] CODE = POSITION[HAMMING_W-1:0];
         assign fixed_data[DATA_LSB+bit_index] = data[bit_index] ^ (parity_error & (syndrome == CODE));
       end

@@ -61,11 +61,11 @@ module amu_ecc_enc (
     end
   endfunction
 
-  function integer field_lsb(input integer granule);
+  function integer field_lsb(input integer granule_number);
     integer previous;
     begin
       field_lsb = DATA_W;
-      for (previous = 0; previous < granule; previous = previous + 1) begin
+      for (previous = 0; previous < granule_number; previous = previous + 1) begin
         field_lsb = field_lsb + ecc_granule_check_w(ecc_granule_data_w(DATA_W, previous));
       end
     end

@@ -357,7 +357,7 @@ module amu_eg_table (
   reg [BIN_ADDR_W-1:0] uncorr_bin;
   integer group;
   integer member;
-  integer index;
+  integer et_bin_index;
 
   always @(*) begin
     uncorr_count = {{COUNT_PAD_W{1'b0}}, host_uncorr_q} + {{COUNT_PAD_W{1'b0}}, scrub_uncorr_q};
@@ -372,9 +372,9 @@ module amu_eg_table (
 
   always @(*) begin
     pipe_first_bin = {ET_BIN_W{1'b0}};
-    for (index = EG_ET_BINS - 1; index >= 0; index = index - 1) begin
-      if (pipe_uncorr_q[index]) begin
-        pipe_first_bin = index[ET_BIN_W-1:0];
+    for (et_bin_index = EG_ET_BINS - 1; et_bin_index >= 0; et_bin_index = et_bin_index - 1) begin
+      if (pipe_uncorr_q[et_bin_index]) begin
+        pipe_first_bin = et_bin_index[ET_BIN_W-1:0];
       end
     end
   end
