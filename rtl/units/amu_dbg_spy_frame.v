@@ -65,8 +65,8 @@ module amu_dbg_spy_frame (
   wire record;
   wire [SPY_ENTRY_W-1:0] write_entry;
 
-  // The entry counts as written one cycle after its CRC word, which the RAM
-  // port took in the CRC word's own cycle.
+  // The entry counts as written one cycle after its CRC word. The CRC word
+  // reaches the RAM one cycle later still, before a read can follow.
   /* verilator lint_off PINCONNECTEMPTY */
   amu_dbg_spy_ctl u_ctl (
       .clk_i        (clk_i),
@@ -92,14 +92,42 @@ module amu_dbg_spy_frame (
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
+  // WRITE STAGE
+  // Frame words wait here one cycle before the port register, so that the
+  // register at the macro data pins is fed from a register and not from the
+  // input ports.
+  wire frame_write = ofm_valid_i & (open_record | record);
+  reg stage_write_q;
+  reg [ADDR_W-1:0] stage_addr_q;
+  reg [SPY_FRAME_W-1:0] stage_wdata_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_write_q <= 1'b0;
+      stage_addr_q  <= {ADDR_W{1'b0}};
+    end else begin
+      stage_write_q <= frame_write;
+      if (frame_write) begin
+        stage_addr_q <= {write_entry, word};
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    stage_wdata_q <= ofm_data_i;
+  end
+
   // FRAME RAM PORT
   // Registered for the fan-out to the macros. Writes are decided only while
-  // the spy is not frozen and reads only while it is.
-  wire frame_write = ofm_valid_i & (open_record | record);
+  // the spy is not frozen and reads only while it is. A staged write meets a
+  // read only when it was decided in the cycle the spy stopped, and such a
+  // write belongs to an abandoned entry, so the read takes the port and the
+  // write is dropped.
   reg port_en_q;
   reg port_we_q;
   reg [ADDR_W-1:0] port_addr_q;
   reg [SPY_FRAME_W-1:0] port_wdata_q;
+  wire port_write = stage_write_q & ~read_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,18 +135,18 @@ module amu_dbg_spy_frame (
       port_we_q   <= 1'b0;
       port_addr_q <= {ADDR_W{1'b0}};
     end else begin
-      port_en_q <= frame_write | read_i;
-      port_we_q <= frame_write;
-      if (frame_write) begin
-        port_addr_q <= {write_entry, word};
-      end else if (read_i) begin
+      port_en_q <= port_write | read_i;
+      port_we_q <= port_write;
+      if (read_i) begin
         port_addr_q <= addr_i;
+      end else if (port_write) begin
+        port_addr_q <= stage_addr_q;
       end
     end
   end
 
   always @(posedge clk_i) begin
-    port_wdata_q <= ofm_data_i;
+    port_wdata_q <= stage_wdata_q;
   end
 
   amu_ram_sp #(

@@ -121,14 +121,41 @@ module amu_dbg_spy_in (
     end
   end
 
+  // WRITE STAGE
+  // Row writes wait here one cycle before the port register, so that the
+  // register at the macro data pins is fed from a register and not from the
+  // input ports.
+  reg stage_write_q;
+  reg [ROW_ADDR_W-1:0] stage_addr_q;
+  reg [SPY_IN_W-1:0] stage_wdata_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_write_q <= 1'b0;
+      stage_addr_q  <= {ROW_ADDR_W{1'b0}};
+    end else begin
+      stage_write_q <= row_write;
+      if (row_write) begin
+        stage_addr_q <= row_addr_q;
+      end
+    end
+  end
+
+  always @(posedge clk_i) begin
+    stage_wdata_q <= {raw_ctrl_i, raw_data_i};
+  end
+
   // ROW RAM PORT
   // The port is registered, because its controls fan out to every macro of
   // the array. A write is decided only while the spy is not frozen and a read
-  // only while it is, so the single port never sees both.
+  // only while it is. A staged write meets a read only when it was decided
+  // in the cycle the spy stopped, and such a write belongs to an abandoned
+  // entry, so the read takes the port and the write is dropped.
   reg port_en_q;
   reg port_we_q;
   reg [ROW_ADDR_W-1:0] port_addr_q;
   reg [SPY_IN_W-1:0] port_wdata_q;
+  wire port_write = stage_write_q & ~row_read_i;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -136,18 +163,18 @@ module amu_dbg_spy_in (
       port_we_q   <= 1'b0;
       port_addr_q <= {ROW_ADDR_W{1'b0}};
     end else begin
-      port_en_q <= row_write | row_read_i;
-      port_we_q <= row_write;
-      if (row_write) begin
-        port_addr_q <= row_addr_q;
-      end else if (row_read_i) begin
+      port_en_q <= port_write | row_read_i;
+      port_we_q <= port_write;
+      if (row_read_i) begin
         port_addr_q <= row_addr_i;
+      end else if (port_write) begin
+        port_addr_q <= stage_addr_q;
       end
     end
   end
 
   always @(posedge clk_i) begin
-    port_wdata_q <= {raw_ctrl_i, raw_data_i};
+    port_wdata_q <= stage_wdata_q;
   end
 
   amu_ram_sp #(
