@@ -1395,8 +1395,16 @@ build (512 words, two 256 × 256 macros) and 8 in the small one (256 words,
 one macro). A frame of 10 words leaves six words of its entry unwritten and
 a frame of 7 words leaves one. The RAM word of entry k and frame word w is
 k × SPY_FRAME_STRIDE + w, while the port's map gives every entry 16 words
-in both builds. A spy RAM is read only while its spy is frozen, so reads
-never meet writes.
+in both builds.
+
+A write to a spy's single-port RAM passes a write stage before the port
+register at the macros, so that the register at the macro data pins is fed
+from a register and not from the input ports. The write reaches the RAM two
+cycles after it is decided, by the end of cycle E + 2 (C + 2) for the last
+word of an entry, which is before the first read of that entry can reach
+the RAM. A spy RAM is read only while its spy is frozen, so a read can meet
+only a staged write decided in the cycle the spy stopped. That write belongs
+to an abandoned entry, so the read takes the port and the write is dropped.
 
 .. list-table::
    :header-rows: 1
