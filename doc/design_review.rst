@@ -221,3 +221,54 @@ the budgets.
      - minor
      - The window rows behind the event's first block row are cleared at its first row.
      - lrj/lrj_directed and its random-start twin (a jet at η 1 in the first event after a reset, at the unit's port), top/lrj_first_event and its random-start twin (the first frames after a core reset, whose links are still masked, list nothing, and the first event with every link unmasked lists its η 1 jet)
+
+Review of the table protection
+------------------------------
+
+The code and scrubbing of the configuration tables and spy RAMs were
+reviewed from their plan before any RTL, across the design in ordinary
+operation, at limits, errors and mode changes, and against the budgets. The
+banked tables are protected in this release. The spy buffers and the
+injection register are not built yet, so the rows that concern them name
+no test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - Reading a table a cycle earlier to make room for the decoder used the old bank for ring 0 at a bank switch, because the event's bank is known only from its tagged record, one cycle before row 0, while the rest of the event and its frame named the new bank.
+     - serious
+     - No table read is issued earlier than before. The decoder follows the register that already took the RAM output, and the latency stays 47 and 63.
+     - top/latency, top/reconfig and top/suite_ecc (every frame against the model across bank switches), ``make synth`` in both builds, ``make reconfig-long`` with table upsets
+   * - An uncorrectable CAL word used as zero cleared its ring's tower mask, so a masked tower stuck at raw ET 511 came back as saturated, with 0xFFFF candidates in every event until the bank was rewritten.
+     - serious
+     - An uncorrectable CAL word is used with zero segments and every tower of its ring masked. The other tables read as zero.
+     - top/ecc_cal_double (a masked raw-511 tower and a double error in its ring's active word)
+   * - On the input spy's record RAM, which has separate read and write ports, a record write in the cycle of a scrub read was not after it, so the write-back put an old record back. The scrubber could also read words not yet cleared after reset and report false errors.
+     - serious
+     - A user write in the cycle of the scrub read or later cancels the write-back, and scrubbing starts after the clear. The spy RAMs are not protected in this release, so the two-port case does not arise yet.
+     - ecc unit bench (a user write in every cycle from the scrub read to the write-back), formal amu_ecc:scrub, top/ecc_reset_clean
+   * - Decoding, merging and encoding a host field write in one cycle behind a macro output was about 19 logic levels, past 2.5 ns at the slow corner.
+     - serious
+     - A field write is read, corrected and registered, then merged, encoded and written in a later cycle.
+     - top/ecc_field_write, ``make synth-unit`` of amu_cal and amu_pus, ``make synth`` in both builds
+   * - One error strobe per unit per cycle could not carry errors that coincide (pipeline and scrubber on two banks, sixteen ISO RAMs read together), and counting every corrected read counted one upset once per event until it was scrubbed.
+     - minor
+     - Units report a count per group per cycle. ECC_CORRECTED counts write-backs, ECC_UNCORRECTABLE every uncorrectable read, and other corrections set only the sticky bit.
+     - top/ecc_iso_pair (two uncorrectable limits of one η bin, counted twice per event), top/ecc_single
+   * - A host field write into a word with an uncorrectable granule re-encoded the other fields' garbage with a valid code, so they read back OKAY with wrong values.
+     - minor
+     - A field write into an uncorrectable word merges into zero.
+     - top/ecc_field_write
+   * - ECC_INJECT took effect in amu_cfg while banked writes were posted, so a write still queued ahead of it took the fault.
+     - minor
+     - ECC_INJECT is to be posted through the write queue. The register is not built in this release, and the bench places errors in the RAMs directly.
+     - none yet (Known issues in the README)
+   * - The plan's 12.5 % of area missed the 16-bit ISO words (6 check bits each) and the frame-spy word that would pass the 256-bit macro.
+     - minor
+     - The ISO limits stay one codeword each in flops, the CAL and JCAL words widen inside their macros, and the area is restated from synthesis. The spy words are not protected in this release.
+     - ``make synth`` in both builds (README)
