@@ -20,6 +20,19 @@ from testlist import (BUILDS, RANDOM_START_CHOICES, read_tests, select,  # noqa:
 
 PASS_LINE = re.compile(r"^\s*TEST PASSED\s*$", re.MULTILINE)
 
+# Lines of the benches' own checks: an error of a scoreboard or of Poppy for
+# a $error or a failed assertion, the cycle watchdog, a failed end of test
+# and the $fatal with the error count that some benches end with.
+CHECK_LINE = re.compile(r"^(ERROR\b|TEST FAILED\b|FATAL: .*: (watchdog\b|\d+ errors\s*$))",
+                        re.MULTILINE)
+
+# How Poppy ended a run by itself, from the second line of --status-ended.
+# Any other ending (a fault, an exit from foreign code) or none is a crash.
+ENDINGS = ("finish", "errors", "fatal", "stop", "idle")
+
+# Verdicts of runs that could not decide, which fail on every line
+UNDECIDED = ("CRASH", "NORESULT", "TIMEOUT")
+
 
 def zlib_library():
     path = subprocess.run(["gcc", "-print-file-name=libz.so"], capture_output=True,
@@ -90,6 +103,30 @@ def keep_cache(shared, own, ended):
     shutil.rmtree(own, ignore_errors=True)
 
 
+def judge(code, ending, text, missing):
+    """Verdict and exit text of a run from its exit code, the way Poppy says
+    it ended and the lines of its log.
+
+    Only a line of the bench's own checks fails a test. A run that ended
+    otherwise, with no such line and no TEST PASSED, decides nothing.
+    """
+    if missing:
+        return "NORESULT", "not run"
+    if code is None:
+        return "TIMEOUT", "time-out"
+    # Poppy exits 1 both on a failed check and on a design it refused to
+    # compile. Its status file tells them apart.
+    if ending == "refused":
+        return "FAIL", "build error"
+    if code not in (0, 1) or ending not in ENDINGS:
+        return "CRASH", f"exit {code}, ended {ending or 'with no status'}"
+    if CHECK_LINE.search(text):
+        return "FAIL", f"exit {code}"
+    if code == 0 and PASS_LINE.search(text):
+        return "PASS", f"exit {code}"
+    return "NORESULT", f"exit {code}, no check failed and no TEST PASSED"
+
+
 def run(test, zlib, timeout, out, rtl_dir, first_error=False):
     folder = os.path.join(out, test["bench"], test["build"])
     shared_cache, own_cache = private_cache(folder, test["name"])
@@ -112,6 +149,7 @@ def run(test, zlib, timeout, out, rtl_dir, first_error=False):
         "--top", test["top"],
         "--seed", test["seed"],
         "--status", status_path,
+        "--status-ended",
     ]
     if test["random_start"]:
         command.append("--two-state=random:" + test["seed"])
@@ -143,25 +181,24 @@ def run(test, zlib, timeout, out, rtl_dir, first_error=False):
     keep_cache(shared_cache, own_cache, code is not None)
     with open(log_path) as log:
         text = log.read()
-        passed = code == 0 and PASS_LINE.search(text) is not None
-        figures = [match.group(0).strip() for match in FIGURE_LINE.finditer(text)]
-    if test["xfail"]:
-        verdict = "XPASS" if passed else "XFAIL"
-    else:
-        verdict = "PASS" if passed else "FAIL"
-    # Poppy exits 1 both on a failed check and on a design it refused to
-    # compile. Its status file tells them apart.
-    refused = False
-    if code and os.path.isfile(status_path):
-        with open(status_path) as status:
-            refused = status.read().split()[:1] == ["refused"]
-    exit_text = "time-out" if code is None else "build error" if refused else f"exit {code}"
-    line = (f"{verdict:<6} {test['bench']}/{test['build']}/{test['name']} "
+    figures = [match.group(0).strip() for match in FIGURE_LINE.finditer(text)]
+    status = []
+    if os.path.isfile(status_path):
+        with open(status_path) as handle:
+            status = [line.split() or [""] for line in handle.read().splitlines()]
+    ending = status[1][0] if len(status) > 1 else ""
+    if status[:1] == [["refused"]]:
+        ending = "refused"
+    verdict, exit_text = judge(code, ending, text, bool(missing))
+    # An expected failure is one of the bench's checks, never a build error.
+    if test["xfail"] and verdict in ("PASS", "FAIL") and exit_text != "build error":
+        verdict = "XPASS" if verdict == "PASS" else "XFAIL"
+    line = (f"{verdict:<8} {test['bench']}/{test['build']}/{test['name']} "
             f"({seconds:.1f} s, {cpu:.1f} s CPU, {exit_text})")
     if test["xfail"]:
         line += f" xfail: {test['xfail']}"
     for figure in figures:
-        line += f"\n       {test['bench']}/{test['build']}/{test['name']}: {figure}"
+        line += f"\n         {test['bench']}/{test['build']}/{test['name']}: {figure}"
     print(line, flush=True)
     return verdict
 
@@ -236,7 +273,8 @@ def main():
 
     passed = sum(verdict in ("PASS", "XPASS") for verdict in verdicts)
     xfailed = verdicts.count("XFAIL")
-    failed = verdicts.count("FAIL") + len(problems)
+    undecided = sum(verdict in UNDECIDED for verdict in verdicts)
+    failed = verdicts.count("FAIL") + undecided + len(problems)
     if not runs:
         print("run_tests: no test listed")
         failed += 1
@@ -244,6 +282,8 @@ def main():
         print(f"{left} runs not in the CI list, left to make test-full")
     if xfailed:
         print(f"{xfailed} expected failures (known issues)")
+    if undecided:
+        print(f"{undecided} runs undecided (crash, no result or time-out), counted as failed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
