@@ -1,10 +1,11 @@
 #!/usr/bin/env bash
 # Apply each mutant of mutants.tsv to a copy of rtl/ and run its bench.
-# Usage: dv/mutants/run.sh [-j JOBS] [--joined] [--no-waived] [ID ...]
+# Usage: dv/mutants/run.sh [-j JOBS] [--joined] [--no-waived] [--timeout SECONDS] [ID ...]
 # With --joined only the units listed in dv/mutants/joined are run. A row
 # listed in dv/mutants/equivalent is proved equivalent instead of simulated.
 # With --no-waived the rows of dv/mutants/waived are left out. A simulated
-# row counts as killed only by a line of the CI list in its build.
+# row counts as killed only by a check of the bench on a line of the CI list
+# in its build. A crash, a run with no result and a time-out decide nothing.
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -12,6 +13,7 @@ table=dv/mutants/mutants.tsv
 joined_only=0
 waived_rows=1
 jobs=$(nproc)
+timeout=600
 ids=()
 while [ $# -gt 0 ]; do
   case $1 in
@@ -19,6 +21,10 @@ while [ $# -gt 0 ]; do
     --no-waived) waived_rows=0 ;;
     -j)
       jobs=${2:?mutants: -j needs a count}
+      shift
+      ;;
+    --timeout)
+      timeout=${2:?mutants: --timeout needs seconds}
       shift
       ;;
     *) ids+=("$1") ;;
@@ -127,14 +133,22 @@ PY
   # its tests again before it reads the dumps.
   mkdir -p "build/test/$bench/$build"
 
-  # Only the result line of the test itself decides. A problem in a tests
-  # list is no kill.
+  # Only the verdict line of the test itself decides, and only FAIL, which
+  # the runner gives for a line of the bench's own checks, kills. A problem
+  # in a tests list is no kill.
+  local output detail
   while read -r name _; do
-    result=$(tools/run_tests.py -j 1 --timeout 600 --first-error --rtl-dir "$folder" --out "$folder/test" \
-      --only "$name" --builds "$build" "$bench" || true)
-    result=$(grep -E "^(PASS|FAIL|XPASS|XFAIL) +$bench/$build/$name " <<<"$result" | head -n 1 || true)
+    output=$(tools/run_tests.py -j 1 --timeout "$timeout" --first-error --rtl-dir "$folder" \
+      --out "$folder/test" --only "$name" --builds "$build" "$bench" || true)
+    result=$(grep -E "^[A-Z]+ +$bench/$build/$name " <<<"$output" | head -n 1 || true)
+    detail=${result#*CPU, }
+    detail=${detail%%)*}
     case $result in
-      FAIL*time-out*) echo "TIMEOUT  $id $bench/$build/$name (wall clock, no kill)"; return ;;
+      TIMEOUT*) echo "TIMEOUT  $id $bench/$build/$name (wall clock, no kill)"; return ;;
+      CRASH* | NORESULT*)
+        printf '%-8s %s %s (%s, no kill)\n' "${result%% *}" "$id" "$bench/$build/$name" "$detail"
+        return
+        ;;
       FAIL*"build error"*) echo "NOBUILD  $id $bench/$build/$name (the simulator refused the copy)"; return ;;
       FAIL*)
         if grep -qxF "$bench/$build/$name" "$out/ci_lines"; then
@@ -144,7 +158,14 @@ PY
         fi
         return
         ;;
-      "") echo "NOTEST   $id $bench/$build/$name is not in dv/tb/$bench/tests"; return ;;
+      "")
+        if grep -q '^run_tests: no test listed' <<<"$output"; then
+          echo "NOTEST   $id $bench/$build/$name is not in dv/tb/$bench/tests"
+        else
+          echo "NORESULT $id $bench/$build/$name (the runner gave no verdict line)"
+        fi
+        return
+        ;;
     esac
   done < <(if [ -n "$only" ]; then
     tr ',' '\n' <<<"$only"
@@ -155,7 +176,7 @@ PY
   echo "SURVIVED $id $unit $file:$line"
 }
 export -f run_one judge
-export out
+export out timeout
 
 # ROW ORDER
 # The rows that run longest start first: a waived row runs all of its tests,
@@ -187,6 +208,7 @@ echo "$results" | sort -k2
 killed=$(grep -c '^KILLED' <<<"$results" || true)
 proved=$(grep -c '^EQUIV' <<<"$results" || true)
 others=$(grep -v -c -e '^KILLED' -e '^EQUIV' -e '^$' <<<"$results" || true)
+undecided=$(grep -c -E '^(CRASH|NORESULT|TIMEOUT|NOBUILD) ' <<<"$results" || true)
 waived=0
 while read -r id; do
   [ -n "$id" ] || continue
@@ -195,7 +217,8 @@ while read -r id; do
   fi
 done < <(grep -o '^SURVIVED m[0-9]*' <<<"$results" | cut -d' ' -f2)
 failed=$((others - waived))
-echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $failed not killed"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived," \
+  "$((failed - undecided)) not killed, $undecided undecided (crash, no result, time-out or no build)"
 if [ "$left_waived" -gt 0 ]; then
   echo "mutants: $left_waived waived rows not run, left to make test-full"
 fi
