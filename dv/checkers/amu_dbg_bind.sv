@@ -75,7 +75,10 @@ bind amu_dbg_port amu_dbg_port_chk u_amu_dbg_port_chk (
     .state_q     (state_q)
 );
 
-bind amu_dbg_spy_in amu_dbg_spy_chk u_amu_dbg_spy_chk (
+bind amu_dbg_spy_in amu_dbg_spy_chk #(
+    .ADDR_W(ROW_ADDR_W),
+    .DATA_W(SPY_IN_W)
+) u_amu_dbg_spy_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .ram_write    (row_write),
@@ -93,10 +96,22 @@ bind amu_dbg_spy_in amu_dbg_spy_chk u_amu_dbg_spy_chk (
     .write_entry_i(write_entry),
     .read_entry_i (SPY_ENTRY_W'(row_addr_i / NUM_ROWS)),
     .rec_read_i   (rec_read_i),
-    .rec_entry_i  (rec_entry_i)
+    .rec_entry_i  (rec_entry_i),
+    .read_addr_i  (row_addr_i),
+    .stage_write_q(stage_write_q),
+    .stage_addr_q (stage_addr_q),
+    .stage_wdata_q(stage_wdata_q),
+    .stage_entry_i(SPY_ENTRY_W'(stage_addr_q / NUM_ROWS)),
+    .port_en_q    (port_en_q),
+    .port_we_q    (port_we_q),
+    .port_addr_q  (port_addr_q),
+    .port_wdata_q (port_wdata_q)
 );
 
-bind amu_dbg_spy_frame amu_dbg_spy_chk u_amu_dbg_spy_chk (
+bind amu_dbg_spy_frame amu_dbg_spy_chk #(
+    .ADDR_W(ADDR_W),
+    .DATA_W(SPY_FRAME_W)
+) u_amu_dbg_spy_chk (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
     .ram_write    (frame_write),
@@ -114,5 +129,14 @@ bind amu_dbg_spy_frame amu_dbg_spy_chk u_amu_dbg_spy_chk (
     .write_entry_i(write_entry),
     .read_entry_i (addr_i[ADDR_W-1:WORD_W]),
     .rec_read_i   (1'b0),
-    .rec_entry_i  (5'd0)
+    .rec_entry_i  (5'd0),
+    .read_addr_i  (addr_i),
+    .stage_write_q(stage_write_q),
+    .stage_addr_q (stage_addr_q),
+    .stage_wdata_q(stage_wdata_q),
+    .stage_entry_i(stage_addr_q[ADDR_W-1:WORD_W]),
+    .port_en_q    (port_en_q),
+    .port_we_q    (port_we_q),
+    .port_addr_q  (port_addr_q),
+    .port_wdata_q (port_wdata_q)
 );

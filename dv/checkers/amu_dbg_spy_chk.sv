@@ -1,23 +1,35 @@
 // Assertions on one spy buffer of amu_dbg: freeze state, entry count and single-port RAM use
-module amu_dbg_spy_chk (
-    input logic        clk_i,
-    input logic        rst_ni,
-    input logic        ram_write,
-    input logic        ram_read,
-    input logic [ 1:0] state_q,
-    input logic [ 5:0] held_q,
-    input logic [31:0] valid_q,
-    input logic        open_i,
-    input logic        close_i,
-    input logic        rearm_i,
-    input logic        record_o,
-    input logic        open_record_i,
-    input logic        closing_i,
-    input logic        readable_o,
-    input logic [ 4:0] write_entry_i,
-    input logic [ 4:0] read_entry_i,
-    input logic        rec_read_i,
-    input logic [ 4:0] rec_entry_i
+module amu_dbg_spy_chk #(
+    parameter int ADDR_W = 9,
+    parameter int DATA_W = 64
+) (
+    input logic              clk_i,
+    input logic              rst_ni,
+    input logic              ram_write,
+    input logic              ram_read,
+    input logic [       1:0] state_q,
+    input logic [       5:0] held_q,
+    input logic [      31:0] valid_q,
+    input logic              open_i,
+    input logic              close_i,
+    input logic              rearm_i,
+    input logic              record_o,
+    input logic              open_record_i,
+    input logic              closing_i,
+    input logic              readable_o,
+    input logic [       4:0] write_entry_i,
+    input logic [       4:0] read_entry_i,
+    input logic              rec_read_i,
+    input logic [       4:0] rec_entry_i,
+    input logic [ADDR_W-1:0] read_addr_i,
+    input logic              stage_write_q,
+    input logic [ADDR_W-1:0] stage_addr_q,
+    input logic [DATA_W-1:0] stage_wdata_q,
+    input logic [       4:0] stage_entry_i,  // entry of stage_addr_q
+    input logic              port_en_q,
+    input logic              port_we_q,
+    input logic [ADDR_W-1:0] port_addr_q,
+    input logic [DATA_W-1:0] port_wdata_q
 );
 
   localparam logic [1:0] SPY_ARMED = 2'd0;
@@ -129,6 +141,58 @@ module amu_dbg_spy_chk (
   assert property (@(posedge clk_i) disable iff (in_reset)
       rec_read_i |-> frozen && valid_q[rec_entry_i])
   else $error("amu_dbg: spy record read while the spy is not frozen or the entry not complete");
+
+  // WRITE STAGE AND RAM PORT
+  // A staged write that meets a read is dropped. It must belong to an entry
+  // that holds no event, and that entry stays invalid until a re-arm
+  // (a_frozen_entries_kept), so no reader can see that it was never written.
+  // The data compare uses === because a row or frame word with unknown bits
+  // is staged and written as it came, and that is no fault of the stage.
+  logic stage_meets_read;
+  int unsigned stage_meet_count;  // cycles of c_stage_meets_read, read by the spy bench
+  assign stage_meets_read = stage_write_q && ram_read;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_meet_count <= 0;
+    end else if (stage_meets_read) begin
+      stage_meet_count <= stage_meet_count + 1;
+    end
+  end
+
+  a_write_staged :
+  assert property (@(posedge clk_i) disable iff (in_reset) ##1 stage_write_q == $past(ram_write))
+  else $error("amu_dbg: spy write decided and staged write differ");
+
+  a_stage_meet_abandoned :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      stage_meets_read |-> frozen && !valid_q[stage_entry_i])
+  else $error("amu_dbg: staged spy write dropped for a read, but its entry holds an event");
+
+  a_read_takes_port :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      ram_read |=> port_en_q && !port_we_q && port_addr_q == $past(
+      read_addr_i
+  ))
+  else $error("amu_dbg: spy read did not reach the RAM port");
+
+  a_stage_reaches_ram :
+  assert property (@(posedge clk_i) disable iff (in_reset) stage_write_q && !ram_read |=>
+      port_en_q && port_we_q && port_addr_q == $past(
+      stage_addr_q
+  ) && port_wdata_q === $past(
+      stage_wdata_q
+  ))
+  else $error("amu_dbg: staged spy write did not reach the RAM unchanged");
+
+  a_port_enable :
+  assert property (@(posedge clk_i) disable iff (in_reset) ##1 port_en_q == $past(
+      stage_write_q || ram_read
+  ))
+  else $error("amu_dbg: spy RAM enabled without a read or a staged write");
+
+  c_stage_meets_read :
+  cover property (@(posedge clk_i) disable iff (in_reset) stage_meets_read);
 
   a_close_after_open :
   assert property (@(posedge clk_i) disable iff (in_reset) close_i && record_o |-> !open_i)
