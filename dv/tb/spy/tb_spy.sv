@@ -313,6 +313,7 @@ module tb_spy;
   task automatic read_meets_stage();
     logic [SPY_IN_W-1:0] row;
     logic [SPY_FRAME_W-1:0] word;
+    logic [SPY_FRAME_W-1:0] expected;
 
     // Input spy at row 0 of the event that reopens entry 0
     for (int event_index = 0; event_index < SPY_ENTRIES; event_index++) begin
@@ -352,8 +353,8 @@ module tb_spy;
       send_frame(FIRST_EVENT + SPY_ENTRIES, 0);
       frame_read_after_freeze(SPY_ENTRIES - 1, 0, word);
     join
-    expect_data("frame spy first meet", SPY_IN_W'(word), SPY_IN_W'(frame_word(
-                FIRST_EVENT + SPY_ENTRIES - 1, 0)));
+    expected = frame_word(FIRST_EVENT + SPY_ENTRIES - 1, 0);
+    expect_data("frame spy first meet", SPY_IN_W'(word), SPY_IN_W'(expected));
     expect_status("frame spy first meet", status, SPY_ENTRIES - 1, SPY_ENTRIES - 1);
     expect_value("frame spy first meet abandoned entry", 32'(entry_valid[0]), 32'd0);
     expect_value("frame spy first meet event", event_num, FIRST_EVENT + SPY_ENTRIES - 1);
@@ -372,8 +373,8 @@ module tb_spy;
       send_frame(FIRST_EVENT + 42, 3);
       frame_read_after_freeze(2, 3, word);
     join
-    expect_data("frame spy second meet", SPY_IN_W'(word), SPY_IN_W'(frame_word(FIRST_EVENT + 41, 3
-                )));
+    expected = frame_word(FIRST_EVENT + 41, 3);
+    expect_data("frame spy second meet", SPY_IN_W'(word), SPY_IN_W'(expected));
     expect_status("frame spy second meet", status, 2, SPY_ENTRIES - 2);
     expect_value("frame spy second meet abandoned entry", 32'(entry_valid[3]), 32'd0);
 
