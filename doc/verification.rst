@@ -67,9 +67,9 @@ Benches
      - ``sw/amu_regs.h`` through DPI-C
      - every register name the bench uses, every counter and link field of both copies, the banked tables at rows 0 to 63 and columns 0 to 15, an unknown name, and the segment word packing
    * - spy
-     - amu_dbg_spy_frame
-     - expected status from the stimulus, frames as sent
-     - a freeze in the cycle a frame closes, the re-arm after it, and every word of 25 held entries read back
+     - amu_dbg_spy_frame and amu_dbg_spy_in
+     - expected status from the stimulus, frames and rows as sent
+     - a freeze in the cycle a frame closes, the re-arm after it, every word of 25 held entries read back, and a read in the first frozen cycle of each spy while a row or frame write is staged
 
 Tests
 -----
@@ -590,8 +590,11 @@ that package with the macros of ``sw/amu_regs.h``, called through
 spy
 ~~~
 
-The bench drives frames and freeze requests into amu_dbg_spy_frame and
-checks its status outputs.
+The bench drives frames into amu_dbg_spy_frame and events (tagged record,
+rows and error record) into amu_dbg_spy_in, with freeze requests to each,
+and checks their status outputs and the words read from their RAMs against
+the frames and rows it sent. spy_read_meets_stage is in the CI list in the
+small build only. Its large-build line runs in ``make test-full``.
 
 .. list-table::
    :header-rows: 1
@@ -605,6 +608,53 @@ checks its status outputs.
      - both
      -
      - A freeze as a frame closes stops on the frame before, then a re-arm. Then 24 more frames and a freeze on the last, and every word of every held entry is read from the RAM and compared with the frame sent.
+   * - spy_read_meets_stage
+     - both
+     -
+     - Each spy is frozen by a request that names an older event in a cycle that decides a RAM write, and a read is made in the next cycle, the first one frozen, while that write is staged. The input spy stops at row 0 of the event that reopens entry 0 after 32 events, then after a re-arm at the last row of an event. The frame spy stops at word 0 of the frame that reopens entry 0, then after a re-arm at word 3. Every read must return the word of the latest complete event as sent, the abandoned entry must be invalid, the status must name the latest complete entry and count the entries held, and the bound checker of each spy must count exactly two meetings.
+
+The checker bound to each spy (``dv/checkers/amu_dbg_spy_chk.sv``) follows
+the write stage to the RAM port:
+
+* ``a_write_staged``: a row or frame write decided in one cycle is staged in
+  the next.
+* ``a_stage_reaches_ram``: a staged write that meets no read is at the RAM
+  port in the next cycle with its address and data.
+* ``a_read_takes_port``: a read is at the RAM port in the next cycle with its
+  address, and no write is made with it.
+* ``a_stage_meet_abandoned``: a staged write that meets a read, and is
+  therefore dropped, belongs to an entry that is not valid while the spy is
+  frozen. ``a_frozen_entries_kept`` then keeps that entry invalid until a
+  re-arm.
+* ``a_port_enable``: the RAM is enabled only for a read or a staged write.
+
+The cover property ``c_stage_meets_read`` marks a read that meets a staged
+write. The simulator does not report cover properties, so the checker also
+counts these cycles, and spy_read_meets_stage reads the count.
+
+We checked the assertions on broken copies of the spy writers placed in
+``build/``, never in ``rtl/``. These are deliberate test bugs. Each one made
+spy_read_meets_stage fail in both builds, with the assertions below firing
+and the bench's own data or status checks failing as well.
+spy_freeze_at_close, which drives the frame spy alone and never reads in
+the first frozen cycle, passed on the first three.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Broken copy
+     - Assertions that fired
+   * - amu_dbg_spy_in.v, the staged write takes the port over a read
+     - ``a_read_takes_port`` (input spy)
+   * - amu_dbg_spy_frame.v, the staged write takes the port over a read
+     - ``a_read_takes_port`` (frame spy)
+   * - amu_dbg_spy_in.v, the port data taken from the input ports and not from the stage
+     - ``a_stage_reaches_ram``
+   * - amu_dbg_spy_ctl.v, an entry keeps its valid bit when an event opens into it
+     - ``a_stage_meet_abandoned`` in both spies, with ``a_entry_complete`` and ``a_held_count``
+
+These copies are not rows of ``dv/mutants/mutants.tsv``, so ``make test``
+does not run them.
 
 srt
 ~~~
@@ -1628,7 +1678,7 @@ every random-start line.
      - none
      - none
    * - spy
-     - 1 (2 runs)
+     - 2 (4 runs)
      - spy_freeze_at_close (small)
    * - srt
      - 9 (17 runs)
