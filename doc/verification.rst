@@ -629,8 +629,11 @@ the write stage to the RAM port:
 * ``a_port_enable``: the RAM is enabled only for a read or a staged write.
 
 The cover property ``c_stage_meets_read`` marks a read that meets a staged
-write. The simulator does not report cover properties, so the checker also
-counts these cycles, and spy_read_meets_stage reads the count.
+write. The simulator's log gives no count of cover properties, so the
+checker also counts these cycles, and spy_read_meets_stage reads the count.
+In a Verilator coverage build (``scripts/run_verilator.py --coverage``) the
+test hit the cover twice in each spy, in both builds. The test is not in
+``dv/coverage/runs``, so ``make coverage`` does not count it.
 
 We checked the assertions on broken copies of the spy writers placed in
 ``build/``, never in ``rtl/``. These are deliberate test bugs. Each one made
