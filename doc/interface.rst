@@ -1413,8 +1413,10 @@ the small one.
 
 * A scrub read that finds a corrected word writes the corrected codeword
   back in a later cycle in which the RAM is free, and counts it in
-  ECC_CORRECTED(g) when it is written. No other scrub read of the group is
-  made until then.
+  ECC_CORRECTED(g) when it is written. The decode takes two cycles after the
+  scrub read, and no other scrub read of the group is made from its end
+  until the write-back. With SCRUB_PERIOD below 3, reads made in those two
+  cycles are dropped and made again after the write-back.
 * A write to the same word by the configuration bus or the sweep in the
   cycle of the scrub read or later, before the write-back, cancels the
   write-back. A write-back never restores old data.
