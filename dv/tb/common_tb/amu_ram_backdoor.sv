@@ -7,7 +7,8 @@ module amu_ram_backdoor #(
     parameter int MACRO_INDEX = 0
 ) ();
 
-  localparam int MAX_W = 512;  // widest word the bench reads
+  // Words above 512 bits belong to no protected table and are cut.
+  localparam int MAX_W = (WIDTH > 512) ? WIDTH : 512;
 
   // Macro shapes in the order of amu_ram_sp's candidates
   function automatic int tile_depth(int index);

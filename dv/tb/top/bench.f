@@ -33,13 +33,17 @@ dv/checkers/amu_dbg_spy_chk.sv
 dv/checkers/amu_dbg_bind.sv
 dv/checkers/amu_cfg_port_chk.sv
 dv/checkers/amu_cfg_port_bind.sv
+dv/checkers/amu_ecc_ram_chk.sv
+dv/checkers/amu_ecc_ram_bind.sv
 +incdir+dv/tb/top
 +incdir+dv/model
++incdir+dv/tb/common_tb
 dv/model/amu_model_pkg.sv
 dv/tb/top/amu_regs_pkg.sv
 dv/tb/top/amu_dbg_if.sv
 dv/tb/top/amu_dbg_tb_pkg.sv
 dv/checkers/amu_table_mon.sv
 dv/checkers/amu_table_mon_bind.sv
+dv/tb/common_tb/amu_ram_backdoor.sv
 dv/tb/top/tb_dbg_models.sv
 dv/tb/top/tb_top.sv
