@@ -79,6 +79,9 @@ module amu_ecc_ram_sp (
   wire [RAMS-1:0] wb_hit;
   wire [RAMS*WORD_W-1:0] ram_rdata;
 
+  // The sweep makes no read while a write-back is pending.
+  wire [ADDR_W-1:0] scrub_port_addr = scrub_wb_pending_q ? scrub_addr_q : scrub_sweep_addr_q;
+
   // RAMS
   generate
     for (ram = 0; ram < RAMS; ram = ram + 1) begin : g_ram
@@ -101,8 +104,7 @@ module amu_ecc_ram_sp (
       // The user keeps the port. The scrubber takes only cycles without en_i.
       wire ram_en = en_i[ram] | scrub_read[ram] | scrub_write[ram];
       wire ram_we = en_i[ram] ? we_i[ram] : scrub_write[ram];
-      wire [ADDR_W-1:0] ram_addr = en_i[ram] ? user_addr :
-          scrub_write[ram] ? scrub_addr_q : scrub_sweep_addr_q;
+      wire [ADDR_W-1:0] ram_addr = en_i[ram] ? user_addr : scrub_port_addr;
       wire [WORD_W-1:0] ram_wdata = en_i[ram] ? user_word : scrub_wb_word_q;
 
       amu_ram_sp #(
