@@ -371,37 +371,45 @@ module amu_cal (
   reg [NUM_PHI*TWR_ET_W-1:0] in_et_q;
   reg [NUM_PHI*TWR_HAD_W-1:0] in_had_q;
   reg [NUM_PHI-1:0] in_fg_q;
-  reg [CODE_W-1:0] in_word_q;
-
-  always @(posedge clk_i) begin
-    if (row_valid_i) begin
-      in_word_q <= ram_rdata[event_bank_q*CODE_W+:CODE_W];
-    end
-  end
 
   // RING DECODE
+  // The ring word is corrected on its way into the input register. Behind
+  // the register the decode left the breakpoint compares of all 72 towers
+  // short of the clock. The read itself is made in the same cycle as before.
   // The towers take the corrected data without the zeroing of an
   // uncorrectable word, because every tower of such a ring is masked and a
-  // masked tower ignores its segments. This keeps the zero select off the
-  // compare path.
+  // masked tower ignores its segments.
+  wire [CODE_W-1:0] ring_code = ram_rdata[event_bank_q*CODE_W+:CODE_W];
   /* verilator lint_off UNUSEDSIGNAL */
   wire [WORD_W-1:0] ring_data;
   wire [CODE_W-1:0] ring_fixed_word;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire ring_dec_corrected;
-  wire ring_dec_uncorrectable;
+  wire ring_code_corrected;
+  wire ring_code_uncorrectable;
 
   amu_ecc_dec #(
       .DATA_W(WORD_W)
   ) u_ring_dec (
-      .word_i         (in_word_q),
+      .word_i         (ring_code),
       .data_o         (ring_data),
       .word_o         (ring_fixed_word),
-      .corrected_o    (ring_dec_corrected),
-      .uncorrectable_o(ring_dec_uncorrectable)
+      .corrected_o    (ring_code_corrected),
+      .uncorrectable_o(ring_code_uncorrectable)
   );
 
-  wire [WORD_W-1:0] ring_word = ring_fixed_word[WORD_W-1:0];
+  reg [WORD_W-1:0] in_word_q;
+  reg ring_dec_corrected;
+  reg ring_dec_uncorrectable;
+
+  always @(posedge clk_i) begin
+    if (row_valid_i) begin
+      in_word_q <= ring_fixed_word[WORD_W-1:0];
+      ring_dec_corrected <= ring_code_corrected;
+      ring_dec_uncorrectable <= ring_code_uncorrectable;
+    end
+  end
+
+  wire [WORD_W-1:0] ring_word = in_word_q;
 
   // TOWERS
   wire [ROW_CAL_W-1:0] tower_ctw;
