@@ -6,7 +6,7 @@
     bit [7:0] route[XTRIG_LANES];
     bit [XTRIG_PORTS-1:0] mode;
     bit [7:0] stretch;
-    bit irq_enable;
+    bit [1:0] irq_enable;
 
     function new();
       reset();
@@ -28,7 +28,7 @@
         'h1020: mode = data[XTRIG_PORTS-1:0];
         'h1024: stretch = data[7:0];
         'h1028: ;
-        'h102C: irq_enable = data[0];
+        'h102C: irq_enable = data[1:0];
         'h1030: ;
         default: return RESP_SLVERR;
       endcase

@@ -35,7 +35,10 @@ package amu_model_pkg;
   localparam integer CNT_SATURATIONS = 10;
   localparam integer CNT_DROPPED = 11;
   localparam integer CNT_ROWS_CUT = 12;
-  localparam integer NUM_COUNTERS = 13;
+  localparam integer CNT_REFUSED_UNCORRECTABLE = 13;
+  localparam integer CNT_ECC_CORRECTED0 = 14;         // group g at 14 + 2g
+  localparam integer CNT_ECC_UNCORRECTABLE0 = 15;     // group g at 15 + 2g
+  localparam integer NUM_COUNTERS = 22;
 
   // COMMIT STATES AND OUTCOMES
   localparam integer COMMIT_IDLE = 0;
@@ -50,6 +53,11 @@ package amu_model_pkg;
   localparam integer OUTCOME_BUSY = 5;
   localparam integer OUTCOME_TOO_LATE = 6;
   localparam integer OUTCOME_CRC_MISMATCH = 7;
+  localparam integer OUTCOME_UNCORRECTABLE = 8;
+
+  localparam bit [31:0] ECC_CTRL_RESET = 32'h0004_0001;
+  localparam bit [31:0] ECC_CTRL_MASK = 32'h00FF_FF01;
+  localparam integer ECC_WRITEBACK_WAIT = 2000;  // a write-back still due after scrubbing stops
 
   localparam integer EG_ISO_BASE = 'h3000;
   localparam integer TAU_ISO_BASE = 'h3800;
@@ -199,6 +207,8 @@ package amu_model_pkg;
       return value;
     endfunction
   endclass
+
+`include "amu_ecc_model.svh"
 
   // Decoded fields of one bank, as an event sees them
   class amu_bank_cfg;
@@ -638,6 +648,9 @@ package amu_model_pkg;
     jet_t jets[$];                 // every jet found, for the sums and the accuracy dump
     jet_t lrjs[$];                 // every large-radius jet found
     int unsigned tower_et[NUM_ROWS][NUM_PHI];
+    bit cfgerr;                    // header word 1 bit 46
+    bit alt_pending;               // a flip fell while the event read its tables
+    amu_event alt;                 // the event as it reads with the flip
   endclass
 
   function automatic void build_frame(amu_event ev);
@@ -667,6 +680,7 @@ package amu_model_pkg;
       ev.frame[k][1][35:0] = ev.mask;
       ev.frame[k][1][44:36] = ev.errored[9*k+:9];
       ev.frame[k][1][45] = ev.cut;
+      ev.frame[k][1][HDR1_CFGERR_BIT] = ev.cfgerr;
       for (int p = 0; p < OFM_PAYLOAD_WORDS; p++)
         ev.frame[k][2+p] = {slot[8*p+2*k+1], slot[8*p+2*k]};
       crc = 32'h0;
@@ -913,6 +927,8 @@ package amu_model_pkg;
     amu_dbg_regs dbg = new();
     bit verbose;
 
+`include "amu_ecc_chip.svh"
+
     function new();
       bank[0] = new();
       bank[1] = new();
@@ -960,6 +976,7 @@ package amu_model_pkg;
       last_refusal = OUTCOME_NONE;
       table_writes_pending = 0;
       foreach (counter[i]) counter[i] = 0;
+      ecc_reset();
       dbg.reset();
       pending.delete();
       flight.delete();
@@ -1071,6 +1088,8 @@ package amu_model_pkg;
       amu_event ev;
       amu_event keep[$];
 
+      ecc_tick(cycle);
+
       // A retire, check end or switch of this cycle acts on writes from the
       // next cycle, and a refusal due now gives way to this cycle's decision.
       locked_at_start = shadow_locked();
@@ -1115,8 +1134,11 @@ package amu_model_pkg;
 
       // check end
       if (commit_state == COMMIT_CHECKING && cycle == check_end) begin
-        computed_crc = bank[!active].crc();
-        if (computed_crc != bank_crc) begin
+        computed_crc = ecc_view(!active, 0).crc();
+        if (ecc_shadow_uncorrectable()) begin
+          commit_state = COMMIT_IDLE;
+          refuse(OUTCOME_UNCORRECTABLE);
+        end else if (computed_crc != bank_crc) begin
           commit_state = COMMIT_IDLE;
           refuse(OUTCOME_CRC_MISMATCH);
         end else if (entered_valid && serial_ge(last_entered, commit_event)) begin
@@ -1133,6 +1155,7 @@ package amu_model_pkg;
         if (!flight[i].built && cycle == flight[i].trailer_cycle + 1) begin
           trailer(flight[i]);
           process_event(flight[i]);
+          if (flight[i].alt_pending) ecc_build_alternative(flight[i]);
           if (!flight[i].dropped) frames.push_back(flight[i]);
         end
       end
@@ -1160,6 +1183,7 @@ package amu_model_pkg;
         OUTCOME_BUSY: bump(CNT_REFUSED_BUSY);
         OUTCOME_TOO_LATE: bump(CNT_REFUSED_TOO_LATE);
         OUTCOME_CRC_MISMATCH: bump(CNT_REFUSED_CRC);
+        OUTCOME_UNCORRECTABLE: bump(CNT_REFUSED_UNCORRECTABLE);
         default: ;
       endcase
     endfunction
@@ -1305,6 +1329,7 @@ package amu_model_pkg;
       end
       ev.bank = active;
       ev.cfg = new(bank[active]);
+      ecc_tag(ev);
       if (verbose)
         $display("model: cycle %0d tag event 0x%08h%s bank %0d mask 0x%09h", ev.tag_cycle,
                  ev.number, ev.predicted ? " predicted" : "", active, ev.mask);
@@ -1388,6 +1413,7 @@ package amu_model_pkg;
       if (address >= 'h8000 && address < 'hC000) begin
         if (!bank_word_info(address - 'h8000, implemented)) return RESP_SLVERR;
         if (locked_at_start) return RESP_SLVERR;
+        ecc_host_write(address - 'h8000);
         bank[!active].set(address - 'h8000, data);
         // the tables are held in the units and go through the write queue
         if (table_writes_tracked && address - 'h8000 >= 'h800) table_writes_pending++;
@@ -1405,6 +1431,19 @@ package amu_model_pkg;
           return RESP_OKAY;
         end
         'h020: begin
+          if (data[0]) ecc_take_snapshot();
+          return RESP_OKAY;
+        end
+        'h024: begin
+          ecc_host_write_ctrl(data);
+          return RESP_OKAY;
+        end
+        'h028: begin
+          ecc_host_write_status(data);
+          return RESP_OKAY;
+        end
+        'h02C: begin
+          ecc_host_write_addr(data);
           return RESP_OKAY;
         end
         'h400: begin
@@ -1438,6 +1477,7 @@ package amu_model_pkg;
       outcome = OUTCOME_CHECKING;
       commit_event = number;
       check_end = cycle + CFG_CHECK_CYCLES;
+      ecc_check_start(cycle);
       if (verbose)
         $display("model: cycle %0d commit for 0x%08h, check ends in cycle %0d", cycle, number,
                  check_end);
@@ -1452,16 +1492,23 @@ package amu_model_pkg;
       if (address >= 'h1000 && address < 'h2000) return dbg.host_read(address, data, care);
       if (address >= 'h8000) begin
         if (!bank_word_info(address & 'h3FFF, implemented)) return RESP_SLVERR;
+        if (ecc_read_fails(address)) return RESP_SLVERR;
         data = (address >= 'hC000) ? bank[active].get(address - 'hC000)
                                    : bank[!active].get(address - 'h8000);
         return RESP_OKAY;
       end
-      if (address >= 'h040 && address <= 'h070 && address[1:0] == 0) begin
+      if (address >= 'h040 && address < 'h040 + 4 * NUM_COUNTERS && address[1:0] == 0) begin
         data = counter[(address - 'h40) >> 2];
+        if (!ecc_counter_exact((address - 'h40) >> 2)) care = 0;
         return RESP_OKAY;
       end
-      if (address >= 'h0C0 && address <= 'h0F0 && address[1:0] == 0) begin
+      if (address >= 'h0C0 && address < 'h0C0 + 4 * NUM_COUNTERS && address[1:0] == 0) begin
+        int index = (address - 'hC0) >> 2;
         care = 0;
+        if (index >= CNT_REFUSED_UNCORRECTABLE && ecc_snapshot_known[index]) begin
+          data = ecc_snapshot[index];
+          care = '1;
+        end
         return RESP_OKAY;
       end
       if (address >= 'h800 && address < 'h800 + 16 * NUM_LINKS && address[1:0] == 0) begin
@@ -1494,6 +1541,9 @@ package amu_model_pkg;
         'h018: data = computed_crc;
         'h01C: data = {20'h0, 4'(inflight[1]), 4'h0, 4'(inflight[0])};
         'h020: data = 0;
+        'h024: data = ecc_ctrl;
+        'h028: ecc_host_read_status(data, care);
+        'h02C: ecc_host_read_addr(data, care);
         'h400: data = window;
         'h404: data = locked[31:0];
         'h408: data = locked[35:32];
