@@ -1,7 +1,7 @@
 package amu_regs_pkg;
 
   // PLAIN REGISTERS
-  localparam int PLAIN_COUNT = 33;
+  localparam int PLAIN_COUNT = 36;
   localparam string PLAIN_NAME[PLAIN_COUNT] = '{
     "ID", "ID_VALUE", "BUILD", "STATUS", "COMMIT_STATUS", "COMMIT", "BANK_CRC",
     "COMPUTED_CRC", "INFLIGHT", "SNAPSHOT", "LNK_WINDOW", "LNK_LOCKED_LO",
@@ -9,7 +9,7 @@ package amu_regs_pkg;
     "LNK_LAST_EVENT", "BANK_SHADOW", "BANK_ACTIVE", "B_CONFIG_ID", "B_PUS_MODE",
     "B_JET_SEED_THR", "B_EG_SEED_THR", "B_EG_CLUSTER_THR", "B_EG_HAD_MAX",
     "B_SUM_ETA", "B_HT_ETA", "B_HT_THR", "B_TAU_SEED_THR", "B_TAU_THR", "B_TAU_HAD_MIN",
-    "B_LRJ_SEED_THR", "B_LRJ_THR"
+    "B_LRJ_SEED_THR", "B_LRJ_THR", "ECC_CTRL", "ECC_STATUS", "ECC_ERROR_ADDR"
   };
   localparam bit [31:0] PLAIN_OFFSET[PLAIN_COUNT] = '{
     32'h0000, 32'h414D_5543, 32'h0004, 32'h0008, 32'h000C, 32'h0010, 32'h0014,
@@ -18,18 +18,20 @@ package amu_regs_pkg;
     32'h0418, 32'h8000, 32'hC000, 32'h0000, 32'h0004,
     32'h0008, 32'h000C, 32'h0010, 32'h0014,
     32'h0018, 32'h001C, 32'h0020, 32'h0024, 32'h0028, 32'h002C,
-    32'h0030, 32'h0034
+    32'h0030, 32'h0034, 32'h0024, 32'h0028, 32'h002C
   };
 
   // COUNTERS
   // index 0 is the live copy, 1 the snapshot
   localparam bit [31:0] CNT_LIVE = 32'h0040;
   localparam bit [31:0] CNT_SNAP = 32'h00C0;
-  localparam int COUNTER_COUNT = 13;
+  localparam int COUNTER_COUNT = 22;
   localparam string COUNTER_NAME[COUNTER_COUNT] = '{
     "EVENTS", "FRAMES", "COMMITS", "REFUSED_WRITE_PENDING", "REFUSED_BUSY",
     "REFUSED_TOO_LATE", "REFUSED_CRC", "ACCEPTS", "RESYNCS", "ORBIT_ERRORS",
-    "SATURATIONS", "DROPPED", "ROWS_CUT"
+    "SATURATIONS", "DROPPED", "ROWS_CUT", "REFUSED_UNCORRECTABLE", "ECC_CORRECTED_0",
+    "ECC_UNCORRECTABLE_0", "ECC_CORRECTED_1", "ECC_UNCORRECTABLE_1", "ECC_CORRECTED_2",
+    "ECC_UNCORRECTABLE_2", "ECC_CORRECTED_3", "ECC_UNCORRECTABLE_3"
   };
 
   // LINK REGISTERS

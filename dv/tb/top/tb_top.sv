@@ -340,6 +340,7 @@ module tb_top;
   bit [31:0] read_care;
   bit [1:0] read_resp;
   bit read_open = 0;
+  longint read_accepted;
   bit [31:0] read_seen_data[$];
   bit [31:0] read_seen_care[$];
   longint last_write_accept = -1;
@@ -386,6 +387,7 @@ module tb_top;
     // every model state of that interval is an acceptable answer.
     if (axil_arvalid && axil_arready) begin
       read_address = axil_araddr;
+      read_accepted = c;
       read_resp = model.host_read(axil_araddr, read_expected, read_care);
       read_open = 1;
       read_seen_data.delete();
@@ -399,6 +401,7 @@ module tb_top;
     if (axil_rvalid && axil_rready) begin
       bit matched = 0;
       read_open = 0;
+      model.ecc_bus_read(read_address, read_accepted, c);
       if (model.verbose)
         $display("host: cycle %0d read 0x%04h = 0x%08h", c, read_address, axil_rdata);
       foreach (read_seen_data[i])
@@ -437,6 +440,11 @@ module tb_top;
   int dump_file = 0;            // accuracy dump, open while non-zero
   int dumped_events = 0;
 
+  function automatic bit frame_matches(amu_event ev);
+    foreach (frame_words[k, w]) if (frame_words[k][w] !== ev.frame[k][w]) return 0;
+    return 1;
+  endfunction
+
   function automatic void finish_frame(longint c);
     amu_event expected;
     bit [31:0] crc;
@@ -468,6 +476,8 @@ module tb_top;
       return;
     end
     expected = model.frames.pop_front();
+    if (expected.alt != null && !frame_matches(expected) && frame_matches(expected.alt))
+      expected = expected.alt;
     if (expected.frame_start != frame_start) begin
       shifted_frames++;
       if (shifted_frames == 1)
@@ -867,7 +877,7 @@ module tb_top;
       tries++;
     end while (data[5:4] != COMMIT_IDLE && tries < 2000);
     read_reg("COMMIT_STATUS", data);
-    outcome = data[2:0];
+    outcome = data[3:0];
   endtask
 
   task automatic wait_armed();
@@ -877,8 +887,8 @@ module tb_top;
       repeat (20) @(posedge clk);
       read_reg("COMMIT_STATUS", data);
       tries++;
-    end while (data[2:0] == OUTCOME_CHECKING && tries < 2000);
-    if (data[2:0] != OUTCOME_ARMED) fail($sformatf("commit outcome %0d, not armed", data[2:0]));
+    end while (data[3:0] == OUTCOME_CHECKING && tries < 2000);
+    if (data[3:0] != OUTCOME_ARMED) fail($sformatf("commit outcome %0d, not armed", data[3:0]));
   endtask
 
   // RESET AND START
@@ -980,6 +990,8 @@ module tb_top;
 `include "tb_top_lrj_tests.svh"
 `include "tb_top_hole_tests.svh"
 `include "tb_top_marker_tests.svh"
+`include "amu_ecc_backdoor.svh"
+`include "tb_top_ecc_tests.svh"
 
   // SCENARIOS
 
@@ -1063,6 +1075,7 @@ module tb_top;
     else if (tau_test(name)) run_tau_test(name);
     else if (lrj_test(name)) run_lrj_test(name);
     else if (hole_test(name)) run_hole_test(name);
+    else if (ecc_test(name)) run_ecc_test(name);
     else if (name == "first_marker_lead_cut") test_first_marker_lead_cut();
     else run_test(name);
 `endif

@@ -154,6 +154,7 @@
   task automatic jtag_read(bit [15:0] address, output bit [31:0] data,
                            output bit [DBG_STATUS_W-1:0] status, input bit check = 1);
     bit matched = 0;
+    longint issued = cycle;
     jtag_read_address = address;
     jtag_seen_data.delete();
     jtag_seen_care.delete();
@@ -161,6 +162,7 @@
     jtag_issue(0, address, 0);
     jtag_wait(address, status, data);
     jtag_read_open = 0;
+    model.ecc_bus_read(address, issued, cycle);
     if (!check) return;
     if (status != jtag_expected_status(jtag_read_resp)) begin
       fail($sformatf("bridge read 0x%04h status %0d, expected %0d", address, status,
