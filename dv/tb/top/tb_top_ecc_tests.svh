@@ -5,6 +5,7 @@
   localparam integer ECC_SETTLE_LIMIT = 8;              // cycles a RAM write may trail its take
 
   int ecc_mismatch[longint];
+  ecc_word_t ecc_last_expected[longint];
   int ecc_writebacks = 0;
 
   // Words of a group in both banks, as the scrubber sweeps them
@@ -66,19 +67,26 @@
     ecc_word_t stored;
     ecc_word_t clean;
     bit scrub_allowed;
+    ecc_word_t expected;
     if (!rst_n || !model.sweep_done || model.table_writes_pending != 0) return;
     scrub_allowed = model.ecc_scrubbing() ||
         model.ecc_now - model.ecc_scrub_off_at < ECC_WRITEBACK_WAIT;
     foreach (model.ecc_watched[key]) begin
       model.ecc_unkey(key, group, b, word);
       stored = ecc_stored(group, b, word);
-      if (stored == model.ecc_expected_stored(group, b, word)) begin
+      expected = model.ecc_expected_stored(group, b, word);
+      // a field write reaches the RAM a few cycles after its take
+      if (stored == expected || !ecc_last_expected.exists(key) || ecc_last_expected[key] != expected)
+      begin
+        ecc_last_expected[key] = expected;
         ecc_mismatch[key] = 0;
         continue;
       end
       clean = ecc_encode(group, ecc_data_of(model.bank[b], group, word));
       if (stored == clean && scrub_allowed && model.ecc_state(group, b, word) == 1) begin
         model.ecc_written_back(group, b, word);
+        if (model.verbose)
+          $display("bench: cycle %0d group %0d bank %0d word %0d written back", cycle, group, b, word);
         ecc_mismatch[key] = 0;
         ecc_writebacks++;
         continue;
@@ -87,7 +95,7 @@
       ecc_mismatch[key]++;
       if (ecc_mismatch[key] == ECC_SETTLE_LIMIT)
         fail($sformatf("group %0d bank %0d word %0d stores 0x%0h, expected 0x%0h", group, b,
-                       word, stored, model.ecc_expected_stored(group, b, word)));
+                       word, stored, expected));
     end
   endfunction
 
@@ -134,9 +142,10 @@
   endtask
 
   // A sweep of the group at one read a cycle, with room for the cycles in
-  // which the pipeline and the bus hold its RAMs
+  // which the pipeline and the bus hold its RAMs. A new period applies from
+  // the next scrub read, which can still be a reset period away.
   function automatic int ecc_sweep_limit(int group, int period = 1);
-    return 2 * ecc_sweep_words(group) * period + 4 * SLOT_CYCLES + 200;
+    return 2 * ecc_sweep_words(group) * period + 4 * SLOT_CYCLES + 200 + ECC_PERIOD_RESET;
   endfunction
 
   // Shadow words rewritten field by field with the values given
@@ -306,7 +315,7 @@
     axil_read(active_word(failing_address), data, resp);
     expect_value("active view of the clean bank", resp, RESP_OKAY);
 
-    expect_reg(ecc_count_name("UNCORRECTABLE", 1), model.counter[CNT_ECC_UNCORRECTABLE0+2]);
+    check_uncorrectable(1, data);
     read_reg("ECC_STATUS", data);
     expect_value("ECC_STATUS", data[3:0], 4'b1001);
     expect_reg("ECC_ERROR_ADDR",
@@ -449,6 +458,7 @@
   task automatic test_ecc_scrub_ctrl();
     int word;
     scenario_start(identity_bank(15'h0E50, 1, 0));
+    scenario_wait(22);
     write_reg("ECC_CTRL", ECC_CTRL_OFF);
     expect_reg("ECC_CTRL", ECC_CTRL_OFF);
     word = $urandom_range(ECC_ISO_WORDS - 1);
@@ -478,6 +488,7 @@
     bit [1:0] resp;
     int word = $urandom_range(ECC_ISO_WORDS - 1);
     scenario_start(identity_bank(15'h0E60, 1, 0));
+    scenario_wait(22);
     write_reg("ECC_CTRL", ECC_CTRL_OFF);
     axil_write(16'h102C, 0, resp);
     axil_write(16'h1028, 32'h3, resp);
@@ -519,6 +530,7 @@
     int word = $urandom_range(ECC_ISO_WORDS - 1);
     bit [15:0] address;
     scenario_start(identity_bank(15'h0E70, 1, 0));
+    scenario_wait(22);
     write_reg("ECC_CTRL", ECC_CTRL_OFF);
     wait_shadow_writable();
     shadow = model.bank[!model.active].copy();
@@ -544,6 +556,7 @@
     bit [DBG_STATUS_W-1:0] status;
     int word = $urandom_range(NUM_ROWS - 1);
     scenario_start(identity_bank(15'h0E80, 1, 0));
+    scenario_wait(22);
     jtag_after_reset();
     write_reg("ECC_CTRL", ECC_CTRL_FAST);
     ecc_place_single(1, !model.active, word);
