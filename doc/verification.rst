@@ -841,6 +841,9 @@ alone. Every test keeps its own line, which ``make test-full`` runs.
    * - suite_orbit
      - both
      - orbit_close_markers_gap1, orbit_close_markers_gap2, orbit_close_markers_gap3, orbit_cut, orbit_two_markers, orbit_two_markers_after_tag
+   * - suite_ecc
+     - small
+     - ecc_single, ecc_cal_double, ecc_double_tables, ecc_host_reads, ecc_commit, ecc_field_write, ecc_iso_pair, ecc_scrub_ctrl, ecc_irq, ecc_snapshot, ecc_trst_scrub (Protected tables below)
 
 The orbit scenarios move the slot phase, which the links follow without
 losing lock, and they restore the transmitters before they end. suite_orbit
@@ -853,8 +856,9 @@ sweep_first_marker, orbit_move_window_early, resync_then_phase_marker and
 cut_then_resync. So do lrj_frame_spy, ispy_cut_record and
 marker_in_tag_cycle, which freeze a spy or route a cross-trigger lane, and
 the spy and cross-trigger tests, whose spy references start at the reset.
-The four suites above have no random-start line, because each scenario's own
-test has one. scenarios_large and scenarios_small have one each.
+suite_tau, suite_lrj, suite_bank and suite_orbit have no random-start line,
+because each scenario's own test has one. scenarios_large, scenarios_small
+and suite_ecc have one each.
 
 Each spy and cross-trigger feature runs in CI in one build. The input spy
 entry is read whole in the large build by spy_link_error and in the small
@@ -1444,6 +1448,140 @@ is named (block row, block column), and its jet lies at η 3r + 1, φ 3c + 1.
      - both
      -
      - A frozen frame spy entry read as one burst at 0x80000 + 0x200k, every word of every link against the frame the sink checked, then words OFM_FRAME_WORDS to 15 of the entry answered SLVERR with zero data, and the entry before it.
+
+Protected tables
+^^^^^^^^^^^^^^^^
+
+The table code tests place errors in the stored words through the bench
+backdoor (``ecc_flip`` and ``ecc_peek`` of
+``dv/tb/common_tb/amu_ecc_backdoor.svh``). The bench calls it through
+``ecc_place``, which hands every flip to the reference model as well. The
+model keeps the flipped bits of each word of each group and physical bank,
+decodes them per granule (no flip clean, one corrected, two uncorrectable)
+and predicts from them the frames, header word 1 bit 46, SLVERR on host and
+JTAG reads, the UNCORRECTABLE refusal with its COMPUTED_CRC over zero
+words, the merge of a field write into an uncorrectable CAL or JCAL word,
+ECC_STATUS, ECC_ERROR_ADDR and the counters. Its encoder is written from the
+specification, and every flip test compares the stored codeword with it.
+
+* Every cycle the bench peeks each word that has held a flip and compares
+  it with the model's codeword and flips. A word found clean while the
+  model holds one corrected flip, with scrubbing enabled or disabled less
+  than 2,000 cycles before, is taken as the scrubber's write-back, which
+  clears the flip in the model and counts ECC_CORRECTED(g). Any other
+  difference that lasts 8 cycles with no change of the expected word is an
+  error.
+* The model places each uncorrectable read in an interval of cycles: an
+  event's reads between its tag and its CRC word, a bus read between its
+  address and its answer, the commit check over its whole run. A read of
+  ECC_UNCORRECTABLE(g) is compared exactly when no interval is open, and
+  otherwise checked by the test to lie between the reads ended and the
+  reads begun. An event in flight when a flip changes its word may read
+  either value, so its frame is accepted in either form, and its count is
+  carried as a margin. A scrub read of an uncorrectable word has no known
+  cycle, so the tests that count turn scrubbing off (ECC_CTRL 0x100) before
+  they place a double error.
+* A commit check reads one register word a cycle, so the model counts an
+  uncorrectable CAL word 11 times (8 CAL_SEG, 3 TOWER_MASK) and a JCAL word
+  16 times. A field write reads its word first, and the model lets that
+  read count or not. ECC_STATUS bits and the address fields that depend on
+  such reads are not compared until a read the model can place sets them.
+
+The tests run as scenarios of suite_ecc (``+test=suite``), which is in the
+CI list in the small build. ``make test-full`` runs it in the large build,
+from a random start, and every test alone in both builds. A scenario ends
+with every flipped word rewritten or scrubbed, ECC_CTRL at its reset value
+and ECC_STATUS and ECC_ERROR_ADDR cleared. A double error in the active
+bank is removed by committing a copy of the bank to the other bank, waiting
+for the drain and rewriting the word field by field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - ecc_single
+     - both
+     -
+     - One flip in a word of the active bank of each group in turn under random towers, scrubbing at one read a cycle: frames unchanged, the write-back seen in the RAM within a sweep, ECC_CORRECTED(g) and ECC_STATUS bit 2g.
+   * - ecc_cal_double
+     - both
+     -
+     - Two flips in one granule of the active CAL word of a ring whose masked tower is at raw 511: the ring reads as zero with every tower masked, no saturation, bit 46 in every frame, the count, ECC_STATUS bit 1 and ECC_ERROR_ADDR.
+   * - ecc_double_tables
+     - both
+     - ECC_UNCORRECTABLE of EG_ISO and TAU_ISO
+     - Double errors in a JCAL, an EG_ISO and a TAU_ISO word of the active bank in turn: flagged frames with the word read as zero, the count and status of each group, then the repair.
+   * - ecc_host_reads
+     - both
+     -
+     - Host and JTAG reads of a shadow CAL word with one flip (OKAY, corrected data) and of a shadow JCAL word with two (SLVERR or FAILED with zero data), the active view of that word, the count, ECC_STATUS, ECC_ERROR_ADDR with a write of 0 and then 1 to bit 31, and a clear of one status bit.
+   * - ecc_commit
+     - both
+     -
+     - A commit over one flip in the shadow is switched, one over two flips in a granule is refused UNCORRECTABLE with REFUSED_UNCORRECTABLE and COMPUTED_CRC from the model, and the commit after the word is rewritten is switched.
+   * - ecc_field_write
+     - both
+     -
+     - A field write into an uncorrectable CAL and JCAL shadow word leaves every other field of the word zero and a valid code, and one into a corrected CAL word keeps the other fields.
+   * - ecc_iso_pair
+     - both
+     - ECC_UNCORRECTABLE of EG_ISO
+     - Double errors in two EG_ISO words of one η bin, read in one cycle: the count rises by two for every event.
+   * - ecc_scrub_ctrl
+     - both
+     -
+     - No write-back with scrubbing off over two sweeps, a write-back within a sweep at SCRUB_PERIOD 4, 1 and 0 (taken as 1), and ECC_CTRL read back with its reserved bits zero.
+   * - ecc_irq
+     - both
+     -
+     - IRQ_STATUS bit 1 from an uncorrectable host read, ``irq_o`` following IRQ_ENABLE bit 1 and not bit 0, and the clear once the word is rewritten.
+   * - ecc_snapshot
+     - both
+     -
+     - Each new counter and its snapshot after two uncorrectable host reads, and the snapshot unchanged by a third.
+   * - ecc_trst_scrub
+     - both
+     -
+     - TRST while the scrubber sweeps with a corrected word in the shadow, and a JTAG read of that word at the first access after it: the read is answered, the core keeps scrubbing and the write-back is counted.
+   * - ecc_reset_clean
+     - both
+     -
+     - ECC_CTRL, ECC_STATUS, ECC_ERROR_ADDR and the eight new counters at their reset values after the bank-clear sweep and after 24 slots of traffic.
+   * - ecc_core_reset_scrub
+     - both
+     -
+     - A core reset while the scrubber may hold a write-back for a CAL word of the active bank, with a host read and a write raised at the release: both banks read as zero, the ECC registers at reset, and frames after a new bring-up.
+
+The tests check only the fields the specification fixes. With several
+uncorrectable words read in one cycle, ECC_ERROR_ADDR is checked for its
+valid bit and lowest group alone.
+
+We propose these cover points for the table code. They are not wired into
+``dv/coverage/cover_points.txt`` yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Point
+     - Bin
+     - Where it would be sampled
+   * - ``ecc.corrected_cal``, ``ecc.corrected_jcal``, ``ecc.corrected_eg_iso``, ``ecc.corrected_tau_iso``
+     - a write-back of the group seen in the RAM by the bench
+     - ``tb_top_ecc_tests.svh``: the RAM watch
+   * - ``ecc.uncorrectable_cal``, ``ecc.uncorrectable_jcal``, ``ecc.uncorrectable_eg_iso``, ``ecc.uncorrectable_tau_iso``
+     - a checked frame with bit 46 set whose bank holds an uncorrectable word of the group
+     - ``tb_top_cover.svh``: sink frames
+   * - ``ecc.irq``
+     - IRQ_STATUS bit 1 read as set, and ``irq_o`` high with IRQ_ENABLE bit 1 alone
+     - ``tb_top_ecc_tests.svh``: ecc_irq
+   * - ``outcome.uncorrectable``
+     - COMMIT_STATUS read as 8
+     - ``amu_cover_cfg.sv``: R channel of the amu_cfg host port
 
 Acceptance figures
 ------------------
