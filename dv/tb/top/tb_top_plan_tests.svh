@@ -197,7 +197,7 @@
     shadow = reg_address("BANK_SHADOW");
 
     // outside the map
-    axil_read(16'h0024, data, resp);
+    axil_read(16'h0030, data, resp);
     expect_value("read of a configuration block gap", resp, RESP_SLVERR);
     axil_read(16'h2000, data, resp);
     expect_value("read between the debug block and the banked space", resp, RESP_SLVERR);
@@ -205,7 +205,7 @@
     expect_value("read of a debug block gap", resp, RESP_SLVERR);
     axil_read(shadow + 16'h0038, data, resp);
     expect_value("read of a banked gap", resp, RESP_SLVERR);
-    axil_write(16'h0024, 32'h1, resp);
+    axil_write(16'h0030, 32'h1, resp);
     expect_value("write to a configuration block gap", resp, RESP_SLVERR);
     axil_write(16'h7FFC, 32'h1, resp);
     expect_value("write below the banked space", resp, RESP_SLVERR);
