@@ -1556,9 +1556,16 @@ for the drain and rewriting the word field by field.
      -
      - A core reset while the scrubber may hold a write-back for a CAL word of the active bank, with a host read and a write raised at the release: both banks read as zero, the ECC registers at reset, and frames after a new bring-up.
 
-The tests check only the fields the specification fixes. With several
-uncorrectable words read in one cycle, ECC_ERROR_ADDR is checked for its
-valid bit and lowest group alone.
+The tests check only the fields the specification fixes. When more than one
+uncorrectable word may have been read first, only the valid bit of
+ECC_ERROR_ADDR is compared.
+
+The design counts each EG_ISO and TAU_ISO word about four times an event in
+ECC_UNCORRECTABLE, where the specification counts it once, so
+ecc_double_tables, ecc_iso_pair, suite_ecc and its random-start line are
+expected failures. In the suite the count of that group then stays off for
+the later scenarios, and ecc_commit and ecc_snapshot fail there as well
+while they pass alone.
 
 We propose these cover points for the table code. They are not wired into
 ``dv/coverage/cover_points.txt`` yet.
