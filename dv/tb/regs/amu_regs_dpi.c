@@ -44,6 +44,9 @@ unsigned amu_regs_offset(const char *name, int index, int sub)
         {"B_TAU_HAD_MIN", AMU_B_TAU_HAD_MIN},
         {"B_LRJ_SEED_THR", AMU_B_LRJ_SEED_THR},
         {"B_LRJ_THR", AMU_B_LRJ_THR},
+        {"ECC_CTRL", AMU_ECC_CTRL},
+        {"ECC_STATUS", AMU_ECC_STATUS},
+        {"ECC_ERROR_ADDR", AMU_ECC_ERROR_ADDR},
     };
     static const struct {
         const char *name;
@@ -62,6 +65,15 @@ unsigned amu_regs_offset(const char *name, int index, int sub)
         {"SATURATIONS", AMU_CNT_SATURATIONS},
         {"DROPPED", AMU_CNT_DROPPED},
         {"ROWS_CUT", AMU_CNT_ROWS_CUT},
+        {"REFUSED_UNCORRECTABLE", AMU_CNT_REFUSED_UNCORRECTABLE},
+        {"ECC_CORRECTED_0", AMU_CNT_ECC_CORRECTED(0)},
+        {"ECC_UNCORRECTABLE_0", AMU_CNT_ECC_UNCORRECTABLE(0)},
+        {"ECC_CORRECTED_1", AMU_CNT_ECC_CORRECTED(1)},
+        {"ECC_UNCORRECTABLE_1", AMU_CNT_ECC_UNCORRECTABLE(1)},
+        {"ECC_CORRECTED_2", AMU_CNT_ECC_CORRECTED(2)},
+        {"ECC_UNCORRECTABLE_2", AMU_CNT_ECC_UNCORRECTABLE(2)},
+        {"ECC_CORRECTED_3", AMU_CNT_ECC_CORRECTED(3)},
+        {"ECC_UNCORRECTABLE_3", AMU_CNT_ECC_UNCORRECTABLE(3)},
     };
     static const struct {
         const char *name;
