@@ -993,6 +993,7 @@ module tb_top;
 `include "tb_top_topn_tests.svh"
 `include "amu_ecc_backdoor.svh"
 `include "tb_top_ecc_tests.svh"
+`include "tb_top_upsets.svh"
 
   // SCENARIOS
 

@@ -170,6 +170,7 @@
     void'($value$plusargs("commits=%d", commits));
     watchdog_cycles = 60000 + commits * 40000;
     bring_up(random_bank());
+    upsets_begin();
     fault_per_mille = 15;
     wait_slots(18);
     for (int i = 0; i < commits; i++) begin
@@ -194,6 +195,7 @@
       if (outcome == OUTCOME_SWITCHED) switched++;
     end
     wait_slots(4);
+    upsets_end();
     read_registers();
     $display("FIGURE reconfig commits=%0d switched=%0d frames=%0d taus=%0d lrjs=%0d", commits,
              switched, frames_checked, taus_checked, lrjs_checked);
