@@ -81,7 +81,7 @@
       repeat ($urandom_range(1, 2 * upset_gap - 1)) @(posedge clk);
       if (!upsets_running) break;
       while (cycle - upset_write_seen < UPSET_WRITE_CLEAR) @(posedge clk);
-      upset_place();
+      if (upsets_running) upset_place();
     end
   endtask
 
