@@ -1560,6 +1560,25 @@ Acceptance figures
   new large-radius thresholds, different from the active bank's, so the
   events on either side of a switch run under different ones. The result
   line counts the listed τs and large-radius jets.
+* The same line places upsets in the protected tables (``+upsets``). The
+  bench enables scrubbing with SCRUB_PERIOD 16 and flips one stored bit, on
+  average every 1,000 cycles (``+upset_gap``), in a random word and bit of
+  a random table group and physical bank. Each flip goes to the RAM and to
+  the model together. A flip is placed only in a word that the model and
+  the RAM both hold clean, and only after the table writes have been idle
+  for 32 cycles, so no granule ever holds two errors and no field merge
+  overwrites a flip unseen. Every frame is compared with the model as
+  before.
+* We take one sweep of group g as W(g) × (SCRUB_PERIOD + SLOT_CYCLES) +
+  4 × SLOT_CYCLES cycles, where W(g) is the number of words of the group in
+  both banks, on the assumption that no reader holds a table RAM for a whole
+  slot. Every flip must be gone within one sweep, written back by the
+  scrubber or overwritten by the host. After the last commit the bench
+  waits for the longest sweep, compares every word that was ever flipped
+  (read with ``ecc_peek``) with the code of the model's value, and reads
+  ECC_CORRECTED(g), which the model predicts from the write-backs the bench
+  has seen. The result lines give the flips, write-backs and longest
+  flip-to-clean time per group.
 * Every random bank of the top bench programs LRJ_SEED_THR and LRJ_THR, low
   in half the banks so that most seeds are listed. top/smoke fails when no
   large-radius jet is listed.
@@ -2108,7 +2127,7 @@ checked by counts, because the remote's acknowledge is asynchronous.
 The debug tests of ``dv/tb/top/tests`` are the ``jtag_*``, ``spy_*`` and
 ``xtrig_*`` tests and ``reconfig_dbg``, which runs the reconfiguration test
 with the debugger, the spy master and the remote ports active beside the
-host. ``make reconfig-long`` runs it with 500 commits.
+host. ``make reconfig-long`` runs it with 500 commits and the table upsets.
 
 The debug block's status, interrupt and spy registers are not predicted by
 the reference model. Reads of them pass the host monitor, and the tests that
