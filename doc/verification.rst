@@ -1579,6 +1579,17 @@ Acceptance figures
   ECC_CORRECTED(g), which the model predicts from the write-backs the bench
   has seen. The result lines give the flips, write-backs and longest
   flip-to-clean time per group.
+* The model drops a flip when the host write that replaces its word is
+  accepted, but the design may still write the corrected word back until
+  the unit takes that write, which the specification allows. ECC_CORRECTED(g)
+  can then read one above the model's count. The small build of
+  top/reconfig_500 fails on this (ECC_CORRECTED(2) 178 against 177), and
+  the line stays failing until the model keeps such a write-back open.
+  The same run also fails one bridge read of LNK_LOCKED_LO (0x7FFFFBFF
+  against the model's 0xFFFFFFFF). During that read the model's lock
+  state had links 9, 10 and 31 unlocked and relocked within a slot, so the
+  design's value lies between two model states. The flips only move the
+  random traffic there, and the cause is not resolved.
 * Every random bank of the top bench programs LRJ_SEED_THR and LRJ_THR, low
   in half the banks so that most seeds are listed. top/smoke fails when no
   large-radius jet is listed.
