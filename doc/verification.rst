@@ -1704,15 +1704,12 @@ The tests check only the fields the specification fixes. When more than one
 uncorrectable word may have been read first, only the valid bit of
 ECC_ERROR_ADDR is compared.
 
-The design counts each EG_ISO and TAU_ISO word about four times an event in
-ECC_UNCORRECTABLE, where the specification counts it once, so
-ecc_double_tables, ecc_iso_pair, suite_ecc and its random-start line are
-expected failures. In the suite the count of that group then stays off for
-the later scenarios, and ecc_commit and ecc_snapshot fail there as well
-while they pass alone.
-
-We propose these cover points for the table code. They are not wired into
-``dv/coverage/cover_points.txt`` yet.
+The cover points of the table code are wired as follows. The bins of
+``cg_ecc`` sit in ``dv/checkers/amu_cover_ecc.sv``, bound to amu_cfg, and
+sample the reports that amu_cfg takes from the four units, so a corrected or
+uncorrectable read counts whichever reader made it. top/suite_ecc in the
+small build is in the coverage list for them. The table below gives the
+points as first planned.
 
 .. list-table::
    :header-rows: 1

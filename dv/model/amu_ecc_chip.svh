@@ -282,7 +282,9 @@
         ecc_unkey(key, group, b, word);
         state = ecc_state(group, b, word);
         if (b != ev.bank || state == 0 || word >= ecc_event_words(group)) continue;
-        ecc_add_read(group, b, word, state == 2, 1, ev.tag_cycle, ev.crc_cycle);
+        // An isolation word is read once for each ring of its eta bin
+        repeat ((group >= 2) ? EG_RINGS_PER_BIN : 1)
+          ecc_add_read(group, b, word, state == 2, 1, ev.tag_cycle, ev.crc_cycle);
         if (state == 2) ev.cfgerr = 1;
       end
       if (ev.cfgerr) ev.cfg = new(ecc_view(ev.bank, 1));

@@ -3,6 +3,7 @@ dv/checkers/amu_cal_bind.sv
 dv/checkers/amu_cfg_chk.sv
 dv/checkers/amu_cfg_bind.sv
 dv/checkers/amu_cover_cfg.sv
+dv/checkers/amu_cover_ecc.sv
 dv/checkers/amu_cover_bind.sv
 dv/checkers/amu_eg_chk.sv
 dv/checkers/amu_eg_bind.sv
