@@ -1389,7 +1389,7 @@ cannot reappear as saturated.
    * - scrubber
      - the word is left as it is
 
-Every event reads every word of its bank's four tables once, so every event
+Every event reads every word of its bank's four tables, so every event
 that runs on a bank with an uncorrectable word is flagged until the word is
 rewritten. A host write replaces the whole word for EG_ISO and TAU_ISO and
 one field for CAL and JCAL, whose word is read, corrected, merged and
@@ -1441,10 +1441,11 @@ Status and counts
   until it is scrubbed.
 * ECC_UNCORRECTABLE(g) counts every read of an uncorrectable word, by the
   pipeline, the bus, the commit check and the scrubber. The pipeline reads
-  every word of a table once per event (EG_ISO and TAU_ISO read the 16
-  words of an η bin together), so a word counts once per event on its bank,
-  and again at each scrub read and host read. Several reads of a group can
-  count in one cycle.
+  every CAL and JCAL word once per event, and the 16 EG_ISO or TAU_ISO words
+  of an η bin together once for each of the bin's four rings. A word
+  therefore counts once (CAL, JCAL) or four times (EG_ISO, TAU_ISO) per
+  event on its bank, and again at each scrub read and host read. Several
+  reads of a group can count in one cycle.
 * ECC_ERROR_ADDR records the first uncorrectable read while its valid bit
   is clear, with the group, bank and word. Its fields read zero while the valid bit is
   clear. When several meet in one cycle,
