@@ -1444,11 +1444,13 @@ Status and counts
   every CAL and JCAL word once per event, and the 16 EG_ISO or TAU_ISO words
   of an η bin together once for each of the bin's four rings. A word
   therefore counts once (CAL, JCAL) or four times (EG_ISO, TAU_ISO) per
-  event on its bank, and again at each scrub read and host read. Several
-  reads of a group can count in one cycle.
+  event on its bank, and again at each scrub read. A host read, the read of
+  a field write and the commit check count once for every register they
+  read from the word, so the check counts a CAL word 11 times and a JCAL
+  word 16 times. Several reads of a group can count in one cycle.
 * ECC_ERROR_ADDR records the first uncorrectable read while its valid bit
-  is clear, with the group, bank and word. Its fields read zero while the valid bit is
-  clear. When several meet in one cycle,
+  is clear, with the group, bank and word. Its fields read zero while the
+  valid bit is clear. When several meet in one cycle,
   the lowest group is recorded, and inside a group the choice is free.
   Writing 1 to bit 31 clears the valid bit.
 * IRQ_STATUS bit 1 (Debug block) is set by every uncorrectable read.
@@ -2259,6 +2261,6 @@ Requests that meet
    * - commit check while a write-back is pending on the shadow
      - the write-back is made in a free cycle, the check reads the corrected value either way, and nothing becomes pending
    * - core reset with a write-back pending
-     - the write-back is dropped; the word is still corrected by every reader and by the next sweep
+     - the write-back is dropped, and the bank-clear sweep that follows the reset writes the word as zero
    * - uncorrectable read and a write of 1 to its ECC_STATUS bit in one cycle
      - the bit stays set
