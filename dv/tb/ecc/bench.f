@@ -1,0 +1,5 @@
+dv/tb/ecc/ecc_ref_pkg.sv
+dv/checkers/amu_ecc_ram_port_chk.sv
+dv/checkers/amu_ecc_ram_port_bind.sv
+dv/tb/ecc/ecc_codec_harness.sv
+dv/tb/ecc/tb_ecc_codec.sv
