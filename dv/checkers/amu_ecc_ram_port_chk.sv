@@ -31,12 +31,14 @@ module amu_ecc_ram_port_chk #(
 
   logic [DATA_W-1:0] ref_data      [RAMS][DEPTH];  // last user write, kept over a core reset
   logic              ref_valid     [RAMS][DEPTH] = '{default: '0};
+  longint            last_write    [RAMS][DEPTH] = '{default: -1000};
   logic [  RAMS-1:0] expect_valid;
   logic [DATA_W-1:0] expect_data   [RAMS];
   logic [  RAMS-1:0] read_seen;
   logic              started;
   logic              pending;
   logic              pending_written;
+  logic              pending_maybe_cancelled;
   logic [ RAM_W-1:0] pending_ram;
   logic [ADDR_W-1:0] pending_addr;
   longint            cycle = 0;
@@ -48,6 +50,16 @@ module amu_ecc_ram_port_chk #(
 
   wire               report = scrub_corrected_o || scrub_uncorrectable_o;
 
+  // The write-back can come in the cycle of its report. A user write to the
+  // word in the cycles before the report may have come after the scrub read
+  // and cancelled the write-back, or before it, so it is not held against
+  // either outcome.
+  wire               target_known = pending || scrub_corrected_o;
+  wire [RAM_W-1:0]   target_ram = scrub_corrected_o ? scrub_ram_o : pending_ram;
+  wire               written_before = report && 32'(scrub_ram_o) < RAMS && 32'(scrub_addr_o) < DEPTH
+      && cycle - last_write[scrub_ram_o][scrub_addr_o] <= REPORT_LAG_MAX;
+  wire               target_written = !scrub_corrected_o && pending_written;
+
   always_comb period_min = (scrub_period_i == 0) ? 16'd1 : scrub_period_i;
 
   // REFERENCE OF THE USER WRITES
@@ -57,6 +69,7 @@ module amu_ecc_ram_port_chk #(
       if (rst_ni && en_i[ram] && we_i[ram]) begin
         ref_data[ram][addr_i[ram*ADDR_W+:ADDR_W]]  <= wdata_i[ram*DATA_W+:DATA_W];
         ref_valid[ram][addr_i[ram*ADDR_W+:ADDR_W]] <= 1'b1;
+        last_write[ram][addr_i[ram*ADDR_W+:ADDR_W]] <= cycle;
       end
     end
   end
@@ -80,9 +93,13 @@ module amu_ecc_ram_port_chk #(
       if (scrub_start_i) started <= 1'b1;
 
       // pending write-back and the user writes to its word
-      if (scrub_corrected_o) begin
+      if (scrub_corrected_o && writeback_o) begin
+        pending <= 1'b0;
+      end else if (scrub_corrected_o) begin
         pending <= 1'b1;
-        pending_written <= 1'b0;
+        pending_written <= en_i[scrub_ram_o] && we_i[scrub_ram_o]
+            && addr_i[scrub_ram_o*ADDR_W+:ADDR_W] == scrub_addr_o;
+        pending_maybe_cancelled <= written_before;
         pending_ram <= scrub_ram_o;
         pending_addr <= scrub_addr_o;
       end else if (writeback_o) begin
@@ -102,8 +119,11 @@ module amu_ecc_ram_port_chk #(
 
   initial last_change = 0;
 
-  function automatic bit within_one_bit(logic [WORD_W-1:0] stored, logic [DATA_W-1:0] data);
-    return distance(word_t'(stored), data_t'(data), DATA_W) <= 1;
+  // An uncorrectable word is let through, because the bench places double
+  // errors on purpose. The proof rules it out.
+  function automatic bit decodes_to(logic [WORD_W-1:0] stored, logic [DATA_W-1:0] data);
+    decoded_t decoded = decode(word_t'(stored), DATA_W);
+    return decoded.uncorrectable || decoded.data[DATA_W-1:0] == data;
   endfunction
 
   // USER PORTS
@@ -111,7 +131,7 @@ module amu_ecc_ram_port_chk #(
     wire [WORD_W-1:0] rdata = rdata_o[ram*WORD_W+:WORD_W];
 
     a_read_last_write :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) expect_valid[ram] |-> within_one_bit(
+    assert property (@(posedge clk_i) disable iff (!rst_ni) expect_valid[ram] |-> decodes_to(
         rdata, expect_data[ram]
     ))
     else $error("RAM %0d: rdata %h is not the last data written, %h", ram, rdata, expect_data[ram]);
@@ -140,19 +160,20 @@ module amu_ecc_ram_port_chk #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) !started |-> !report && !writeback_o);
 
   a_report_after_writeback :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) report |-> !pending || pending_written)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report |-> !pending || pending_written || pending_maybe_cancelled)
   else $error("scrub report before the pending write-back of RAM %0d word %0d", pending_ram,
               pending_addr);
 
   a_writeback_reported :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_o |-> pending && !report);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_o |-> target_known
+      && !scrub_uncorrectable_o);
 
   a_writeback_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_o |-> !en_i[pending_ram])
-  else $error("write-back to RAM %0d in a cycle of a user access", pending_ram);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_o |-> !en_i[target_ram])
+  else $error("write-back to RAM %0d in a cycle of a user access", target_ram);
 
   a_writeback_cancelled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_o |-> !pending_written)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) writeback_o |-> !target_written)
   else $error("write-back to RAM %0d word %0d after a user write", pending_ram, pending_addr);
 
   a_report_spacing :
