@@ -139,7 +139,7 @@ module amu_ecc_ram_port_chk #(
     a_read_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         read_seen[ram] && !(en_i[ram] && !we_i[ram]) |=> $stable(rdata))
-    else $error("RAM %0d: rdata changed without a user read", ram);
+    else $error("RAM %0d: rdata changed without a user read, %h to %h", ram, $past(rdata), rdata);
   end
 
   // SCRUBBER
