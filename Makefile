@@ -102,6 +102,8 @@ FORMAL_JOBS += amu_dbg_access:cross_cover amu_dbg_access:cross_cover_late
 FORMAL_JOBS += amu_dbg_access:arb amu_dbg_access:arb_bound
 FORMAL_JOBS += amu_dbg_access:sync_model amu_dbg_access:sync_model_cover
 FORMAL_JOBS += amu_crc32:data32 amu_crc32:data64
+FORMAL_JOBS += amu_ecc:codec64 amu_ecc:codec64_double_low amu_ecc:codec64_double_high
+FORMAL_JOBS += amu_ecc:scrub amu_ecc:scrub_data
 
 # Expanded late, so that a FORMAL_JOBS line further down is still taken
 FORMAL_RUNS = $(addprefix formal-job.,$(subst :,.,$(FORMAL_JOBS)))
