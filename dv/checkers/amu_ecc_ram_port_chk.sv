@@ -35,6 +35,8 @@ module amu_ecc_ram_port_chk #(
   logic [  RAMS-1:0] expect_valid;
   logic [DATA_W-1:0] expect_data   [RAMS];
   logic [  RAMS-1:0] read_seen;
+  logic [  RAMS-1:0] hold_due;
+  logic [RAMS*WORD_W-1:0] rdata_prev;
   logic              started;
   logic              pending;
   logic              pending_written;
@@ -78,12 +80,14 @@ module amu_ecc_ram_port_chk #(
     if (!rst_ni) begin
       expect_valid <= '0;
       read_seen <= '0;
+      hold_due <= '0;
       started <= 1'b0;
       pending <= 1'b0;
       pending_written <= 1'b0;
       report_seen <= 1'b0;
     end else begin
       for (int ram = 0; ram < RAMS; ram++) begin
+        hold_due[ram] <= read_seen[ram] && !(en_i[ram] && !we_i[ram]);
         if (en_i[ram] && !we_i[ram]) begin
           expect_valid[ram] <= ref_valid[ram][addr_i[ram*ADDR_W+:ADDR_W]];
           expect_data[ram] <= ref_data[ram][addr_i[ram*ADDR_W+:ADDR_W]];
@@ -114,6 +118,7 @@ module amu_ecc_ram_port_chk #(
       end
     end
     period_prev <= scrub_period_i;
+    rdata_prev <= rdata_o;
     if (scrub_period_i != period_prev) last_change <= cycle;
   end
 
@@ -128,18 +133,20 @@ module amu_ecc_ram_port_chk #(
 
   // USER PORTS
   for (genvar ram = 0; ram < RAMS; ram++) begin : g_ram
-    wire [WORD_W-1:0] rdata = rdata_o[ram*WORD_W+:WORD_W];
-
     a_read_last_write :
     assert property (@(posedge clk_i) disable iff (!rst_ni) expect_valid[ram] |-> decodes_to(
-        rdata, expect_data[ram]
+        rdata_o[ram*WORD_W+:WORD_W], expect_data[ram]
     ))
-    else $error("RAM %0d: rdata %h is not the last data written, %h", ram, rdata, expect_data[ram]);
+    else
+      $error("RAM %0d: rdata %h is not the last data written, %h", ram,
+             rdata_o[ram*WORD_W+:WORD_W], expect_data[ram]);
 
     a_read_hold :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        read_seen[ram] && !(en_i[ram] && !we_i[ram]) |=> $stable(rdata))
-    else $error("RAM %0d: rdata changed without a user read, %h to %h", ram, $past(rdata), rdata);
+        hold_due[ram] |-> rdata_o[ram*WORD_W+:WORD_W] == rdata_prev[ram*WORD_W+:WORD_W])
+    else
+      $error("RAM %0d: rdata changed without a user read, %h to %h", ram,
+             rdata_prev[ram*WORD_W+:WORD_W], rdata_o[ram*WORD_W+:WORD_W]);
   end
 
   // SCRUBBER

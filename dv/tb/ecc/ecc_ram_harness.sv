@@ -196,25 +196,26 @@ module ecc_ram_harness #(
     flip_active = 1'b0;
   endtask
 
+  // The access stays on the port until the caller drives the next cycle.
+  // Verilator was seen to drop the enable of a second access when the first
+  // cleared the vector at its end in the same time step.
   task automatic write_word(int ram, int word, data_t data);
-    en <= '0;
-    we <= '0;
-    en[ram] <= 1'b1;
-    we[ram] <= 1'b1;
+    logic [RAMS-1:0] select = '0;
+    select[ram] = 1'b1;
+    en <= select;
+    we <= select;
     addr[ram*ADDR_W+:ADDR_W] <= ADDR_W'(word);
     wdata[ram*DATA_W+:DATA_W] <= data[DATA_W-1:0];
     @(negedge clk);
-    en <= '0;
-    we <= '0;
   endtask
 
   task automatic read_word(int ram, int word);
-    en <= '0;
+    logic [RAMS-1:0] select = '0;
+    select[ram] = 1'b1;
+    en <= select;
     we <= '0;
-    en[ram] <= 1'b1;
     addr[ram*ADDR_W+:ADDR_W] <= ADDR_W'(word);
     @(negedge clk);
-    en <= '0;
   endtask
 
   // Writes every word, the way the unit's bank-clear sweep does.
@@ -222,6 +223,8 @@ module ecc_ram_harness #(
     for (int ram = 0; ram < RAMS; ram++) begin
       for (int word = 0; word < DEPTH; word++) write_word(ram, word, random_data());
     end
+    en <= '0;
+    we <= '0;
   endtask
 
   task automatic flip(int ram, int word, int position);

@@ -186,6 +186,7 @@ task automatic test_reset();
   start_cycle = cycle;
   while (cycle - start_cycle < report_at) idle();
   for (int step = 0; step < 4; step++) read_word(ram, other);
+  en <= '0;
   if (writebacks.size() != 0 || !flip_reported) begin
     fail($sformatf("no write-back pending at the reset (report %0d, write-backs %0d)",
                    flip_reported, writebacks.size()));
