@@ -62,6 +62,10 @@ Benches
      - CRC and RAM wrappers, synchronizers
      - zlib and plain arrays
      - both RAM mappings, both CRC widths
+   * - ecc
+     - amu_ecc_enc, amu_ecc_dec, amu_ecc_ram_sp
+     - encoder and decoder written from ``interface.rst`` (Code) in ``dv/tb/ecc/ecc_ref_pkg.sv``, storage model with the flips the bench places
+     - every single and double error at the five table widths, scrub reads beside user traffic, write-backs and their cancel, reset, period, sweep, enable and start
    * - regs
      - the register map package of the top-level bench
      - ``sw/amu_regs.h`` through DPI-C
@@ -210,6 +214,88 @@ mapping, and tb_sync checks the reset and data synchronizers.
      - Reset before the first edge, release after two edges, a mid-cycle assertion, data delay.
 
 crc32_long and ram_random_seed2 run in ``make test-full`` only.
+
+ecc
+~~~
+
+Two tops share the bench. tb_ecc_codec drives amu_ecc_enc and amu_ecc_dec
+at 64, 40, 16, 320 and 360 data bits and compares them with the reference
+code of ``ecc_ref_pkg.sv``. tb_ecc_ram runs four amu_ecc_ram_sp shapes at
+once: two RAMs of 4 words of 8 bits and three RAMs of 16 words of 16 bits
+in flops, one RAM of 8 words of 360 bits in flops, and two RAMs of 64 words
+of 320 bits in macros. Flips are placed through the backdoor of
+``dv/tb/common_tb/amu_ram_backdoor.sv``. The bench keeps the stored
+codeword of every word and checks each user read against it bit for bit,
+and every scrub report and write-back against the flip it placed. The port
+checker ``amu_ecc_ram_port_chk.sv`` is bound to every wrapper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 22 42
+
+   * - Test
+     - Builds
+     - Expected failure
+     - What it drives and checks
+   * - ecc_codec
+     - both
+     -
+     - The stored layout of random words against the reference encoder, the zero word, clean words, every single error of 20 words and every double error in a granule of 2 words, flags, data and corrected word, and 2000 arbitrary stored words against the reference decoder.
+   * - ecc_codec_long
+     - large
+     -
+     - ecc_codec with 400, 20 and 100000 words.
+   * - ecc_ram_traffic
+     - both
+     -
+     - 20000 cycles of user reads and writes in phases of 0 to 100 % load, one flip in flight at a time, a new period (0 to 3) every 300 cycles. Each flip is written back and counted once, unless a user write to the word follows it, and then no write-back comes. Every word is compared with the model at the end.
+   * - ecc_ram_traffic_long
+     - large
+     -
+     - ecc_ram_traffic with 400000 cycles.
+   * - ecc_ram_cancel
+     - both
+     -
+     - A flip found by the scrubber, with one user write to the word in each cycle from eight cycles before the report to two after the write-back of a run without the write. A write after the write-back finds it made, a write after the report cancels it, an earlier write comes before the scrub read or cancels, and the written data stays.
+   * - ecc_ram_reset
+     - both
+     -
+     - A core reset while the flipped word's RAM is kept busy after the report, so a write-back is pending. The write-back is dropped, and the word is reported again before it is written back.
+   * - ecc_ram_period
+     - both
+     -
+     - A double error in every word. Periods 0, 1, 3 and 7 from reset, two sweeps each: scrub reads exactly max(period, 1) cycles apart, every word once a sweep in a fixed order. A new period from the next scrub read on, spacing and sweep length under user reads, a disable that stops the reports, and a report again after the enable. No write-back is made and the words are left as they were.
+   * - ecc_ram_hold
+     - both
+     -
+     - Scrub start low from reset over an unwritten RAM and over a written RAM with a flip: no report and no write-back. After the start the flip is written back.
+
+ecc_codec_long and ecc_ram_traffic_long run in ``make test-full`` only. The
+random-start lines of ecc_ram_traffic and ecc_ram_hold are in the CI list
+in the large build.
+
+In Verilator (``scripts/run_verilator.py ecc:large``) both codec tests
+passed. The tb_ecc_ram tests first failed there on the port checker's hold
+check, which used ``$stable`` on a slice of the read data and saw another
+RAM's word in Verilator. The check now compares with a registered copy.
+After that change and a change of the bench's port drive, a separate
+Verilator build of tb_ecc_ram passed traffic, cancel, period and hold with
+seed 514, and ecc_ram_reset still failed: in Verilator the bench keeps the
+RAM busy for one cycle after the report instead of four, so the write-back
+is made before the reset. The test passes in the simulator. This is a
+known issue of the bench in Verilator, not a finding about the RTL, and the
+runner's own Verilator pass was not repeated after the changes.
+
+Proposed cover points of the scrubber, not yet in
+``dv/coverage/cover_points.txt``:
+
+* ``ecc.writeback``: a scrubber write-back made (``writeback_o``);
+* ``ecc.writeback_cancelled``: a corrected scrub report followed by a user
+  write to its word before any write-back;
+* ``ecc.scrub_uncorrectable``: a scrub read of an uncorrectable word
+  (``scrub_uncorrectable_o``).
+
+All three are reached by ecc_ram_cancel and ecc_ram_period.
 
 dbg_access
 ~~~~~~~~~~
@@ -1858,6 +1944,14 @@ use.
      - ``data32``, ``data64``
      - abc BDD collapse, then pdr
      - combinational
+   * - amu_ecc_enc, amu_ecc_dec
+     - ``codec64``, ``codec64_double_low``, ``codec64_double_high``
+     - abc pdr
+     - combinational
+   * - amu_ecc_ram_sp
+     - ``scrub``, ``scrub_data``
+     - abc pdr, abc bmc3
+     - unbounded, 10
 
 In the two-core run of ``.ci/run`` on an otherwise idle machine the 28
 tasks passed in 1,643 CPU-seconds (27.4 CPU-minutes, 860 s of wall time),
