@@ -274,17 +274,14 @@ ecc_codec_long and ecc_ram_traffic_long run in ``make test-full`` only. The
 random-start lines of ecc_ram_traffic and ecc_ram_hold are in the CI list
 in the large build.
 
-In Verilator (``scripts/run_verilator.py ecc:large``) both codec tests
-passed. The tb_ecc_ram tests first failed there on the port checker's hold
-check, which used ``$stable`` on a slice of the read data and saw another
-RAM's word in Verilator. The check now compares with a registered copy.
-After that change and a change of the bench's port drive, a separate
-Verilator build of tb_ecc_ram passed traffic, cancel, period and hold with
-seed 514, and ecc_ram_reset still failed: in Verilator the bench keeps the
-RAM busy for one cycle after the report instead of four, so the write-back
-is made before the reset. The test passes in the simulator. This is a
-known issue of the bench in Verilator, not a finding about the RTL, and the
-runner's own Verilator pass was not repeated after the changes.
+In Verilator (``scripts/run_verilator.py ecc:large``) ecc_codec and the
+six fixed-start tb_ecc_ram tests pass. The hold check of the port checker
+compares with a registered copy of the read data, because ``$stable`` on a
+slice of it saw another RAM's word in Verilator. The bench's access tasks
+leave the port driven until the caller drives the next cycle, because a
+clear at the end of one access followed by the next access in the same time
+step lost the second access there. ecc_codec_long passed in an earlier
+Verilator run. The small build was not run in Verilator.
 
 Proposed cover points of the scrubber, not yet in
 ``dv/coverage/cover_points.txt``:

@@ -196,9 +196,9 @@ module ecc_ram_harness #(
     flip_active = 1'b0;
   endtask
 
-  // The access stays on the port until the caller drives the next cycle.
-  // Verilator was seen to drop the enable of a second access when the first
-  // cleared the vector at its end in the same time step.
+  // The access stays on the port until the caller drives the next cycle. A
+  // clear at the end of one access and the next access in the same time
+  // step were seen to lose the second access in the Verilator build.
   task automatic write_word(int ram, int word, data_t data);
     logic [RAMS-1:0] select = '0;
     select[ram] = 1'b1;
