@@ -175,7 +175,9 @@
       foreach (flight[i]) begin
         amu_event ev = flight[i];
         if (ev.bank != bank_index || ev.tag_cycle > ecc_now || ev.crc_cycle <= ecc_now) continue;
-        ecc_add_read(group, bank_index, word, state == 2, 0, ecc_now, ev.crc_cycle);
+        // an isolation word still has up to one read per ring of its bin to come
+        repeat ((group >= 2) ? EG_RINGS_PER_BIN : 1)
+          ecc_add_read(group, bank_index, word, state == 2, 0, ecc_now, ev.crc_cycle);
         if (state != 2 && old_state != 2) continue;
         if (ev.built) ecc_build_alternative(ev);
         else ev.alt_pending = 1;
