@@ -16,6 +16,7 @@
     longint ecc_scrub_off_at;
     bit [31:0] ecc_snapshot[NUM_COUNTERS];
     bit ecc_snapshot_known[NUM_COUNTERS];
+    longint ecc_snapshot_high[NUM_COUNTERS];  // largest value the copy can hold
     int ecc_slack[4];              // uncorrectable reads that may or may not have counted
 
     function void ecc_reset();
@@ -36,6 +37,7 @@
       foreach (ecc_snapshot[i]) begin
         ecc_snapshot[i] = '0;
         ecc_snapshot_known[i] = 1;
+        ecc_snapshot_high[i] = 0;
       end
     endfunction
 
@@ -440,8 +442,12 @@
     endfunction
 
     function void ecc_take_snapshot();
+      longint low;
       for (int i = CNT_REFUSED_UNCORRECTABLE; i < NUM_COUNTERS; i++) begin
         ecc_snapshot[i] = counter[i];
         ecc_snapshot_known[i] = ecc_counter_exact(i);
+        ecc_snapshot_high[i] = counter[i];
       end
+      for (int group = 0; group < ECC_GROUPS; group++)
+        ecc_uncorrectable_range(group, low, ecc_snapshot_high[CNT_ECC_UNCORRECTABLE0+2*group]);
     endfunction

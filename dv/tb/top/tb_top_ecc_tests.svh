@@ -544,8 +544,13 @@
       read_reg(COUNTER_NAME[i], data, 0);
       read_reg(COUNTER_NAME[i], data, 1);
     end
+    // reads that may or may not have counted before the copy widen the range
     read_reg("ECC_UNCORRECTABLE_3", data, 1);
-    expect_value("snapshot of ECC_UNCORRECTABLE(3)", data, model.ecc_snapshot[CNT_ECC_UNCORRECTABLE0+6]);
+    if (data < model.ecc_snapshot[CNT_ECC_UNCORRECTABLE0+6] ||
+        data > model.ecc_snapshot_high[CNT_ECC_UNCORRECTABLE0+6])
+      fail($sformatf("snapshot of ECC_UNCORRECTABLE(3) 0x%0h, expected 0x%0h to 0x%0h", data,
+                     model.ecc_snapshot[CNT_ECC_UNCORRECTABLE0+6],
+                     model.ecc_snapshot_high[CNT_ECC_UNCORRECTABLE0+6]));
     ecc_rewrite(shadow, 3, word);
     ecc_scenario_end(20);
   endtask
