@@ -18,11 +18,17 @@
     bit ecc_snapshot_known[NUM_COUNTERS];
     longint ecc_snapshot_high[NUM_COUNTERS];  // largest value the copy can hold
     int ecc_slack[4];              // uncorrectable reads that may or may not have counted
+    int unsigned ecc_queued_offset[$];     // table writes accepted and not yet taken
+    bit [31:0] ecc_queued_previous[$];     // value each of them replaces
+    int ecc_takes_ahead;                   // takes reported before their write
 
     function void ecc_reset();
       ecc_flipped.delete();
       ecc_watched.delete();
       ecc_reads.delete();
+      ecc_queued_offset.delete();
+      ecc_queued_previous.delete();
+      ecc_takes_ahead = 0;
       ecc_ctrl = ECC_CTRL_RESET;
       ecc_status = '0;
       ecc_status_unknown = '0;
@@ -227,8 +233,54 @@
       bump(CNT_ECC_CORRECTED0 + 2 * group);
     endfunction
 
+    // A table write acts on its word only when a unit takes it, so a scrub
+    // write-back made in between is still made and counted.
+    function void ecc_table_write(int unsigned offset, bit queued);
+      if (queued && ecc_takes_ahead == 0) begin
+        ecc_queued_offset.push_back(offset);
+        ecc_queued_previous.push_back(bank[!active].get(offset));
+        return;
+      end
+      if (queued) ecc_takes_ahead--;
+      ecc_host_write(offset);
+    endfunction
+
+    function void ecc_table_write_taken();
+      if (ecc_queued_offset.size() == 0) begin
+        ecc_takes_ahead++;
+        return;
+      end
+      ecc_host_write(ecc_queued_offset.pop_front());
+      void'(ecc_queued_previous.pop_front());
+    endfunction
+
+    // Offset of the next table write to be taken, -1 for none
+    function longint ecc_next_take();
+      return (ecc_queued_offset.size() == 0) ? -1 : ecc_queued_offset[0];
+    endfunction
+
+    // Data bits of a word as its RAM holds them, with the queued writes not
+    // yet made
+    function ecc_word_t ecc_ram_data(int group, bit bank_index, int word);
+      amu_bank view;
+      int g;
+      if (bank_index == active || ecc_queued_offset.size() == 0)
+        return ecc_data_of(bank[bank_index], group, word);
+      view = bank[bank_index].copy();
+      for (int i = ecc_queued_offset.size() - 1; i >= 0; i--)
+        if (ecc_word_of(ecc_queued_offset[i], g) == word && g == group)
+          view.set(ecc_queued_offset[i], ecc_queued_previous[i]);
+      return ecc_data_of(view, group, word);
+    endfunction
+
+    function bit ecc_word_queued(int unsigned offset);
+      foreach (ecc_queued_offset[i]) if (ecc_queued_offset[i] == offset) return 1;
+      return 0;
+    endfunction
+
     // A write that replaces the word drops its flips. A field write reads
-    // the word first, and one into an uncorrectable word merges into zero.
+    // the word first, and one into an uncorrectable word merges into zero,
+    // except for the fields that later queued writes still bring.
     function void ecc_host_write(int unsigned offset);
       int group;
       int word;
@@ -244,7 +296,9 @@
         ecc_add_read(group, !active, word, state == 2, 0, ecc_now, ecc_now + 200);
         if (state == 2) begin
           ecc_offsets(group, word, offsets);
-          foreach (offsets[i]) bank[!active].set(offsets[i], 0);
+          foreach (offsets[i])
+            if (offsets[i] != offset && !ecc_word_queued(offsets[i]))
+              bank[!active].set(offsets[i], 0);
         end
       end
       ecc_flipped.delete(key);

@@ -1413,7 +1413,7 @@ package amu_model_pkg;
       if (address >= 'h8000 && address < 'hC000) begin
         if (!bank_word_info(address - 'h8000, implemented)) return RESP_SLVERR;
         if (locked_at_start) return RESP_SLVERR;
-        ecc_host_write(address - 'h8000);
+        ecc_table_write(address - 'h8000, table_writes_tracked && address - 'h8000 >= 'h800);
         bank[!active].set(address - 'h8000, data);
         // the tables are held in the units and go through the write queue
         if (table_writes_tracked && address - 'h8000 >= 'h800) table_writes_pending++;
@@ -1461,6 +1461,7 @@ package amu_model_pkg;
     // the count can dip below zero until then.
     function void table_write_taken();
       table_writes_pending--;
+      ecc_table_write_taken();
     endfunction
 
     // A refusal shows from cycle + 3, as any write to amu_cfg

@@ -58,6 +58,35 @@
     ecc_place(group, bank_index, word, ecc_bit_of(group, granule, second));
   endtask
 
+  function automatic bit ecc_scrub_allowed();
+    return model.ecc_scrubbing() || model.ecc_now - model.ecc_scrub_off_at < ECC_WRITEBACK_WAIT;
+  endfunction
+
+  // A corrected word whose RAM holds its clean codeword has been written back
+  function automatic bit ecc_catch_writeback(int group, bit bank_index, int word);
+    if (model.ecc_state(group, bank_index, word) != 1 || !ecc_scrub_allowed()) return 0;
+    if (ecc_stored(group, bank_index, word) !=
+        ecc_encode(group, model.ecc_ram_data(group, bank_index, word)))
+      return 0;
+    model.ecc_written_back(group, bank_index, word);
+    if (model.verbose)
+      $display("bench: cycle %0d group %0d bank %0d word %0d written back", cycle, group,
+               bank_index, word);
+    ecc_writebacks++;
+    return 1;
+  endfunction
+
+  // The write-back of a word can come just before a unit takes a queued
+  // write into it, and the take then drops the flip in the model
+  function automatic void ecc_before_take();
+    int group;
+    int word;
+    longint offset = model.ecc_next_take();
+    if (!rst_n || offset < 0) return;
+    word = ecc_word_of(int'(offset), group);
+    if (word >= 0) void'(ecc_catch_writeback(group, !model.active, word));
+  endfunction
+
   // The RAM of every word the model tracks must hold the model's codeword,
   // except that the scrubber may write a corrected word back
   function automatic void ecc_watch();
@@ -68,9 +97,18 @@
     ecc_word_t clean;
     bit scrub_allowed;
     ecc_word_t expected;
-    if (!rst_n || !model.sweep_done || model.table_writes_pending != 0) return;
-    scrub_allowed = model.ecc_scrubbing() ||
-        model.ecc_now - model.ecc_scrub_off_at < ECC_WRITEBACK_WAIT;
+    if (!rst_n || !model.sweep_done) return;
+
+    // queued writes leave words in flux, so only write-backs are looked for
+    if (model.table_writes_pending != 0) begin
+      foreach (model.ecc_watched[key]) begin
+        model.ecc_unkey(key, group, b, word);
+        if (ecc_catch_writeback(group, b, word)) ecc_mismatch[key] = 0;
+      end
+      return;
+    end
+
+    scrub_allowed = ecc_scrub_allowed();
     foreach (model.ecc_watched[key]) begin
       model.ecc_unkey(key, group, b, word);
       stored = ecc_stored(group, b, word);

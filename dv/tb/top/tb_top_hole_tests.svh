@@ -13,6 +13,7 @@
   always @(negedge clk) begin
     if (!rst_n) table_takes_applied = table_writes_taken;
     while (table_takes_applied != table_writes_taken) begin
+      ecc_before_take();
       model.table_write_taken();
       table_takes_applied++;
     end
