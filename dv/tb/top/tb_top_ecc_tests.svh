@@ -481,7 +481,7 @@
     frames_before = frames_checked;
     wait_slots(12);
     check_uncorrectable(2, count_after);
-    if (count_after - count_before < 2 * (frames_checked - frames_before - 2))
+    if (count_after - count_before < 2 * EG_RINGS_PER_BIN * (frames_checked - frames_before - 2))
       fail($sformatf("ECC_UNCORRECTABLE(2) rose by %0d over %0d frames", count_after - count_before,
                      frames_checked - frames_before));
     groups.push_back(2);
