@@ -1599,6 +1599,12 @@ specification, and every flip test compares the stored codeword with it.
   clears the flip in the model and counts ECC_CORRECTED(g). Any other
   difference that lasts 8 cycles with no change of the expected word is an
   error.
+* A table write changes its word in the model only when the bench reports
+  that its unit took it. While writes are queued, the bench compares a word
+  only to find a write-back, against the data the RAM holds without the
+  queued writes, and it looks once more just before each take. A write-back
+  made between the acceptance of a write and its take is counted, as the
+  specification requires.
 * The model places each uncorrectable read in an interval of cycles: an
   event's reads between its tag and its CRC word, a bus read between its
   address and its answer, the commit check over its whole run. A read of
@@ -1606,7 +1612,10 @@ specification, and every flip test compares the stored codeword with it.
   otherwise checked by the test to lie between the reads ended and the
   reads begun. An event in flight when a flip changes its word may read
   either value, so its frame is accepted in either form, and its count is
-  carried as a margin. A scrub read of an uncorrectable word has no known
+  carried as a margin of one read for a CAL or JCAL word and four for an
+  EG_ISO or TAU_ISO word, one for each ring of the η bin still to come. The
+  margin stays for the rest of the run, and a SNAPSHOT copy of the count is
+  checked against the same range. A scrub read of an uncorrectable word has no known
   cycle, so the tests that count turn scrubbing off (ECC_CTRL 0x100) before
   they place a double error.
 * A commit check reads one register word a cycle, so the model counts an
@@ -1657,7 +1666,7 @@ for the drain and rewriting the word field by field.
      - Two flips in one granule of the active CAL word of a ring whose masked tower is at raw 511: the ring reads as zero with every tower masked, no saturation, bit 46 in every frame, the count, ECC_STATUS bit 1 and ECC_ERROR_ADDR.
    * - ecc_double_tables
      - both
-     - ECC_UNCORRECTABLE of EG_ISO and TAU_ISO
+     -
      - Double errors in a JCAL, an EG_ISO and a TAU_ISO word of the active bank in turn: flagged frames with the word read as zero, the count and status of each group, then the repair.
    * - ecc_host_reads
      - both
@@ -1673,8 +1682,8 @@ for the drain and rewriting the word field by field.
      - A field write into an uncorrectable CAL and JCAL shadow word leaves every other field of the word zero and a valid code, and one into a corrected CAL word keeps the other fields.
    * - ecc_iso_pair
      - both
-     - ECC_UNCORRECTABLE of EG_ISO
-     - Double errors in two EG_ISO words of one η bin, read in one cycle: the count rises by two for every event.
+     -
+     - Double errors in two EG_ISO words of one η bin: the count rises by eight for every event, four for each word.
    * - ecc_scrub_ctrl
      - both
      -
@@ -1686,7 +1695,7 @@ for the drain and rewriting the word field by field.
    * - ecc_snapshot
      - both
      -
-     - Each new counter and its snapshot after two uncorrectable host reads, and the snapshot unchanged by a third.
+     - Each new counter and its snapshot after two uncorrectable host reads, and the snapshot unchanged by a third. In a suite the snapshot of ECC_UNCORRECTABLE(3) is checked against the model's range, because earlier scenarios leave a margin.
    * - ecc_trst_scrub
      - both
      -
