@@ -259,7 +259,7 @@ no test.
    * - One error strobe per unit per cycle could not carry errors that coincide (pipeline and scrubber on two banks, sixteen ISO RAMs read together), and counting every corrected read counted one upset once per event until it was scrubbed.
      - minor
      - Units report a count per group per cycle. ECC_CORRECTED counts write-backs, ECC_UNCORRECTABLE every uncorrectable read, and other corrections set only the sticky bit.
-     - top/ecc_iso_pair (two uncorrectable limits of one η bin, counted twice per event), top/ecc_single
+     - top/ecc_iso_pair (two uncorrectable limits of one η bin, read together once for each of its four rings, eight counts per event), top/ecc_single
    * - A host field write into a word with an uncorrectable granule re-encoded the other fields' garbage with a valid code, so they read back OKAY with wrong values.
      - minor
      - A field write into an uncorrectable word merges into zero.
