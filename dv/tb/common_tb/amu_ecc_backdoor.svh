@@ -13,6 +13,8 @@ function automatic int ecc_ram_addr(int group, int word);
   return word / EG_ET_BINS;
 endfunction
 
+`ifndef AMU_GLS
+
 function automatic logic [ECC_PEEK_W-1:0] ecc_peek(int group, int bank, int word);
   int ram = ecc_ram_index(group, bank, word);
   int addr = ecc_ram_addr(group, word);
@@ -40,3 +42,18 @@ task automatic ecc_flip(int group, int bank, int word, int bit_index);
     default: $error("ecc_flip: no table group %0d", group);
   endcase
 endtask
+
+`else
+
+// The netlist keeps no RAM hierarchy, so a test that places errors cannot
+// run on it.
+function automatic logic [ECC_PEEK_W-1:0] ecc_peek(int group, int bank, int word);
+  $fatal(1, "ecc_peek: no table backdoor in the netlist run");
+  return '0;
+endfunction
+
+task automatic ecc_flip(int group, int bank, int word, int bit_index);
+  $fatal(1, "ecc_flip: no table backdoor in the netlist run");
+endtask
+
+`endif

@@ -197,6 +197,8 @@ module amu_ecc_ram_backdoor #(
 
 endmodule
 
+// The netlist run has no RAM wrappers to bind into
+`ifndef AMU_GLS
 bind amu_ram_sp amu_ram_backdoor #(
     .DEPTH(DEPTH),
     .WIDTH(WIDTH),
@@ -209,3 +211,4 @@ bind amu_ecc_ram_sp amu_ecc_ram_backdoor #(
     .DEPTH(DEPTH),
     .WIDTH(WORD_W)
 ) u_backdoor ();
+`endif

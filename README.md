@@ -8,7 +8,8 @@ e/γ clusters, hadronic τ candidates, large-radius jets and energy sums over
 a 72-column tower grid, and sends one frame per event on four output links at a constant
 latency. Every run-time
 parameter is held in two configuration banks, and every frame names the bank
-its event ran under.
+its event ran under. The banked tables carry an error-correcting code with a
+scrubber.
 
 ```
  lnk_data_i ─► amu_lnk ─► amu_cal ─┬─► amu_lbf ─┬─► amu_jet ─► amu_pus ─┬─► amu_srt ─────────────┐
@@ -25,7 +26,7 @@ its event ran under.
                  │  raw rows           3×3 blocks, 5×5     large-radius top-N                     │
                  ▼                     block seeds                                                │
  s_axil_* ─► amu_dbg_access ─► amu_cfg: CSR decode, banks, commit check, tag point, timing ◄─────────┘ retire
- jtag_*  ──► TAP, JTAG bridge   │  config bus to lnk, cal, pus, eg, tau, dbg
+ jtag_*  ──► TAP, JTAG bridge   │  config bus to lnk, cal, pus, eg, tau, dbg; table error reports back
  tmg_*   ──────────────────────►│
  s_axi_* ─► amu_dbg: cross-trigger matrix, trigger ports, interrupt, input and frame spies ◄─ rows, frames
  xtrig_* ◄─►
@@ -88,6 +89,16 @@ its event ran under.
   to spy freeze, counter snapshot, the interrupt and four trigger ports in
   wire-OR or point-to-point signalling; input and frame spies of the last 32
   events, read over a 64-bit AXI4 port.
+- SECDED protection of the banked tables in both banks (calibration rings
+  with their tower masks, jet calibration, e/γ and τ isolation limits): one
+  error in a granule of up to 64 data bits is corrected and two are
+  detected. An uncorrectable word is used as zero, a calibration ring as
+  fully masked, and it flags the event's frame, answers a host read with
+  SLVERR and refuses a commit with UNCORRECTABLE. One scrubber per table
+  corrects single errors in place in the RAM's free cycles. ECC_STATUS,
+  ECC_ERROR_ADDR, counts per table and interrupt bit 1 report the errors.
+  The spy buffers are not protected yet, and there is no error-injection
+  register (Known issues).
 
 The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
 the unit interfaces, the builds and the layout runs in
@@ -328,14 +339,10 @@ doc/microarchitecture.rst ("Layout runs").
   in the collapse, so a fault in the 64-bit form would fail `make formal`
   by a time-out, with no trace. Coverage counts lines 20, 28 and 32 of the
   module, the mask function that runs only at elaboration, as not hit.
-- `make pnr RUN=dbg` misses hold at the fast corner after the frame spy
-  entry grew to 16 words: −3.2 ps on 11 endpoints, and −2.9 ps on 3
-  endpoints with a hold margin of 35 ps, both on data pins of a spy RAM
-  macro. After these two attempts the run is listed as a miss with its best
-  figure, −2.9 ps.
-- The planted-fault draw script counts a line as control when it contains
-  "lock", so the datapath lines of amu_lrj's block sums (m63, m66) were
-  drawn as control rows.
+- The datapath lines of amu_lrj's block sums (m63, m66) were drawn as
+  control rows, under an earlier rule of the draw script that took every
+  line containing "lock" for control. The rule now takes lock only as a
+  word or after an underscore, and the rows stay as drawn.
 - The latency keeps one cycle of margin to each limit (47 of 48 and 63 of
   64 in both builds). The fixed latency is 29 + SUM_DLY with SUM_DLY = 18.
 - The TCK domain has no reset of its own but TRST. TRST must be pulsed after
@@ -469,19 +476,6 @@ doc/microarchitecture.rst ("Layout runs").
   switched 300 cycles after it, so dbg_access/jtag_commit checks the path
   only. The commit rules are checked in the cfg bench and at the top level,
   and top/jtag_csr keeps one bridge access through amu_cfg in CI.
-- Planted faults m55 and m56 (amu_tau) pass top/tau_iso_bins and
-  top/tau_top_n in the small build and are killed there by the
-  tau_had_min scenario of top/suite_tau. Why the standalone τ tests miss
-  them was not looked into.
-- `dv/mutants/run.sh` tells only a copy that the simulator refuses to
-  compile (NOBUILD) apart from a kill. A crash of the simulator during a
-  run still counts as a kill.
-- The bench's AXI master does not clear the wait count of a read or write
-  address that a reset cut, so a burst queued after such a reset waits the
-  rest of the old count. Its tests pass either way.
-- No directed top-level test fills the jet or e/γ list past its top-N
-  limit. Those limits are reached by random top-level traffic and by the
-  sorter bench (srt/srt_jet_*, srt/srt_eg_*) only.
 - The crossing proofs reduce their model with signal correspondence before
   PDR, so a counterexample does not map back onto the harness, and a
   failing task must be run again with plain PDR for a trace
