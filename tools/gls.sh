@@ -55,9 +55,12 @@ while read -r line; do
   build_options+=("$line")
 done < <(sed -n 's:^[[:space:]]*\(+\(incdir\|define\)+[^[:space:]]*\).*:\1:p' "rtl/amu_$build.f")
 
+# AMU_GLS leaves out the bench's backdoor into the RAM wrappers, which the
+# netlist does not keep
 common=(
   poppy sim
   "${build_options[@]}"
+  +define+AMU_GLS
   "$out/netlist.v" dv/tb/gls/amu_top_gls.sv
   "${models[@]}"
   -f dv/models/macros.f
