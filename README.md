@@ -476,6 +476,43 @@ doc/microarchitecture.rst ("Layout runs").
   switched 300 cycles after it, so dbg_access/jtag_commit checks the path
   only. The commit rules are checked in the cfg bench and at the top level,
   and top/jtag_csr keeps one bridge access through amu_cfg in CI.
+- The table code covers the banked tables only. The spy buffers (input-spy
+  rows and records, frame-spy words) carry no code, no scrubber and no clear
+  yet, and the ECC_INJECT register is not built, so the tests place errors
+  through the bench's backdoor into the RAM models. The design review rows
+  of the spy and of the injection name no test for that reason
+  (doc/design_review.rst).
+- amu_cal corrects the ring word on its way into its input register, not
+  behind it as the other readers do, because behind it the decode left the
+  breakpoint compares of all 72 towers 38 ps short of the clock in
+  synthesis of the small build. The read is made in the same cycle as
+  before, so the event's bank still comes from its tagged record. The
+  latest path of the layout estimate is now the bus read decode of the
+  JCAL table into amu_pus's response register (`make synth`).
+- With SCRUB_PERIOD below 3 the scrubber makes reads while a corrected word
+  is still being decoded, drops them and makes them again after the
+  write-back, as the specification states. The sweep bound then holds only
+  from period 3 up.
+- The wrapper proof of the scrubber (formal amu_ecc:scrub_data, every user
+  read returns the last user write with any one stored bit flipped) is
+  bounded at depth 10, because PDR ran past 600 s. It and amu_ecc:scrub
+  cover 2 RAMs of 2 words. The decoder is proved at 64 data bits only, and
+  the 40- and 16-bit granules are checked in simulation (ecc/ecc_codec).
+  The wrapper's port checker sees write-backs but not clean scrub reads, so
+  the rule that the scrubber never takes a busy RAM is asserted in
+  simulation on write-backs only and proved for reads.
+- The model cannot tell which of the reads of an event in flight see an
+  error placed during that event, so after such a placement it checks the
+  uncorrectable count of EG_ISO and TAU_ISO as a range (up to four reads an
+  event in flight) for the rest of the run. Counts are exact only with
+  scrubbing off and no event in flight at the placement.
+- The 500-commit run with table upsets failed once in the small build on a
+  JTAG read of LOCKED_LO (0x7FFFFBFF against 0xFFFFFFFF from the model),
+  while links 9, 10 and 31 unlocked and locked again during the read. The
+  failure did not come back after a model change shifted the random
+  stream, and its cause was not found. The model's handling of a host write
+  accepted in the cycle of a scrub write-back of the same word was changed
+  by reasoning, and that case was not reproduced.
 - The crossing proofs reduce their model with signal correspondence before
   PDR, so a counterexample does not map back onto the harness, and a
   failing task must be run again with plain PDR for a trace
