@@ -111,6 +111,8 @@ fi
 # The smoke line of the top bench, with its seed and plusargs
 read -r _ _ seed bench_top plusargs < <(awk '$1 == "smoke"' dv/tb/top/tests) ||
   fail "no smoke line in dv/tb/top/tests"
+# The CI marking is for the runner, not the simulator
+plusargs=$(printf '%s\n' $plusargs | grep -v -E '^ci(=[a-z]+)?$' | tr '\n' ' ')
 status=0
 run_test gls_smoke "${common[@]}" dv/common/amu_dpi_pkg.sv -f dv/tb/gls/bench.f dv/common/amu_dpi.c \
   -sv_lib "$zlib" --top "$bench_top" --seed "$seed" $plusargs || status=1
