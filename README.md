@@ -158,7 +158,7 @@ the figures were measured on this tree.
 | Planted faults | 30 killed or proved equivalent, at most two waived | 64 rows: 56 killed, each by a CI line of its build, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 8 rows of amu_lrj and the shared seed-row module are 5 killed and 3 proved | 30 of the killed rows run their killing test in the small build (`top/small/<test>` or `dbg_access/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 63 rows not waived); the waived row in `make test-full` |
 | Formal proofs | every job proved or passed at its stated depth | 28 tasks pass: 14 proved for all depths (7 by k-induction, 7 by PDR, the bridge crossing on the synchronizer model among them), 2 CRC-32 comparisons proved, 8 bounded checks of the sorter at depth 31 or 24, 4 cover runs reached | | `make formal` (in `.ci/run`) |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +74 ps worst slack (u_sum), 916,851 cells | +45 ps worst slack (u_lrj), 849,692 cells | `make synth` |
-| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 16 of 17 runs pass; dbg misses hold at BC by 2.9 ps after two attempts (Known issues). Four runs on the RTL of this tree, five on this tree before two changes that do not touch their units, eight on unchanged RTL of earlier trees (Layout) | | `make pnr`, `make pnr RUN=<run>` |
+| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass. Six runs on the RTL of this tree, eleven on RTL of earlier trees that has not changed since but for a shared read select of the same function (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
 | CI run (`.ci/run`) | at most 100 CPU-minutes | 80.3 CPU-minutes (4,815 CPU-s): lint 75 s, test 1,683 s (220 simulator runs, 2 of them expected failures, 1,241 s; planted faults 432 s, 56 killed and 7 proved), elab 9 s, coverage 1,405 s, formal 1,643 s (above its share of 20 CPU-minutes, inside the total) | | `.ci/run` with `JOBS=2`, pinned to cores 0 and 1 of an otherwise idle machine |
@@ -202,8 +202,16 @@ estimate is the tool's own (wires, clock tree, port buffers).
 
 | Run | Cells (registers) | Worst setup slack, core clock | Lowest units | TCK | Layout estimate, core clock | Measured by |
 |---|---|---|---|---|---|---|
-| large build | 916,851 (204,058) | +74 ps | u_sum +74, u_pus +97, u_dbg +109, u_jet +134, u_lnk +143, u_eg +149, u_lrj +171 | +2,289 ps | met, 36 ps to spare | `make synth BUILD=large` |
-| small build | 849,692 (191,697) | +45 ps | u_lrj +45, u_sum +95, u_pus +98, u_jet +117, u_eg +184, u_cfg +187 | +2,279 ps | met, 41 ps to spare | `make synth BUILD=small` |
+| large build | 987,275 (218,145) | +46 ps | u_lrj +46, u_pus +101, u_sum +109, u_eg +120, u_jet +163, u_lnk +184 | +2,289 ps | met, 13 ps to spare | `make synth BUILD=large` |
+| small build | 912,022 (202,668) | +21 ps | u_pus +21, u_lrj +32, u_sum +57, u_eg +92, u_jet +143, u_cfg +163 | +2,281 ps | met, 16 ps to spare | `make synth BUILD=small` |
+
+The table code added about 70,000 cells to the large build and 62,000 to
+the small one: the check bits, an encoder and decoders per table, the
+registers that keep each RAM's last user read beside the scrubbers, and
+the counts in amu_cfg. Its latest path by the layout estimate is the bus
+read decode of the JCAL table into amu_pus's response register in both
+builds. The stage staging the spy writes (next to the spy RAM macros, for
+hold at the fast corner) added about 3,000 cells to amu_dbg.
 
 The large-radius finder added about 54,000 cells to the large build and
 47,000 to the small one. Its five-column sums are a kept carry-save tree
@@ -251,28 +259,32 @@ unrouted net.
 | ofm | amu_ofm | small | 6,455 / 10,079 | +1,401.5 | +11.4 | +1,617.2 | +18.8 | proved |
 | lbf | amu_lbf | layout, utilisation 30 %, pins on two layers each way | 5,629 / 30,046 | +1,425.6 | +46.9 | +1,659.1 | +19.8 | proved |
 | lrj_srt | amu_srt, 8 slots | small | 7,466 / 11,471 | +1,309.2 | +52.1 | +1,727.0 | +18.9 | proved |
-| cfg | amu_cfg | small | 8,027 / 13,306 | +499.2 | +26.7 | +1,156.7 | +19.2 | proved |
-| cal | amu_cal | layout | 8,908 / 13,340 | +878.4 | +31.6 | +1,118.7 | +16.5 | proved |
-| pus | amu_pus | layout | 9,885 / 14,216 | +394.0 | +33.6 | +1,045.7 | +17.8 | proved |
+| cfg | amu_cfg | small | 10,691 / 17,277 | +605.2 | +30.0 | +1,225.7 | +19.9 | proved |
+| cal | amu_cal | layout | 18,561 / 24,620 | +680.7 | +38.6 | +994.4 | +16.0 | proved |
+| pus | amu_pus | layout | 24,419 / 30,454 | +295.3 | +34.7 | +1,042.7 | +15.5 | proved |
 | jet_srt | amu_srt, 18 slots | small | 14,692 / 22,919 | +1,218.6 | +51.8 | +1,714.2 | +17.4 | proved |
 | jet | amu_jet | layout | 17,229 / 26,605 | +612.6 | +33.6 | +1,232.9 | +18.5 | proved |
 | lnk | amu_lnk | layout | 17,703 / 24,399 | +866.3 | +22.3 | +1,113.6 | +17.7 | proved |
-| dbg | amu_dbg, 19 macros | small | 17,106 / 45,734 | +738.7 | +42.0 | +1,202.1 | **−2.9** (3 endpoints, missed after two attempts) | proved |
-| eg | amu_eg | layout | 29,366 / 46,017 | +456.8 | +22.0 | +1,110.8 | +16.6 | proved |
+| dbg | amu_dbg, 19 macros | small | 20,083 / 51,687 | +622.3 | +40.4 | +1,106.5 | +4.7 | proved |
+| eg | amu_eg | layout | 39,037 / 59,132 | +393.1 | +29.3 | +1,085.5 | +14.5 | proved |
 | tau_srt | amu_srt, 24 slots | small | 20,296 / 29,635 | +1,238.2 | +44.5 | +1,719.6 | +19.4 | proved |
 | eg_srt | amu_srt, 36 slots | small | 35,951 / 52,353 | +1,151.6 | +52.5 | +1,679.1 | +16.3 | proved |
-| tau | amu_tau | small | 37,980 / 74,698 | +807.6 | +36.1 | +1,066.9 | +17.1 | proved |
+| tau | amu_tau | layout | 24,190 / 33,958 | +976.6 | +21.2 | +1,155.3 | +17.6 | proved |
 | lrj | amu_lrj | small | 36,431 / 43,231 | +413.9 | +28.2 | +1,094.0 | +18.3 | proved |
 | sum | amu_sum | layout | 31,830 / 36,005 | +603.3 | +45.2 | +1,424.2 | +17.8 | proved |
 
-The rows of ofm, cfg, lnk and lrj were measured on the RTL of this tree,
-run by run (`make pnr RUN=<run>`). The rows of lrj_srt, jet, eg, tau and
-dbg were measured on the RTL of this tree before the carry-save sums of
-amu_lrj and the XOR form of amu_crc32, which none of those units holds.
-The rows of dbg_access, lbf, cal, pus, jet_srt, tau_srt, eg_srt and sum are
-from earlier trees, and the RTL of those units has not changed since. The
-whole `make pnr` was not repeated. The area of the routed cells is 5,838 um² for amu_lrj at
-the small build.
+The rows of cfg, cal, pus, dbg, eg and tau were measured on the RTL of
+this tree (`make pnr RUN="pus cal tau cfg eg dbg"`, then `make pnr RUN=tau`).
+amu_tau now has 45,973 cells at the small build, past the 40,000 of the
+rule, so it moved to the layout build. amu_dbg meets hold at the fast
+corner since the spy writes are staged one cycle before the register next
+to the macros, with +4.7 ps, the thinnest margin of the table. The rows of
+ofm, lnk and lrj are from the tree before, and those of lrj_srt, jet,
+dbg_access, lbf, jet_srt, tau_srt, eg_srt and sum from earlier trees. The
+RTL of those units has not changed since, except that amu_lnk's deskew RAM
+wrapper now takes its zero-padded read select from a shared module of the
+same function. The whole `make pnr` was not repeated. The area of the
+routed cells is 5,838 um² for amu_lrj at the small build.
 
 The paths between units, the clock tree of the whole chip and the shipped
 sizes of the units laid out at the layout build are not laid out. The port
