@@ -34,9 +34,12 @@
 
       // The phase before the first marker is not visible at the ports, so it
       // is read from the timing unit.
+      // The netlist run keeps no unit hierarchy and never runs this test.
       @(negedge clk);
+`ifndef AMU_GLS
       phase = int'(dut.u_cfg.u_timing.phase_q);
       bcid = dut.u_cfg.u_timing.bcid_q;
+`endif
       start = cycle + SLOT_CYCLES - phase;
       if (start < cycle + 40) begin
         start += SLOT_CYCLES;
@@ -62,8 +65,10 @@
       held = '0;
       while (cycle <= marker + 1) begin
         @(negedge clk);
+`ifndef AMU_GLS
         if (dut.u_lnk.g_link[0].u_rx.restart_hit_q === 1'b1) held[0] = 1;
         if (dut.u_lnk.g_link[9].u_rx.restart_hit_q === 1'b1) held[1] = 1;
+`endif
       end
       if (held != 2'b11) fail($sformatf("early words held on links 0 and 9: %b", held));
       wait_slots(20);
