@@ -227,16 +227,25 @@ uncertainty, port delays of 500 ps) has 86,936 cells and +449 ps in both
 builds. Its long carry chains are split, with the upper half formed for
 each carry and kept from merging by a keep attribute.
 
-amu_eg and amu_tau alone, under the same unit constraints
-(`make synth-unit UNIT=amu_eg` and `UNIT=amu_tau`, `BUILD=large` and
-`small`):
+The units that hold a protected table, and amu_cfg and amu_dbg, alone
+under the same unit constraints (`make synth-unit UNIT=<module>`), on this
+tree:
 
-| Unit | Build | Cells (registers) | Area (um²) | Worst setup slack |
-|---|---|---|---|---|
-| amu_eg | large | 190,514 (48,751) | 29,108.5 | +423.5 ps |
-| amu_eg | small | 176,171 (44,654) | 26,949.2 | +508.7 ps |
-| amu_tau | large | 52,560 (14,765) | 8,011.1 | +722.7 ps |
-| amu_tau | small | 37,989 (10,668) | 5,825.8 | +869.3 ps |
+| Unit | Build | Cells (registers) | Area (um²) | Worst setup slack | Layout estimate |
+|---|---|---|---|---|---|
+| amu_cal | large | 66,305 (10,922) | 13,825.8 | +325.0 ps | 72 ps to spare |
+| amu_pus | large | 57,648 (9,766) | 13,135.9 | +26.2 ps | 45 ps to spare |
+| amu_eg | large | 208,484 (52,640) | 31,594.0 | +269.0 ps | 161 ps to spare |
+| amu_tau | large | 69,398 (18,653) | 10,320.1 | +59.1 ps | 72 ps to spare |
+
+Before the table code, amu_cal had 53,812 cells and +631.4 ps, amu_pus
+42,859 and +33.7 ps, amu_eg 189,770 and +441.7 ps and amu_tau 52,560 and
++722.7 ps in the large build. amu_pus's worst path is its input-port path,
+which the table code does not touch. The small-build units were not
+synthesized alone on this tree. amu_cfg at the small build went from 8,011
+cells and +461.3 ps to 10,785 cells and +583.4 ps, and amu_dbg from 17,085
+cells and +660.1 ps to 20,068 cells and +574.7 ps with the staged spy
+writes, both measured on their own branches before the last merges.
 
 ### Layout
 
