@@ -31,6 +31,11 @@ class amu_axi_master;
   longint cycle = 0;
   bit random_start = 0;         // reset values checked from the second edge
 
+  // random waits before the next AR, AW and bready
+  int ar_wait = -1;
+  int aw_wait = -1;
+  int b_wait = -1;
+
   amu_axi_burst reads[$];       // address taken, response open
   amu_axi_burst writes[$];
   amu_axi_burst ar_queue[$];    // waiting for AR
@@ -64,6 +69,10 @@ class amu_axi_master;
     w_queue.delete();
     r_held = 0;
     b_held = 0;
+    // A burst queued after the reset draws its own wait
+    ar_wait = -1;
+    aw_wait = -1;
+    b_wait = -1;
     vif.arvalid <= 1'b0;
     vif.awvalid <= 1'b0;
     vif.wvalid <= 1'b0;
@@ -128,10 +137,6 @@ class amu_axi_master;
   // Called once per rising edge of clk, before any other process of the bench
   // drives the port: samples the handshakes of this edge, checks them and
   // plans the next cycle.
-  int ar_wait = -1;
-  int aw_wait = -1;
-  int b_wait = -1;
-
   function void step();
     cycle++;
     if (vif.rst_n !== 1'b1) begin
