@@ -43,11 +43,12 @@ ifeq ($(BENCH),)
 endif
 
 # every line of every bench in every build it names, the long runs of
-# tests_long among them, the lint checks that make lint leaves out, and every
-# planted fault of the joined units
+# tests_long among them, the lint checks that make lint leaves out, every
+# bench in Verilator, and every planted fault of the joined units
 test-full:
 	scripts/lint.sh -j $(JOBS) --extra "$(WRAPPER_SHAPES)" $(BENCH)
 	$(TEST_RUNNER) -j $(JOBS) --full --long-file tests_long --long-timeout $(LONG_TIMEOUT) $(BENCH)
+	scripts/run_verilator.py -j $(JOBS) $(BENCH)
 ifeq ($(BENCH),)
 	dv/mutants/run.sh -j $(JOBS) --joined
 endif
@@ -56,7 +57,8 @@ endif
 test-random:
 	$(TEST_RUNNER) -j $(JOBS) --full --random-start only $(BENCH)
 
-# every bench built and run in Verilator, both builds
+# every bench built and run in Verilator, both builds, the top-level bench
+# in parts
 test-verilator:
 	scripts/run_verilator.py -j $(JOBS) $(BENCH)
 

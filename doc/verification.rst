@@ -1598,12 +1598,39 @@ tests with the same pass rule. A log with a ``TEST FAILED`` line or a
 Verilator error also fails. Verilator cannot start one module alone from
 random values, so the random-start lines run in the simulator only, and the
 target lists their count. The builds are compiled without C++ optimization,
-which cuts the build of the top-level bench to about a third. Even so, the
-top-level bench with every line in its dispatch did not finish building
-within the runner's limit of 3,600 s (small build, one C++ file of 219 MB),
-so the whole of ``make test-verilator`` does not pass. Builds that hold part
-of the lines, as ``make coverage`` and ``scripts/run_verilator.py --only``
-make them, finish.
+which cuts the build of the top-level bench to about a third. ``make
+test-full`` runs the target after the simulator's lines.
+
+A Verilator build of the top-level bench holds only the tests of its own
+lines. Verilator copies every call of a task that waits into the one
+coroutine of the test, so the bench with every test compiled to about
+79 MB of C++. ``scripts/run_verilator.py`` therefore writes the dispatch of
+each tb_top build itself, as ``selected_tests.svh`` in the build folder
+with one case item for each ``+test=`` name and each scenario of a suite
+line, and builds with ``+define+SELECTED_TESTS``, which makes
+``run_named`` take that file. The simulator's builds never set the define
+and keep the whole dispatch. A test that is not in the build stops with
+``$fatal``. run_suite calls ``run_named`` a second time, which would copy
+the dispatch twice, so a build of suite lines gets
+``+define+SELECTED_SUITES_ONLY`` and calls run_suite alone, and a build
+without one gets ``+define+SELECTED_NO_SUITE`` and leaves run_suite out.
+
+With every line of the top-level bench in one build, the C++ did not finish
+compiling within the runner's limit of 3,600 s (small build, one C++ file
+of 219 MB). The runner therefore builds the lines of each tb_top build in
+parts:
+
+* The lines without a suite are taken in list order, and a part is closed
+  before a line that would bring it past 40 test names (``PART_NAMES`` in
+  ``scripts/run_verilator.py``).
+* The suite lines follow in parts of their own under the same limit, the
+  scenarios of a suite counted as names.
+* A tb_top line without ``+test=`` belongs to no part and fails the run.
+
+A part is built in ``build/verilator/top/<build>/tb_top.part<N>`` and runs
+its own lines. A part that does not build within the limit fails every line
+it holds. New lines and test files need no change to the runner, and a
+single line of more than 40 names is built alone.
 
 Coverage
 --------
@@ -1645,21 +1672,13 @@ it cost 120 CPU-seconds for one branch point, the relaunch arm of
 ``make test``. The sum and lrj unit benches and top/tau_top_n on the large
 build added no point to the others and left the list as well.
 
-A Verilator build of the top-level bench holds only the tests of its own
-run. Verilator copies every call of a task that waits into the one
-coroutine of the test, so the bench with every test compiled to about
-79 MB of C++. ``scripts/run_verilator.py`` therefore writes the dispatch of
-each tb_top build itself, as ``selected_tests.svh`` in the build folder
-with one case item for each ``+test=`` name and each scenario of a suite
-line, and builds with ``+define+SELECTED_TESTS``, which makes
-``run_named`` take that file. The simulator's builds never set the define
-and keep the whole dispatch. A test that is not in the build stops with
-``$fatal``. run_suite calls ``run_named`` a second time, which would copy
-the dispatch twice, so a build without a suite line also gets
-``+define+SELECTED_NO_SUITE`` and leaves run_suite out. The RTL alone is
-still more than 50 MB of C++ in either build (58 MB for the large build with
+A top-level coverage build holds only the tests of its own run, as every
+Verilator build of tb_top does (Verilator, above). The RTL alone is still
+more than 50 MB of C++ in either build (58 MB for the large build with
 top/lrj_top_n only), so a top-level coverage build costs about four to five
 CPU-minutes however few tests it holds, and the list keeps two of them.
+Neither build of the list reaches the 40 names of a part, so each is built
+once, as before the top-level bench was split.
 
 ``dv/coverage/rtl_only.vlt`` turns line coverage off for everything under
 ``dv/``, so that the benches, checkers and RAM models carry no counters,

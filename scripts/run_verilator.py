@@ -41,6 +41,12 @@ TEST_ARG = "+test="
 SUITE = "suite"
 SCENARIOS_ARG = "+scenarios="
 
+# The C++ of a tb_top build grows with the tests in its dispatch, and the
+# whole bench did not build within BUILD_TIMEOUT. Its lines are therefore
+# built in parts of at most PART_NAMES test names, in list order, the suite
+# lines in parts of their own, so that each part copies its dispatch once.
+PART_NAMES = 40
+
 
 def bench_files(bench):
     """Sources of bench.f for Verilator, and its C files apart."""
@@ -107,6 +113,26 @@ def test_names(tests):
     return names
 
 
+def split(tests, problems):
+    """Lines of one tb_top build in parts, the suite lines after the others."""
+    parts = []
+    for suites in (False, True):
+        part = []
+        for test in tests:
+            names = test_names([test])
+            if names is None or (SUITE in names) != suites:
+                continue
+            if part and len(test_names(part + [test])) > PART_NAMES:
+                parts.append(part)
+                part = []
+            part.append(test)
+        parts += [part] if part else []
+    placed = [id(test) for part in parts for test in part]
+    problems += [f"{test['bench']}/{test['build']}/{test['name']}: in no part of the "
+                 f"{test['top']} build (no +test=)" for test in tests if id(test) not in placed]
+    return parts
+
+
 def write_selection(folder, names):
     """Dispatch of a bench built with SELECTED_TESTS, one case item a test."""
     lines = ["// Written by scripts/run_verilator.py for this build alone", "case (name)"]
@@ -121,8 +147,8 @@ def write_selection(folder, names):
 
 
 def build(key, out, coverage, cpu_times, build_jobs=1, tests=()):
-    bench, build_name, top = key
-    folder = os.path.join(out, bench, build_name, top)
+    bench, build_name, top, part = key
+    folder = os.path.join(out, bench, build_name, top + part)
     shutil.rmtree(folder, ignore_errors=True)
     os.makedirs(folder)
     log_path = os.path.join(folder, "build.log")
@@ -132,9 +158,10 @@ def build(key, out, coverage, cpu_times, build_jobs=1, tests=()):
     if names:
         write_selection(folder, names)
         sources = [f"+incdir+{folder}", "+define+SELECTED_TESTS"] + sources
-        # run_suite calls run_named a second time, so it is built only when needed
-        if SUITE not in names:
-            sources = ["+define+SELECTED_NO_SUITE"] + sources
+        # run_suite calls run_named a second time, so a build holds either
+        # the direct call or run_suite, and split keeps the suite lines apart
+        suites = "SELECTED_SUITES_ONLY" if SUITE in names else "SELECTED_NO_SUITE"
+        sources = [f"+define+{suites}"] + sources
     with open(os.path.join(folder, "bench.f"), "w") as listing:
         listing.write("\n".join(sources) + "\n")
     start = time.monotonic()
@@ -177,7 +204,7 @@ def build(key, out, coverage, cpu_times, build_jobs=1, tests=()):
     seconds = time.monotonic() - start
     binary = os.path.join(folder, "obj", top)
     ok = ok and os.path.isfile(binary)
-    line = (f"{'BUILT' if ok else 'FAIL':<6} {bench}/{build_name}/{top} build "
+    line = (f"{'BUILT' if ok else 'FAIL':<6} {bench}/{build_name}/{top}{part} build "
             f"({seconds:.0f} s, {cpu:.0f} s CPU)")
     if not ok:
         line += f", see {log_path}"
@@ -284,16 +311,24 @@ def main():
                      for run in sorted(wanted - found)]
         tests = [test for test in tests
                  if (test["bench"], test["build"], test["name"]) in wanted]
-    for problem in problems:
-        print(f"FAIL   {problem}")
-
     # A random start of one module alone has no counterpart here, and the
     # same test runs from the zero start on its own line.
     skipped = [test for test in tests if test["random_start"]]
     tests = [test for test in tests if not test["random_start"]]
 
-    keys = sorted({(test["bench"], test["build"], test["top"]) for test in tests})
-    for key in keys:
+    # Each build holds the lines of one top, or a part of them
+    groups = {}
+    for test in tests:
+        groups.setdefault((test["bench"], test["build"], test["top"]), []).append(test)
+    builds = []
+    for key, members in sorted(groups.items()):
+        parts = split(members, problems) if key[2] in SELECTING_TOPS else [members]
+        builds += [(key + (f".part{number}" if len(parts) > 1 else "",), part)
+                   for number, part in enumerate(parts, 1)]
+    for problem in problems:
+        print(f"FAIL   {problem}")
+
+    for key, _ in builds:
         os.makedirs(os.path.join(out, key[0], key[1]), exist_ok=True)
         # Benches write their dumps beside the simulator's logs by default.
         os.makedirs(os.path.join("build/test", key[0], key[1]), exist_ok=True)
@@ -302,21 +337,20 @@ def main():
 
     # Each build queues its own tests, so that a bench runs while others build.
     # The top-level builds go first because they take longest.
-    keys.sort(key=lambda key: key[0] != "top")
+    builds.sort(key=lambda build: build[0][0] != "top")
     cpu_times = []
     verdict_futures = []
     with ThreadPoolExecutor(max_workers=max(1, options.jobs)) as pool:
-        def build_and_queue(key):
+        def build_and_queue(key, built):
             # The top-level builds hold up the longest tests, so each compiles
             # its C++ on half of the jobs.
             build_jobs = max(1, options.jobs // 2) if key[0] == "top" else 1
-            built = [test for test in tests if (test["bench"], test["build"], test["top"]) == key]
             binary = build(key, out, options.coverage, cpu_times, build_jobs, built)
             for test in built:
                 verdict_futures.append(pool.submit(
                     run, test, binary, options.timeout, out, options.coverage, cpu_times))
 
-        for future in [pool.submit(build_and_queue, key) for key in keys]:
+        for future in [pool.submit(build_and_queue, *build) for build in builds]:
             future.result()
         verdicts = [future.result() for future in list(verdict_futures)]
 
@@ -330,7 +364,7 @@ def main():
         print(f"{len(skipped)} random-start runs not run here (simulator only)")
     build_cpu = sum(cpu for what, cpu in cpu_times if what == "build")
     test_cpu = sum(cpu for what, cpu in cpu_times if what == "test")
-    print(f"CPU time: {build_cpu / 60:.1f} min in {len(keys)} builds, "
+    print(f"CPU time: {build_cpu / 60:.1f} min in {len(builds)} builds, "
           f"{test_cpu / 60:.1f} min in {len(verdicts)} tests")
     if xfailed:
         print(f"{xfailed} expected failures (known issues)")

@@ -1150,6 +1150,9 @@ module tb_top;
     // A Verilator build without a suite run leaves run_suite out, and with
     // it the second inlined copy of run_named.
     run_named(test_name);
+`elsif SELECTED_SUITES_ONLY
+    // and one that holds suite lines alone leaves out the direct call
+    run_suite();
 `else
     if (test_name == "suite") run_suite();
     else run_named(test_name);
