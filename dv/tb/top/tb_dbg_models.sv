@@ -253,6 +253,10 @@ module tb_dbg_models;
     amu_axi_burst bursts[$];
     amu_axi_burst burst;
     bit [63:0] data[$];
+    // Queue one edge after the reset release. The master's step at the
+    // releasing edge still sees reset low and drops every burst queued
+    // before it runs, as Verilator schedules it after this task.
+    @(posedge clk);
     for (int i = 0; i < 40; i++)
       bursts.push_back(master.read_start(4'($urandom), 20'($urandom) & 20'hFFFF8,
                                          $urandom_range(1, 16)));
@@ -306,9 +310,11 @@ module tb_dbg_models;
     if (local_errors == 0 && dbg_error_count == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      // Some simulators run on past $finish to the end of the time step
+      $display("TEST FAILED: %0d errors", local_errors + dbg_error_count);
+      $fatal(1, "test failed");
     end
-    $display("TEST FAILED: %0d errors", local_errors + dbg_error_count);
-    $fatal(1, "test failed");
   end
 
   always @(posedge clk)
