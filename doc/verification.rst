@@ -1632,6 +1632,41 @@ its own lines. A part that does not build within the limit fails every line
 it holds. New lines and test files need no change to the runner, and a
 single line of more than 40 names is built alone.
 
+The parts below were built by ``make test-verilator BENCH=top JOBS=2``,
+one C++ job a build, beside the builds and runs of other work that kept the
+load of the eight cores between 8 and 63, so the wall times are long
+against the CPU times. Every part built. The largest C++ file of a part is
+13 to 36 MB, against 219 MB for the whole bench in one build.
+
+=====  ======  =====  =====  ===========  ===========  =================
+Build  Part    Lines  Names  Wall (s)     CPU (s)      Largest C++ file
+=====  ======  =====  =====  ===========  ===========  =================
+large  1       40     40     532          317          23 MB
+large  2       45     40     584          342          25 MB
+large  3       31     26     294          209          13 MB
+large  4       3      38     486          433          25 MB
+large  5       3      19     251          246          18 MB
+small  1       40     40     307          297          33 MB
+small  2       45     40     333          324          36 MB
+small  3       32     27     180          176          15 MB
+small  4       3      38     458          452          27 MB
+small  5       3      19     235          231          22 MB
+=====  ======  =====  =====  ===========  ===========  =================
+
+Parts 4 and 5 hold the suite lines (scenarios_large, scenarios_small and
+suite_tau, then suite_lrj, suite_bank and suite_orbit), and their names are
+the scenarios. The ten parts took 3,027 CPU-seconds together, and the two
+tb_dbg_models builds 69 more.
+
+The same run was stopped after 57 minutes (6,184 CPU-seconds), when the
+builds were done and 37 of the 247 lines had run, all in the large build.
+35 passed. dbg_models failed on a race of its bench, which queued its AXI
+bursts at the edge that releases reset, and passes in both builds in
+Verilator and the simulator since it waits one more edge. jtag_commit ran
+into the runner's limit of 900 s a test. It checks 11,210 frames, ten
+times as many as jtag_csr, which took 212 CPU-seconds here. The other 210
+lines were not run by the target.
+
 Coverage
 --------
 
