@@ -1665,7 +1665,11 @@ bursts at the edge that releases reset, and passes in both builds in
 Verilator and the simulator since it waits one more edge. jtag_commit ran
 into the runner's limit of 900 s a test. It checks 11,210 frames, ten
 times as many as jtag_csr, which took 212 CPU-seconds here. The other 210
-lines were not run by the target.
+lines were not run by the target. One line of each part was then run from
+the binaries of that build, outside the runner, and all ten passed
+(xtrig_lanes, eg_had_max, lrj_one_deposit, suite_tau and suite_bank in the
+large build, smoke, eg_thresholds, lrj_one_deposit, suite_tau and
+suite_bank in the small one, 9 to 154 CPU-seconds each).
 
 Coverage
 --------
