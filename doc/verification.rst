@@ -1669,7 +1669,10 @@ lines were not run by the target. One line of each part was then run from
 the binaries of that build, outside the runner, and all ten passed
 (xtrig_lanes, eg_had_max, lrj_one_deposit, suite_tau and suite_bank in the
 large build, smoke, eg_thresholds, lrj_one_deposit, suite_tau and
-suite_bank in the small one, 9 to 154 CPU-seconds each).
+suite_bank in the small one, 9 to 154 CPU-seconds each). jtag_commit run
+the same way passed in the small build after 1,124 CPU-seconds, past the
+runner's limit, and had not ended in the large build after 2,075 s when it
+was stopped, so the line fails ``make test-verilator`` in both builds.
 
 Coverage
 --------
