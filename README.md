@@ -119,12 +119,12 @@ make lint test elab coverage formal
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes (the Verilator read of every bench top runs in `make test-full`) |
 | `make test` | yes | the CI list: the lines of `dv/tb/*/tests` marked `ci` or `ci=<build>`, with assertions on. It holds every unit bench at one seed with one random-start run a bench, latency, throughput and random traffic with commits and link faults in both builds, every reset alone in traffic, the directed top-level tests in one build, most of them as scenarios of six suites (seven runs) that each share one bring-up, and the debug access bench with the JTAG cases; then the planted faults of the units in `dv/mutants/joined`, each on the cheapest CI line of its build that kills it and ending at its first error, except the waived row |
-| `make test-full` | no | every line of every bench in every build it names (the other build of each CI line, the standalone form of every scenario, the random-start twins, second seeds, long unit runs and accuracy), the 500-commit runs of `dv/tb/top/tests_long`, started first, the Verilator read of every bench top, and every planted fault of the joined units with the waived row |
+| `make test-full` | no | every line of every bench in every build it names (the other build of each CI line, the standalone form of every scenario, the random-start twins, second seeds, long unit runs and accuracy), the 500-commit runs of `dv/tb/top/tests_long`, started first, the Verilator read of every bench top, every bench in Verilator (`make test-verilator`), and every planted fault of the joined units with the waived row |
 | `make elab` | yes | the whole design of each build in synthesis, for latches, loops and undriven or multiply driven nets |
 | `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (top-level tests in the small build, top/lrj_top_n in the large build, and the cfg, lnk, common_tb and debug access benches); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
 | `make formal` | yes | every SymbiYosys task of `FORMAL_JOBS`; an undecided or timed-out proof fails it |
 | `make test-random` | no | every random-start line of every bench |
-| `make test-verilator` | no | every bench built and run in Verilator (the build of the whole top-level bench does not end, Known issues) |
+| `make test-verilator` | no | every bench built and run in Verilator, the top-level bench in parts of at most 40 test names (one of its lines runs past the runner's limit, Known issues) |
 | `make mutants` | no | every planted fault of `dv/mutants/mutants.tsv`, joined units or not |
 | `make reconfig-long` | no | 500 commits at random times under traffic with link faults and the debug plane active, both builds |
 | `make accuracy` | no | jets, missing ET and missing HT of top-level runs against a double-precision NumPy model |
@@ -481,11 +481,17 @@ doc/microarchitecture.rst ("Layout runs").
   Verilator reads the bench tops for lint only in `make test-full`, so a
   bench change that Verilator refuses shows in CI only for the benches
   that `make coverage` builds (top, cfg, lnk, common_tb, dbg_access).
-- `make test-verilator` does not build the top-level bench with all of
-  its lines: one C++ file of 219 MB was still compiling at the runner's
-  build limit of 3,600 s (small build). Builds that hold some of the tests
-  pass (`make coverage`, `scripts/run_verilator.py --only`), and a build
-  stopped at that limit is reported with no CPU time.
+- `make test-verilator` builds the top-level bench in ten parts of at most
+  40 test names (3,027 CPU-seconds for the builds of both builds).
+  top/jtag_commit runs past the runner's limit of 900 s a test in both
+  builds (1,124 CPU-seconds in the small build), so the target fails on
+  it. Its one run with `JOBS=2` was stopped with 37 of 247 lines run
+  (doc/verification.rst, Verilator), so the whole target has not passed.
+- `tools/gls.sh` and `scripts/run_verilator.py` still pass a test on exit 0
+  with TEST PASSED, without the simulator's own word on how the run ended,
+  so a run that crashes with exit 0 would pass there. The test runner and
+  the planted-fault runs tell a crash, a run with no result and a time-out
+  apart from a pass and a kill.
 - A scenario of a suite checks only the frames it waits for (6 to 8 where
   it needs no commit), against at least 20 when its test runs alone, and a
   scenario whose bank differs from the active one only in CONFIG_ID runs
