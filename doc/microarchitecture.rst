@@ -284,11 +284,14 @@ and ``scrub_uncorrectable_o`` pulse for one cycle when a scrub read has been
 decoded, with the RAM and word in ``scrub_ram_o`` and ``scrub_addr_o``, and
 ``writeback_o`` pulses in the cycle a write-back is written.
 
-Every reader registers the stored codeword and decodes after that
-register: the pipeline reads after the register that took the RAM output
-before the code was added, so no table read moves earlier and no unit
-delay changes, and bus reads decode the RAM output on its way into the
-response register, so ``CFGBUS_RD_LAT`` stays 2. A field write is a read, a
+No table read moves earlier and no unit delay changes. The pipeline
+readers of amu_pus, amu_eg and amu_tau decode after the register that took
+the RAM output before the code was added. amu_cal decodes the ring word on
+its way into its input register instead, because behind it the decode left
+the breakpoint compares of all 72 towers short of the clock. Bus reads
+decode the RAM output on its way into the response register, so
+``CFGBUS_RD_LAT`` stays 2. The units register their reports, so a count
+reaches amu_cfg one or two cycles after its read. A field write is a read, a
 decode into a registered corrected word, and a merge and encode into the
 write in a later cycle.
 
