@@ -147,7 +147,7 @@ the figures were measured on this tree.
 | Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 47 | 47 | `make test` (top/latency) |
 | Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 63 | 63 | `make test` (top/latency) |
 | Throughput at full link occupancy | one event per slot | one frame per slot | one frame per slot | `make test` (top/throughput) |
-| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (342 switched, the rest refused too late or on a CRC mismatch), 28,438 frames with 229,450 τs and 211,280 large-radius jets, no error | 500 commits (347 switched), 32,327 frames with 136,514 τs and 133,475 large-radius jets, no error | `make reconfig-long` (run here by `make test-full`) |
+| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (338 switched, the rest refused too late or on a CRC mismatch), 29,211 frames with 214,542 τs and 222,819 large-radius jets; 1,857 single-bit upsets in the four protected tables, 1,660 written back by the scrubber and the rest overwritten by the host, no word left with an error; no error | 500 commits (356 switched), 32,872 frames with 148,262 τs and 128,792 large-radius jets; 1,023 upsets, 932 written back, no word left with an error; no error | `make reconfig-long` (run here by `make test-full`) |
 | Calibrated jet ET against a double-precision model | within 1 LSB | 7,565 jets, largest error 0.50 LSB | 4,384 jets, largest error 0.50 LSB | `make accuracy` |
 | Large-radius jet ET against the double-precision sum S / 256 | within 1 LSB | 5,902 jets (310 clamped, 1,144 saturated), largest error 0.50 LSB | 3,420 jets (45 clamped, 426 saturated), largest error 0.50 LSB | `make accuracy` |
 | Missing ET magnitude | within 2 LSB or 0.5% | 1,334 events, largest error 0.53 LSB, 0.12% | 1,366 events, largest error 0.51 LSB, 0.11% | `make accuracy` |
@@ -163,7 +163,7 @@ the figures were measured on this tree.
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
 | CI run (`.ci/run`) | at most 100 CPU-minutes | 80.3 CPU-minutes (4,815 CPU-s): lint 75 s, test 1,683 s (220 simulator runs, 2 of them expected failures, 1,241 s; planted faults 432 s, 56 killed and 7 proved), elab 9 s, coverage 1,405 s, formal 1,643 s (above its share of 20 CPU-minutes, inside the total) | | `.ci/run` with `JOBS=2`, pinned to cores 0 and 1 of an otherwise idle machine |
 | CI run on two cores | at most 60 minutes | 41 minutes (2,472 s): lint 38 s, test 850 s, elab 8 s, coverage 716 s, formal 860 s | | the same run of `.ci/run` |
-| `make test-full` | passes | passes: lint with the bench reads, 826 runs (822 passed, the 4 expected failures of jet_plateau_claim, the two 500-commit runs among them), planted faults 56 killed, 7 proved, 1 waived; 44 minutes wall and 311 CPU-minutes | | `make test-full JOBS=8`, on this tree before its last changes to the documents, the Verilator dispatch, the runner's empty-list check and the task names of the orbit tests (whose 16 lines, suite_orbit among them, passed again in both builds) |
+| `make test-full` | passes | not run on this tree. Its parts that changed were run alone: `make reconfig-long` (above), every line of the new ECC, top-N and spy tests in both builds, and `make test-verilator`, whose top-level bench builds in ten parts but fails on top/jtag_commit at the runner's limit and was not run to its end (Known issues) | | `make test-full` |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
