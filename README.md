@@ -163,7 +163,7 @@ the figures were measured on this tree.
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
 | CI run (`.ci/run`) | at most 100 CPU-minutes | 80.3 CPU-minutes (4,815 CPU-s): lint 75 s, test 1,683 s (220 simulator runs, 2 of them expected failures, 1,241 s; planted faults 432 s, 56 killed and 7 proved), elab 9 s, coverage 1,405 s, formal 1,643 s (above its share of 20 CPU-minutes, inside the total) | | `.ci/run` with `JOBS=2`, pinned to cores 0 and 1 of an otherwise idle machine |
 | CI run on two cores | at most 60 minutes | 41 minutes (2,472 s): lint 38 s, test 850 s, elab 8 s, coverage 716 s, formal 860 s | | the same run of `.ci/run` |
-| `make test-full` | passes | not run on this tree. Its parts that changed were run alone: `make reconfig-long` (above), every line of the new ECC, top-N and spy tests in both builds, and `make test-verilator`, whose top-level bench builds in ten parts but fails on top/jtag_commit at the runner's limit and was not run to its end (Known issues) | | `make test-full` |
+| `make test-full` | passes | not run on this tree. Its parts that changed were run alone: `make reconfig-long` (above), every line of the new ECC, top-N and spy tests in both builds on the branches that brought them, and `make test-verilator`, whose top-level bench builds in ten parts but fails on top/jtag_commit at the runner's limit and was not run to its end (Known issues) | | `make test-full` |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
