@@ -302,15 +302,14 @@ doc/microarchitecture.rst ("Layout runs").
 
 ## Known issues
 
-- Hold buffers take a large share of some layouts (amu_dbg 21,956 of 43,064
-  cells, amu_lbf 21,570 of 30,046, amu_tau 30,762 of 74,950, amu_eg 14,602
-  of 47,388), because the port constraints count the whole spread of a
-  unit's clock tree as skew to its neighbours. With them the layouts of
-  amu_dbg, amu_eg, amu_tau and the 36-slot amu_srt pass 40,000 cells, though
-  their netlists from synthesis have 17,101, 29,857, 37,986 and 35,951.
-  amu_lbf meets hold only with its repair called in rounds, and its die ends
-  89.9 % full (`make pnr RUN=lbf`), so a larger amu_lbf would need a larger
-  die.
+- Hold buffers take a large share of some layouts, because the port
+  constraints count the whole spread of a unit's clock tree as skew to its
+  neighbours. The layouts of amu_dbg, amu_eg and the 36-slot amu_srt pass
+  40,000 cells with them (51,687, 59,132 and 52,353), though their netlists
+  from synthesis have 20,083, 39,037 and 35,951 (amu_lbf 30,046 against
+  5,629). amu_lbf meets hold only with its repair called in rounds, and its
+  die ends 89.9 % full (`make pnr RUN=lbf`), so a larger amu_lbf would need
+  a larger die.
 - The layout runs cover each unit against port budgets. The paths between
   units, the clock tree of the whole chip and the shipped sizes of the units
   laid out at the layout build are not laid out. The layout build (8
@@ -359,7 +358,9 @@ doc/microarchitecture.rst ("Layout runs").
   one bit, data32 failed at step 0, but data64 ran past its limit of 600 s
   in the collapse, so a fault in the 64-bit form would fail `make formal`
   by a time-out, with no trace. Coverage counts lines 20, 28 and 32 of the
-  module, the mask function that runs only at elaboration, as not hit.
+  module, the mask function that runs only at elaboration, as not hit, and
+  so it does for the width and mask functions of the table code
+  (`rtl/include/amu_ecc.vh`, amu_ecc_enc and amu_ecc_dec).
 - The datapath lines of amu_lrj's block sums (m63, m66) were drawn as
   control rows, under an earlier rule of the draw script that took every
   line containing "lock" for control. The rule now takes lock only as a
