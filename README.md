@@ -153,16 +153,16 @@ the figures were measured on this tree.
 | Missing ET magnitude | within 2 LSB or 0.5% | 1,334 events, largest error 0.53 LSB, 0.12% | 1,366 events, largest error 0.51 LSB, 0.11% | `make accuracy` |
 | Missing HT magnitude | within 2 LSB or 0.5% | 966 events, largest error 0.58 LSB, 0.10% | 1,184 events, largest error 0.59 LSB, 0.07% | `make accuracy` |
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (33 events below 4 LSB not counted) | at most 1 bin (25 events below 4 LSB not counted) | `make accuracy` |
-| Line and branch coverage of `rtl/` | 90 % each | 96.7 % of lines (726 of 751), 98.1 % of branches (964 of 983), top-level tests in the small build with top/lrj_top_n in the large build, points excluded with their reasons | | `make coverage` (in `.ci/run`) |
-| Cover points of the test plan | every point hit | 148 of 148 hit | | `make coverage` (in `.ci/run`) |
-| Planted faults | 30 killed or proved equivalent, at most two waived | 64 rows: 56 killed, each by a CI line of its build, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 8 rows of amu_lrj and the shared seed-row module are 5 killed and 3 proved | 30 of the killed rows run their killing test in the small build (`top/small/<test>` or `dbg_access/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 63 rows not waived); the waived row in `make test-full` |
-| Formal proofs | every job proved or passed at its stated depth | 28 tasks pass: 14 proved for all depths (7 by k-induction, 7 by PDR, the bridge crossing on the synchronizer model among them), 2 CRC-32 comparisons proved, 8 bounded checks of the sorter at depth 31 or 24, 4 cover runs reached | | `make formal` (in `.ci/run`) |
+| Line and branch coverage of `rtl/` | 90 % each | 95.0 % of lines (798 of 840), 97.7 % of branches (1,062 of 1,087), top-level tests in the small build with top/lrj_top_n in the large build, points excluded with their reasons | | `make coverage` (in `.ci/run`) |
+| Cover points of the test plan | every point hit | 163 of 163 hit | | `make coverage` (in `.ci/run`) |
+| Planted faults | 30 killed or proved equivalent, at most two waived | 72 rows: 64 killed, each by a CI line of its build, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 10 rows of the table code are all killed, by the ecc unit bench | 28 of the killed rows run their killing test in the small build (`top/small/<test>` or `dbg_access/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 71 rows not waived); the waived row in `make test-full` |
+| Formal proofs | every job proved or passed at its stated depth | 33 tasks pass: 18 proved for all depths (7 by k-induction, 11 by PDR, the bridge crossing on the synchronizer model and the SECDED code at 64 data bits among them), 2 CRC-32 comparisons proved, 9 bounded checks (the sorter at depth 31 or 24, the ECC wrapper's read data at depth 10), 4 cover runs reached | | `make formal` (in `.ci/run`) |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +74 ps worst slack (u_sum), 916,851 cells | +45 ps worst slack (u_lrj), 849,692 cells | `make synth` |
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass. Six runs on the RTL of this tree, eleven on RTL of earlier trees that has not changed since but for a shared read select of the same function (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | 80.3 CPU-minutes (4,815 CPU-s): lint 75 s, test 1,683 s (220 simulator runs, 2 of them expected failures, 1,241 s; planted faults 432 s, 56 killed and 7 proved), elab 9 s, coverage 1,405 s, formal 1,643 s (above its share of 20 CPU-minutes, inside the total) | | `.ci/run` with `JOBS=2`, pinned to cores 0 and 1 of an otherwise idle machine |
-| CI run on two cores | at most 60 minutes | 41 minutes (2,472 s): lint 38 s, test 850 s, elab 8 s, coverage 716 s, formal 860 s | | the same run of `.ci/run` |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | 66.3 CPU-minutes (3,980 CPU-s): lint 79 s, test 1,358 s (242 simulator runs, 2 of them expected failures, 974 s in the runs; planted faults 371 s, 64 killed and 7 proved), elab 7 s, coverage 1,433 s, formal 1,103 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 of an otherwise idle machine, on a clean clone of this tree before its last changes to README.md |
+| CI run on two cores | at most 60 minutes | 35 minutes (2,119 s): lint 40 s, test 689 s, elab 7 s, coverage 807 s, formal 576 s | | the same run of `.ci/run` |
 | `make test-full` | passes | not run on this tree. Its parts that changed were run alone: `make reconfig-long` (above), every line of the new ECC, top-N and spy tests in both builds on the branches that brought them, and `make test-verilator`, whose top-level bench builds in ten parts but fails on top/jtag_commit at the runner's limit and was not run to its end (Known issues) | | `make test-full` |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
@@ -450,19 +450,13 @@ doc/microarchitecture.rst ("Layout runs").
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
 - CI holds its budget with a margin that depends on the load. The run
-  pinned to two cores of an idle machine took 80.3 CPU-minutes and 41
-  minutes (`.ci/run`). Formal took 27.4 CPU-minutes there, above its share
-  of 20, and 17.8 in a run of the tree before the last two bench and
-  runner changes, which touch no proof, so the time of the proofs alone
-  moves by half between idle runs (cross_outcome 90 and 318 CPU-s). A run of nearly the same
-  list (before the planted-fault rows moved onto CI lines) beside other
-  work on the remaining cores took 94.1 CPU-minutes
-  and 49 minutes (test 2,379 against 1,683 CPU-s, coverage 1,600 against
-  1,405), because the simulator, the C++
-  builds of Verilator and the proofs slow down on a shared machine. A
-  machine loaded from elsewhere can therefore take CI past 100
-  CPU-minutes. The top-level coverage builds remain the longest single
-  steps, so a test that joins the CI list is weighed against this margin.
+  pinned to two cores of an idle machine took 66.3 CPU-minutes and 35
+  minutes (`.ci/run`). An earlier run of a tree with fewer tests took 80.3
+  CPU-minutes idle and 94.1 beside other work, because the simulator, the
+  C++ builds of Verilator and the proofs slow down on a shared machine, and
+  the proofs alone have moved by half between idle runs. A machine loaded
+  from elsewhere can therefore take CI well past the figure above. The
+  top-level coverage builds remain the longest single steps.
 - The coverage holes left are the bank re-read of a ring word when a host
   write meets an event in amu_cal and amu_pus, a few arms of the link
   unit's marker handling, default arms and a few single branches. None is
