@@ -157,7 +157,7 @@ the figures were measured on this tree.
 | Cover points of the test plan | every point hit | 163 of 163 hit | | `make coverage` (in `.ci/run`) |
 | Planted faults | 30 killed or proved equivalent, at most two waived | 72 rows: 64 killed, each by a CI line of its build, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 10 rows of the table code are all killed, by the ecc unit bench | 28 of the killed rows run their killing test in the small build (`top/small/<test>` or `dbg_access/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 71 rows not waived); the waived row in `make test-full` |
 | Formal proofs | every job proved or passed at its stated depth | 33 tasks pass: 18 proved for all depths (7 by k-induction, 11 by PDR, the bridge crossing on the synchronizer model and the SECDED code at 64 data bits among them), 2 CRC-32 comparisons proved, 9 bounded checks (the sorter at depth 31 or 24, the ECC wrapper's read data at depth 10), 4 cover runs reached | | `make formal` (in `.ci/run`) |
-| Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | +74 ps worst slack (u_sum), 916,851 cells | +45 ps worst slack (u_lrj), 849,692 cells | `make synth` |
+| Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | met, worst slack, cells and layout estimate in the table under Synthesis | met (Synthesis) | `make synth` |
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass. Six runs on the RTL of this tree, eleven on RTL of earlier trees that has not changed since but for a shared read select of the same function (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
@@ -318,14 +318,13 @@ doc/microarchitecture.rst ("Layout runs").
   amu_ofm's header word was proved equal for the shipped builds on that word
   alone, not for the whole module (the top-level tests compare whole
   frames).
-- Synthesis margins are thin: +45 ps in the small build (u_lrj) and +74 ps
-  in the large build (u_sum), with 41 and 36 ps to spare in the layout
-  estimate (`make synth`). Unit slacks moved by tens and at times hundreds of ps between
-  runs whose RTL differed elsewhere: with the τ finder added, u_jet went
-  from +85 to −84 ps and u_cfg to −21 and then −36 ps, before the three
-  changes to amu_jet_seed and amu_cfg_commit named under Synthesis. amu_sum's
-  split sums meet the clock only while synthesis honours their keep
-  attributes.
+- Synthesis margins are thin in both builds, in the worst slack and in the
+  layout estimate (Synthesis, `make synth`). Unit slacks moved by tens and
+  at times hundreds of ps between runs whose RTL differed elsewhere: with
+  the τ finder added, u_jet went from +85 to −84 ps and u_cfg to −21 and
+  then −36 ps, and both met the clock again after changes to amu_jet_seed
+  and amu_cfg_commit. amu_sum's split sums meet the clock only while
+  synthesis honours their keep attributes.
 - amu_lrj at the layout build (3 block columns) wraps its reach of two
   onto itself, so S counts two block columns twice. That build is never
   simulated and serves the layout and equivalence runs only.
@@ -347,8 +346,8 @@ doc/microarchitecture.rst ("Layout runs").
   tests).
 - amu_lrj's five-column sums meet the clock only while synthesis keeps the
   carry-save tree's keep attributes, as amu_sum's split sums do. Its
-  tightest path under the unit constraints is now the block accumulation
-  (+153.5 ps, `make synth-unit UNIT=amu_lrj BUILD=small`).
+  tightest path under the unit constraints is the block accumulation
+  (Synthesis, `make synth-unit UNIT=amu_lrj BUILD=small`).
 - amu_crc32 forms each output bit as the XOR of the input bits it depends
   on, with the masks worked out by a constant function. It is proved equal
   to a bit-serial CRC-32 at 32 and 64 data bits (`make formal`, tasks
