@@ -1891,7 +1891,7 @@ them all (``make pnr RUN=<run>`` one of them).
      - ``SLOTS`` = 36, ``LIST_N`` = 6
    * - tau
      - amu_tau
-     - small
+     - layout
      -
    * - sum
      - amu_sum
