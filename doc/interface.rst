@@ -171,7 +171,8 @@ no event is started.
   and masked, and the event count is not loaded.
 * The first event starts in the slot that begins at the first orbit marker
   after the sweep has ended. Orbit markers during the sweep are ignored, and
-  the first marker after the sweep is excused from the orbit check.
+  the first marker after the sweep is excused from the orbit check. A
+  resync during the sweep is counted in RESYNCS and has no other effect.
 * Either reset alone leaves the other domain running. What each does to a
   JTAG access in progress is given under Debug access, Resets.
 
@@ -233,7 +234,8 @@ WINDOW value in force when the event's arrival window opened.
   the vote counts in the reload rule, but no link is masked or errored by
   its number check. The number is never tagged, so it is never entered,
   and a commit named for it switches at the next event. EVENTS does not
-  count the slot.
+  count the slot. A marker in the cycle of a resync uses up no number. From
+  the marker that restarts events on, every slot 0 uses one.
 * **Window of slot 0.** Under a WINDOW below 16 the arrival window of the
   slot that begins in cycle m + 1 would open before the marker. It opens in
   cycle m instead. A link whose start-of-frame word for that slot arrives
@@ -319,7 +321,9 @@ that every link is processed as if it had arrived at the latest allowed
 time. WINDOW values of SLOT_CYCLES and above are reserved. They are stored as
 written, and no link can lock under them. Every slot takes at most one frame,
 so a slot whose window moves when WINDOW is written can lose its event, and
-the links then lock again at the new position.
+the links then lock again at the new position. Which event is lost, and
+whether its number is used up, is not specified, so WINDOW is best written
+while no event is started.
 
 Link states
 ~~~~~~~~~~~
@@ -1010,7 +1014,7 @@ Configuration and commit block
      - STATUS
      - RO
      - 0
-     - 0 sweep done, 1 running (events are started), 2 active bank, 3 shadow writable, 5:4 commit state (0 idle, 1 checking, 2 armed)
+     - 0 sweep done, 1 running (events are started, set from the orbit marker that starts or restarts events, also when its slot 0 starts no event), 2 active bank, 3 shadow writable, 5:4 commit state (0 idle, 1 checking, 2 armed)
    * - 0x00C
      - COMMIT_STATUS
      - RO
@@ -1489,8 +1493,9 @@ a + CFG_CHECK_CYCLES (1,982 in the large build, 862 in the small one).
   for COMPUTED_CRC (Protected tables).
 * A CRC mismatch with BANK_CRC refuses the commit with CRC_MISMATCH, which
   takes precedence over TOO_LATE.
-* When an event with number E or later has been tagged in cycle
-  a + CFG_CHECK_CYCLES or earlier, the commit is refused with TOO_LATE.
+* When an entered event with number E or later has been tagged after
+  cycle a and by cycle a + CFG_CHECK_CYCLES, and after any resync in that
+  time, the commit is refused with TOO_LATE.
 * Otherwise the commit is armed from the next cycle.
 
 A refused commit unlocks the shadow. A refusal never disturbs a commit
@@ -1928,7 +1933,8 @@ XTRIG_LOST(p).
 In **wire-OR** mode a trigger is a pulse of L = XTRIG_STRETCH + 1 cycles.
 ``xtrig_req_o[p]`` is high for L cycles and then low for at least L cycles,
 and the port is busy from the first high cycle to the last of those low
-cycles. ``xtrig_ack_i[p]`` is ignored and ``xtrig_ack_o[p]`` stays 0.
+cycles. Each pulse and each gap takes L from XTRIG_STRETCH as it stands
+when it begins. ``xtrig_ack_i[p]`` is ignored and ``xtrig_ack_o[p]`` stays 0.
 Received, a trigger is a rising edge of the synchronized
 ``xtrig_req_i[p]``: input lane 4 + p pulses in the cycle after the
 synchronizer output rises. The remote must hold the request high and then
@@ -1981,7 +1987,9 @@ any masking or zeroing, with the control flag of every word, and the event
 record (the tagged record and the error record). The words of a link that
 is not locked are taken at the skew it last locked with, or at zero skew
 after reset. The event of the input spy opens in the cycle of its tagged
-record (T) and closes in the cycle of its error record (E).
+record (T) and closes in the cycle of its error record (E). The tagged
+record of an event is made in the cycle after its tag cycle, and its error
+record six cycles after its latest allowed trailer arrival.
 
 The **frame spy** keeps the output words of the last 32 sent frames, all
 four links. A frame opens in the cycle of its word 0 on ``ofm_data_o`` (F)
@@ -2014,7 +2022,7 @@ that both spies stop on the same event when one trigger is routed to both.
    * - saturation (lane 2)
      - the event of the frame
    * - any other lane, SPY_CTRL
-     - the event with T ≤ t ≤ E, or else the next event to be tagged after cycle t
+     - the event with T ≤ t ≤ E, or else the next event whose tagged record comes after cycle t, with the number of that record, also after a resync
 
 When several inputs routed to one freeze lane pulse in the same cycle, the
 lowest-numbered lane of the table names the event. A lane freeze and a
@@ -2038,11 +2046,12 @@ spy after the frame of the switching event. When the named event's frame is
 dropped, the frame spy stops after the next frame sent, if its number is
 later. A freeze request to a spy that is freezing or frozen is ignored.
 
-A SPY_CTRL re-arm bit in a write taken in cycle w makes the spy armed from
-cycle w + 2. Its entries are kept, writing goes on at the entry after the
-last one opened (an abandoned entry counts as opened), and an event that
-opened before cycle w + 2 is not recorded. A
-beat read from cycle w + 1 on answers SLVERR.
+A SPY_CTRL re-arm bit in a write taken in cycle w makes a frozen spy armed
+from cycle w + 2. Its entries are kept, writing goes on at the entry after
+the last one opened (an abandoned entry counts as opened), and an event
+that opened before cycle w + 2 is not recorded. A beat read from cycle
+w + 1 on answers SLVERR. A re-arm of a spy that is armed or freezing
+withdraws its freeze request and changes nothing else.
 
 The status registers give the state, the entry of the event the spy
 stopped on, whether a lane or SPY_CTRL named it, the number of entries that
@@ -2129,10 +2138,11 @@ to read-only registers.
      - 15:0 triggers dropped on port p (saturating)
 
 Writes take effect in the cycle after the debug block takes them. A write
-that changes bit p of XTRIG_MODE returns port p to free, with nothing held,
-both of its outputs low from the next cycle, and its request-in low not yet
-seen. The other ports are not disturbed. A SPY_CTRL write with both the
-freeze and the re-arm bit of one spy re-arms it and ignores the freeze.
+taken in cycle w that changes bit p of XTRIG_MODE returns port p to free,
+with nothing held, both of its outputs low from cycle w + 2, and its
+request-in low not yet seen. The other ports are not disturbed. A SPY_CTRL
+write with both the freeze and the re-arm bit of one spy re-arms it and
+ignores the freeze.
 While a spy is armed or freezing, its entry field and event number are those
 of the latest event it opened (0 before the first).
 
@@ -2174,7 +2184,9 @@ spy is frozen, and its entry holds a complete event. Every other beat
 answers SLVERR with zero data, whether the spy is not frozen, the address
 lies outside the map (gaps included), or the entry has held no event since
 reset. The answer is taken separately for each beat, in the cycle the beat
-is read. A burst that runs outside the map goes on with SLVERR beats.
+is read. Beats are read ahead of their handshake into a queue of eight, so
+a beat's answer is taken between its burst's address handshake and its own
+handshake. A burst that runs outside the map goes on with SLVERR beats.
 
 * Every burst returns exactly ``arlen`` + 1 beats with the burst's ID, and
   ``rlast`` on the last beat only. Bursts are answered in the order of
