@@ -412,11 +412,14 @@ doc/microarchitecture.rst ("Layout runs").
   after the sweep they are held and dropped at that marker, also when it
   moves the phase and closes their window, as the specification says
   (top/first_marker_lead, top/first_marker_lead_in_phase,
-  top/first_marker_lead_cut, lnk/first_marker_early). A locked link whose
-  early word misses its position or crossing ID is therefore counted as an
-  alignment loss at the slot start, up to 16 cycles later than before, and
-  ALIGN_LOSSES moves one cycle after the loss. The restart handling holds a
-  spare word 1 and position per link, about 1,600 flops in all.
+  top/first_marker_lead_cut, lnk/first_marker_early). Every early check,
+  a missing word included, is held until the slot start, and a marker that
+  moves the phase before the slot start drops them all. A locked link whose
+  early word is missing or misses its position or crossing ID is therefore
+  counted as an alignment loss at the slot start, up to 16 cycles after its
+  window opens, and ALIGN_LOSSES moves one cycle after the loss. The
+  restart handling holds a spare word 1 and position per link, about 1,600
+  flops in all.
 - top/first_marker_lead_cut drives the closed window with scanning links
   only. A link locked on the phase kept from reset is not exercised there,
   because the reference model has no slots before the first marker, and
