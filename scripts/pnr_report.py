@@ -37,7 +37,7 @@ def parse_figures(path):
         if not words:
             continue
         try:
-            if words[0] in ("cells", "macros", "registers") and len(words) == 2:
+            if words[0] in ("cells", "macros", "registers", "async_pins") and len(words) == 2:
                 figures[words[0]] = int(words[1])
             elif words[0] in ("area_um2", "core_um2", "utilisation_pct") and len(words) == 2:
                 figures[words[0]] = float(words[1])
@@ -47,11 +47,12 @@ def parse_figures(path):
                     raise ValueError
                 worst = None if worst == "none" else float(worst)
                 figures["timing"][(corner, clock, check)] = (worst, float(total))
-            elif words[0] == "resets" and len(words) == 4:
-                _, corner, check, worst = words
+            elif words[0] == "resets" and len(words) == 5:
+                _, corner, check, worst, reached = words
                 if check not in ("recovery", "removal") or corner not in CORNERS:
                     raise ValueError
-                figures["resets"][(corner, check)] = None if worst == "none" else float(worst)
+                worst = None if worst == "none" else float(worst)
+                figures["resets"][(corner, check)] = (worst, int(reached))
             elif words[:2] == ["nets", "routed"] and len(words) == 5 and words[3] == "unrouted":
                 figures["routed"] = int(words[2])
                 figures["unrouted"] = int(words[4])
@@ -59,8 +60,8 @@ def parse_figures(path):
                 raise ValueError
         except ValueError:
             raise ReportError(f"{where}: cannot read {line!r}") from None
-    for key in ("cells", "macros", "registers", "area_um2", "core_um2", "utilisation_pct",
-                "routed", "unrouted"):
+    for key in ("cells", "macros", "registers", "async_pins", "area_um2", "core_um2",
+                "utilisation_pct", "routed", "unrouted"):
         if key not in figures:
             raise ReportError(f"{path}: no {key} line")
     clocks = sorted({clock for (_, clock, _) in figures["timing"]})
@@ -163,10 +164,17 @@ def failures(result):
     figures = result["figures"]
     found = []
     for (corner, clock, check), (worst, _) in sorted(figures["timing"].items()):
-        if worst is not None and worst < 0:
+        if worst is None:
+            found.append(f"{check} not timed on {clock} at {corner} (no path)")
+        elif worst < 0:
             found.append(f"{check} slack {worst:.1f} ps on {clock} at {corner}")
-    for (corner, check), worst in sorted(figures["resets"].items()):
-        if worst is not None and worst < 0:
+
+    # Reset pins that no path reaches are untimed, which fails as a miss does.
+    for (corner, check), (worst, reached) in sorted(figures["resets"].items()):
+        if worst is None and figures["async_pins"]:
+            found.append(f"{check} not timed at {corner} (no path to any of "
+                         f"{figures['async_pins']} asynchronous pins)")
+        elif worst is not None and worst < 0:
             found.append(f"{check} slack {worst:.1f} ps at {corner}")
     if result["finish"]["setup_violations"] or result["finish"]["hold_violations"]:
         found.append(f"{result['finish']['setup_violations']} setup and "
@@ -184,6 +192,10 @@ def slack_text(value):
     return "no path" if value is None else f"{value:+.1f}"
 
 
+def slack_ps(value):
+    return "no path" if value is None else f"{value:+.1f} ps"
+
+
 def print_run(result):
     figures = result["figures"]
     print(f"run {result['run']}: {result['unit']}, {result['build']} build, "
@@ -195,29 +207,36 @@ def print_run(result):
         for corner in CORNERS:
             setup, setup_tns = figures["timing"][(corner, clock, "setup")]
             hold, hold_tns = figures["timing"][(corner, clock, "hold")]
-            print(f"  {clock} {corner}: setup {slack_text(setup)} ps (TNS {setup_tns:.1f}), "
-                  f"hold {slack_text(hold)} ps (TNS {hold_tns:.1f})")
+            print(f"  {clock} {corner}: setup {slack_ps(setup)} (TNS {setup_tns:.1f}), "
+                  f"hold {slack_ps(hold)} (TNS {hold_tns:.1f})")
     for corner in CORNERS:
-        print(f"  resets {corner}: recovery {slack_text(figures['resets'][(corner, 'recovery')])} ps, "
-              f"removal {slack_text(figures['resets'][(corner, 'removal')])} ps")
+        checks = []
+        for check in ("recovery", "removal"):
+            worst, reached = figures["resets"][(corner, check)]
+            checks.append(f"{check} {slack_ps(worst)} ({reached} of "
+                          f"{figures['async_pins']} asynchronous pins)")
+        print(f"  resets {corner}: {', '.join(checks)}")
     print(f"  TNS of the flow {result['finish']['tns']:.1f} ps, nets routed {figures['routed']}, "
           f"unrouted {figures['unrouted']}, router DRC violations {result['drc']}")
     print(f"  equivalence {result['equivalence']}, run time {result['seconds'] / 60:.1f} min")
 
 
 def domain_slack(figures, domain, corner, check):
-    """Worst slack of a clock domain, its port clock included."""
+    """Worst slack of a clock domain, its port clock included, or None when
+    either clock has no path."""
     slacks = [figures["timing"][(corner, clock, check)][0] for clock in figures["clocks"]
               if clock in (domain, f"{domain}_ports")]
-    slacks = [slack for slack in slacks if slack is not None]
-    return min(slacks) if slacks else None
+    if not slacks or None in slacks:
+        return None
+    return min(slacks)
 
 
 def print_table(results):
     print("| Run | Unit | Build | Cells | Core WC setup | Core WC hold | Core BC setup "
           "| Core BC hold | TCK WC setup | TCK WC hold | TCK BC setup | TCK BC hold "
+          "| WC recovery | WC removal | BC recovery | BC removal "
           "| DRC | Unrouted | Equivalence | Minutes |")
-    print("|" + "---|" * 16)
+    print("|" + "---|" * 20)
     for result in results:
         figures = result["figures"]
         slacks = []
@@ -228,6 +247,9 @@ def print_table(results):
                         slacks.append(slack_text(domain_slack(figures, domain, corner, check)))
                     else:
                         slacks.append("")
+        for corner in CORNERS:
+            for check in ("recovery", "removal"):
+                slacks.append(slack_text(figures["resets"][(corner, check)][0]))
         print(f"| {result['run']} | {result['unit']} | {result['build']} | {figures['cells']:,} "
               f"| {' | '.join(slacks)} | {result['drc']} | {figures['unrouted']} "
               f"| {result['equivalence']} | {result['seconds'] / 60:.0f} |")

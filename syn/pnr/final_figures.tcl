@@ -73,19 +73,28 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Reset recovery and removal alone, to show that they are timed
+# RESETS
+# Recovery and removal alone, with the count of reset pins that a path
+# reaches. A unit whose reset pins have no path writes none, which the check
+# fails, so async_pins tells such a unit from one without reset pins.
 set reset_pins [all_registers -async_pins]
+figure async_pins [llength $reset_pins]
 foreach corner $::env(CORNERS) {
   foreach {check delay} {recovery max removal min} {
-    if {[llength $reset_pins] == 0} {
-      figure resets $corner $check none
-      continue
+    set paths {}
+    if {[llength $reset_pins] > 0} {
+      set paths [find_timing_paths -path_delay $delay -scenes $corner -to $reset_pins \
+        -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
     }
-    set paths [find_timing_paths -path_delay $delay -scenes $corner -to $reset_pins -sort_by_slack]
     if {[llength $paths] == 0} {
-      figure resets $corner $check none
+      figure resets $corner $check none 0
     } else {
-      figure resets $corner $check [format %.1f [get_property [lindex $paths 0] slack]]
+      set reached {}
+      foreach path $paths {
+        dict set reached [get_full_name [get_property $path endpoint]] 1
+      }
+      set worst [format %.1f [get_property [lindex $paths 0] slack]]
+      figure resets $corner $check $worst [dict size $reached]
     }
   }
 }
