@@ -37,7 +37,7 @@ def parse_figures(path):
         if not words:
             continue
         try:
-            if words[0] in ("cells", "macros", "registers", "async_pins") and len(words) == 2:
+            if words[0] in ("cells", "macros", "registers") and len(words) == 2:
                 figures[words[0]] = int(words[1])
             elif words[0] in ("area_um2", "core_um2", "utilisation_pct") and len(words) == 2:
                 figures[words[0]] = float(words[1])
@@ -47,6 +47,9 @@ def parse_figures(path):
                     raise ValueError
                 worst = None if worst == "none" else float(worst)
                 figures["timing"][(corner, clock, check)] = (worst, float(total))
+            elif words[0] == "async_pins" and len(words) == 4 and words[2] == "tied":
+                figures["async_pins"] = int(words[1])
+                figures["tied_pins"] = int(words[3])
             elif words[0] == "resets" and len(words) == 5:
                 _, corner, check, worst, reached = words
                 if check not in ("recovery", "removal") or corner not in CORNERS:
@@ -170,10 +173,11 @@ def failures(result):
             found.append(f"{check} slack {worst:.1f} ps on {clock} at {corner}")
 
     # Reset pins that no path reaches are untimed, which fails as a miss does.
+    driven = figures["async_pins"] - figures["tied_pins"]
     for (corner, check), (worst, reached) in sorted(figures["resets"].items()):
-        if worst is None and figures["async_pins"]:
+        if worst is None and driven:
             found.append(f"{check} not timed at {corner} (no path to any of "
-                         f"{figures['async_pins']} asynchronous pins)")
+                         f"{driven} driven asynchronous pins)")
         elif worst is not None and worst < 0:
             found.append(f"{check} slack {worst:.1f} ps at {corner}")
     if result["finish"]["setup_violations"] or result["finish"]["hold_violations"]:
@@ -209,12 +213,13 @@ def print_run(result):
             hold, hold_tns = figures["timing"][(corner, clock, "hold")]
             print(f"  {clock} {corner}: setup {slack_ps(setup)} (TNS {setup_tns:.1f}), "
                   f"hold {slack_ps(hold)} (TNS {hold_tns:.1f})")
+    driven = figures["async_pins"] - figures["tied_pins"]
+    print(f"  asynchronous pins {figures['async_pins']}, {figures['tied_pins']} of them tied off")
     for corner in CORNERS:
         checks = []
         for check in ("recovery", "removal"):
             worst, reached = figures["resets"][(corner, check)]
-            checks.append(f"{check} {slack_ps(worst)} ({reached} of "
-                          f"{figures['async_pins']} asynchronous pins)")
+            checks.append(f"{check} {slack_ps(worst)} ({reached} of {driven} driven pins)")
         print(f"  resets {corner}: {', '.join(checks)}")
     print(f"  TNS of the flow {result['finish']['tns']:.1f} ps, nets routed {figures['routed']}, "
           f"unrouted {figures['unrouted']}, router DRC violations {result['drc']}")

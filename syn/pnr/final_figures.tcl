@@ -76,9 +76,28 @@ foreach corner $::env(CORNERS) {
 # RESETS
 # Recovery and removal alone, with the count of reset pins that a path
 # reaches. A unit whose reset pins have no path writes none, which the check
-# fails, so async_pins tells such a unit from one without reset pins.
+# fails, so async_pins tells such a unit from one without reset pins. Every
+# register of the library has both a set and a reset pin, and the one that
+# a register does not use is tied off, so no path can reach it.
+proc tied_off {pin} {
+  set net [[sta::sta_to_db_pin $pin] getNet]
+  if {$net eq "NULL"} {
+    return 0
+  }
+  foreach iterm [$net getITerms] {
+    if {[$iterm isOutputSignal] && [string match TIE* [[[$iterm getInst] getMaster] getName]]} {
+      return 1
+    }
+  }
+  return 0
+}
+
 set reset_pins [all_registers -async_pins]
-figure async_pins [llength $reset_pins]
+set tied 0
+foreach pin $reset_pins {
+  incr tied [tied_off $pin]
+}
+figure async_pins [llength $reset_pins] tied $tied
 foreach corner $::env(CORNERS) {
   foreach {check delay} {recovery max removal min} {
     set paths {}
