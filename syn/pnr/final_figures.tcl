@@ -73,19 +73,47 @@ foreach corner $::env(CORNERS) {
   }
 }
 
-# Reset recovery and removal alone, to show that they are timed
+# RESETS
+# Recovery and removal alone, with the count of reset pins that a path
+# reaches. A unit whose reset pins have no path writes none, which the check
+# fails, so async_pins tells such a unit from one without reset pins. Every
+# register of the library has both a set and a reset pin, and the one that
+# a register does not use is tied off, so no path can reach it.
+proc tied_off {pin} {
+  set net [[sta::sta_to_db_pin $pin] getNet]
+  if {$net eq "NULL"} {
+    return 0
+  }
+  foreach iterm [$net getITerms] {
+    if {[$iterm isOutputSignal] && [string match TIE* [[[$iterm getInst] getMaster] getName]]} {
+      return 1
+    }
+  }
+  return 0
+}
+
 set reset_pins [all_registers -async_pins]
+set tied 0
+foreach pin $reset_pins {
+  incr tied [tied_off $pin]
+}
+figure async_pins [llength $reset_pins] tied $tied
 foreach corner $::env(CORNERS) {
   foreach {check delay} {recovery max removal min} {
-    if {[llength $reset_pins] == 0} {
-      figure resets $corner $check none
-      continue
+    set paths {}
+    if {[llength $reset_pins] > 0} {
+      set paths [find_timing_paths -path_delay $delay -scenes $corner -to $reset_pins \
+        -group_path_count 1000000 -endpoint_path_count 1 -sort_by_slack]
     }
-    set paths [find_timing_paths -path_delay $delay -scenes $corner -to $reset_pins -sort_by_slack]
     if {[llength $paths] == 0} {
-      figure resets $corner $check none
+      figure resets $corner $check none 0
     } else {
-      figure resets $corner $check [format %.1f [get_property [lindex $paths 0] slack]]
+      set reached {}
+      foreach path $paths {
+        dict set reached [get_full_name [get_property $path endpoint]] 1
+      }
+      set worst [format %.1f [get_property [lindex $paths 0] slack]]
+      figure resets $corner $check $worst [dict size $reached]
     }
   }
 }
