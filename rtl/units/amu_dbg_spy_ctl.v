@@ -79,7 +79,7 @@ module amu_dbg_spy_ctl (
   reg [SPY_ENTRY_W-1:0] entry_q;
   reg [EVT_NUM_W-1:0] num_q;
   reg prev_valid_q;  // the event before the current one is complete
-  reg [SPY_ENTRY_W-1:0] prev_entry_q;
+  reg [SPY_ENTRY_W-1:0] prev_entry_q;  // latest complete event before the current one
   reg [EVT_NUM_W-1:0] prev_num_q;
   reg [SPY_ENTRY_W-1:0] next_entry_q;
   reg [SPY_ENTRIES-1:0] valid_q;
@@ -222,11 +222,15 @@ module amu_dbg_spy_ctl (
         seen_q                <= 1'b1;
         entry_q               <= next_entry_q;
         num_q                 <= open_num_i;
-        prev_valid_q          <= complete_q;
-        prev_entry_q          <= entry_q;
-        prev_num_q            <= num_q;
+        prev_valid_q          <= current_done;
         next_entry_q          <= next_entry_q + 1'b1;
         valid_q[next_entry_q] <= 1'b0;
+      end
+      // An abandoned event is passed over, so that a request naming an
+      // older event still stops on an entry that holds one.
+      if (open_record & current_done) begin
+        prev_entry_q <= entry_q;
+        prev_num_q   <= num_q;
       end
       if (closing_o) begin
         valid_q[entry_q] <= 1'b1;
