@@ -711,6 +711,12 @@ the write stage to the RAM port:
   re-arm.
 * ``a_port_enable``: the RAM is enabled only for a read or a staged write.
 
+Two more assertions of the checker follow the freeze decision. While the
+spy is frozen and holds any complete event, ``a_stop_complete`` requires
+the status entry to hold one, with the event number the checker recorded
+for that entry when the event opened, and ``a_stop_latest`` requires that
+entry to be the latest complete event or the one just before it.
+
 The cover property ``c_stage_meets_read`` marks a read that meets a staged
 write. The simulator's log gives no count of cover properties, so the
 checker also counts these cycles, and spy_read_meets_stage reads the count.

@@ -11,12 +11,15 @@ module amu_dbg_spy_chk #(
     input logic [       5:0] held_q,
     input logic [      31:0] valid_q,
     input logic              open_i,
+    input logic [      31:0] open_num_i,
     input logic              close_i,
     input logic              rearm_i,
     input logic              record_o,
     input logic              open_record_i,
     input logic              closing_i,
     input logic              readable_o,
+    input logic [       4:0] stopped_entry_i,  // status entry field
+    input logic [      31:0] event_i,
     input logic [       4:0] write_entry_i,
     input logic [       4:0] read_entry_i,
     input logic              rec_read_i,
@@ -25,7 +28,7 @@ module amu_dbg_spy_chk #(
     input logic              stage_write_q,
     input logic [ADDR_W-1:0] stage_addr_q,
     input logic [DATA_W-1:0] stage_wdata_q,
-    input logic [       4:0] stage_entry_i,  // entry of stage_addr_q
+    input logic [       4:0] stage_entry_i,    // entry of stage_addr_q
     input logic              port_en_q,
     input logic              port_we_q,
     input logic [ADDR_W-1:0] port_addr_q,
@@ -85,6 +88,8 @@ module amu_dbg_spy_chk #(
   logic model_recording_q;
   logic model_closing_q;
   logic [ENTRIES-1:0] model_complete_q;
+  logic [4:0] model_latest_q;  // entry of the latest complete event
+  logic [31:0] model_number_q[ENTRIES];
   assign frozen = state_q == SPY_FROZEN;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -94,6 +99,7 @@ module amu_dbg_spy_chk #(
       model_recording_q <= 1'b0;
       model_closing_q   <= 1'b0;
       model_complete_q  <= '0;
+      model_latest_q    <= '0;
     end else begin
       model_closing_q <= close_i && model_recording_q && !frozen;
       if (open_i && !frozen) begin
@@ -101,11 +107,13 @@ module amu_dbg_spy_chk #(
         model_entry_q <= model_next_q;
         model_recording_q <= 1'b1;
         model_complete_q[model_next_q] <= 1'b0;
+        model_number_q[model_next_q] <= open_num_i;
       end else if (close_i || frozen) begin
         model_recording_q <= 1'b0;
       end
       if (model_closing_q && !frozen) begin
         model_complete_q[model_entry_q] <= 1'b1;
+        model_latest_q <= model_entry_q;
       end
     end
   end
@@ -114,6 +122,20 @@ module amu_dbg_spy_chk #(
   a_entry_complete :
   assert property (@(posedge clk_i) disable iff (in_reset) valid_q == model_complete_q)
   else $error("amu_dbg: spy entries holding a complete event differ from the entry model");
+
+  // A frozen spy stops on the latest complete event or on the one recorded
+  // just before it, never on an abandoned entry. With no entry held there is
+  // no such event.
+  a_stop_complete :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      frozen && held_q != 0 |-> valid_q[stopped_entry_i]
+      && event_i == model_number_q[stopped_entry_i])
+  else $error("amu_dbg: frozen spy stopped on an entry that holds no event");
+
+  a_stop_latest :
+  assert property (@(posedge clk_i) disable iff (in_reset) frozen && held_q != 0 |->
+      stopped_entry_i == model_latest_q || stopped_entry_i == model_latest_q - 1'b1)
+  else $error("amu_dbg: frozen spy stopped on an event older than the latest two complete ones");
 
   a_frozen_no_write :
   assert property (@(posedge clk_i) disable iff (in_reset)

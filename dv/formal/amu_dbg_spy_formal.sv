@@ -155,17 +155,27 @@ module amu_dbg_spy_formal (
   reg model_recording_q = 1'b0;
   reg model_closing_q = 1'b0;
   reg [SPY_ENTRIES-1:0] model_complete_q = {SPY_ENTRIES{1'b0}};
+  reg [SPY_ENTRY_W-1:0] model_latest_q = {SPY_ENTRY_W{1'b0}};  // latest complete event
+  reg model_have_latest_q = 1'b0;
+  reg [SPY_ENTRIES-1:0] model_after_q = {SPY_ENTRIES{1'b0}};  // opened after the latest
   wire model_open = open && !frozen;
+  wire model_completes = model_closing_q && !frozen;
+  wire [SPY_ENTRIES-1:0] model_after_kept = model_completes ? {SPY_ENTRIES{1'b0}} : model_after_q;
+  wire [SPY_ENTRIES-1:0] model_opened = {{(SPY_ENTRIES - 1) {1'b0}}, model_open} << model_next_q;
 
   always @(posedge clk_i) begin
     if (!rst_n) begin
-      model_next_q      <= {SPY_ENTRY_W{1'b0}};
-      model_entry_q     <= {SPY_ENTRY_W{1'b0}};
-      model_recording_q <= 1'b0;
-      model_closing_q   <= 1'b0;
-      model_complete_q  <= {SPY_ENTRIES{1'b0}};
+      model_next_q        <= {SPY_ENTRY_W{1'b0}};
+      model_entry_q       <= {SPY_ENTRY_W{1'b0}};
+      model_recording_q   <= 1'b0;
+      model_closing_q     <= 1'b0;
+      model_complete_q    <= {SPY_ENTRIES{1'b0}};
+      model_latest_q      <= {SPY_ENTRY_W{1'b0}};
+      model_have_latest_q <= 1'b0;
+      model_after_q       <= {SPY_ENTRIES{1'b0}};
     end else begin
       model_closing_q <= close && model_recording_q && !frozen;
+      model_after_q   <= model_after_kept | model_opened;
       if (model_open) begin
         model_next_q <= model_next_q + 1'b1;
         model_entry_q <= model_next_q;
@@ -174,8 +184,10 @@ module amu_dbg_spy_formal (
       end else if (close || frozen) begin
         model_recording_q <= 1'b0;
       end
-      if (model_closing_q && !frozen) begin
+      if (model_completes) begin
         model_complete_q[model_entry_q] <= 1'b1;
+        model_latest_q <= model_entry_q;
+        model_have_latest_q <= 1'b1;
       end
     end
   end
@@ -231,6 +243,8 @@ module amu_dbg_spy_formal (
         p_frozen_entries_kept :
         assert (entry_valid == was_valid_q && write_entry == was_write_entry_q);
       end
+      if (frozen && entry_valid != 0)
+        p_stop_complete : assert (entry_valid[status[SPY_STATUS_ENTRY_LSB+:SPY_ENTRY_W]]);
       if (rearm) p_rearm_refuses : assert (!readable);
       if (s_rvalid && s_rresp == RESP_OKAY) p_read_complete_frozen : assert (s_rdata[0]);
       if (frame_read) begin
@@ -242,10 +256,18 @@ module amu_dbg_spy_formal (
 
   // INDUCTION AIDS
   // These tie the entry model to the spy's registers and the read token to
-  // the port's pipeline and return FIFO.
+  // the port's pipeline and return FIFO. The entries opened after the latest
+  // complete event run on from it without a gap, so once that event's own
+  // entry has been opened again no entry holds an event.
   localparam integer FIFO_DEPTH = 8;
   reg [FIFO_DEPTH-1:0] fifo_live;
   reg [FIFO_DEPTH-1:0] fifo_token_ok;
+  wire [SPY_ENTRY_W-1:0] run_start = model_have_latest_q ? model_latest_q + 1'b1
+      : {SPY_ENTRY_W{1'b0}};
+  wire [SPY_ENTRIES-1:0] run_first = {{(SPY_ENTRIES - 1) {1'b0}}, 1'b1} << run_start;
+  wire [SPY_ENTRIES-1:0] after_below = {
+    model_after_q[SPY_ENTRIES-2:0], model_after_q[SPY_ENTRIES-1]
+  };
   integer slot;
 
   always @(*) begin
@@ -263,6 +285,24 @@ module amu_dbg_spy_formal (
       i_recording : assert (u_spy.record_q == model_recording_q);
       i_closing : assert (u_spy.closing_o == (model_closing_q && !frozen));
       i_state : assert (u_spy.state_q != 2'd3);
+      i_ring :
+      assert (u_spy.seen_q ? model_next_q == model_entry_q + 1'b1 : model_next_q == 0
+          && !model_recording_q && !model_closing_q && !model_have_latest_q);
+      i_after_empty : assert ((model_complete_q & model_after_q) == 0);
+      i_after_run : assert ((model_after_q & ~after_below & ~run_first) == 0);
+      if (u_spy.seen_q && !u_spy.complete_q)
+        i_after_current : assert (model_after_q[model_entry_q]);
+      if (model_have_latest_q && !model_after_q[model_latest_q])
+        i_latest_held : assert (model_complete_q[model_latest_q]);
+      if (!model_have_latest_q) i_none_held : assert (model_complete_q == 0);
+      if (u_spy.complete_q)
+        i_latest_current :
+        assert (model_have_latest_q && model_latest_q == model_entry_q && model_after_q == 0);
+      if (!u_spy.complete_q && model_have_latest_q)
+        i_latest_prev : assert (u_spy.prev_entry_q == model_latest_q);
+      if (u_spy.prev_valid_q)
+        i_prev_held :
+        assert (model_complete_q[u_spy.prev_entry_q] && u_spy.prev_entry_q == model_entry_q - 1'b1);
       if (u_port.s1_ok_q) i_token_read : assert (token_read_q);
       if (u_port.s2_ok_q) i_token_data : assert (token_data_q);
       if (u_port.s2_ok_q && u_port.s2_kind_q == 2'd0)
