@@ -695,6 +695,14 @@ small build only. Its large-build line runs in ``make test-full``.
      - both
      -
      - Each spy is frozen by a request that names an older event in a cycle that decides a RAM write, and a read is made in the next cycle, the first one frozen, while that write is staged. The input spy stops at row 0 of the event that reopens entry 0 after 32 events, then after a re-arm at the last row of an event. The frame spy stops at word 0 of the frame that reopens entry 0, then after a re-arm at word 3. Every read must return the word of the latest complete event as sent, the abandoned entry must be invalid, the status must name the latest complete entry and count the entries held, and the bound checker of each spy must count exactly two meetings.
+   * - spy_older_after_abandon
+     - both
+     -
+     - In each spy, events 100 and 101 complete in entries 0 and 1, and a request naming 101 while 102 is open stops the spy at once and abandons entry 2. A re-arm in the cycle 103 opens leaves 103 unrecorded, and 104 opens in entry 3. A request naming 103 while 104 is open names an older event, so the status must show frozen on entry 1 with event 101 and two entries held, and entries 1 and 0 must read back as 101 and 100.
+   * - spy_previous_back_to_back
+     - both
+     -
+     - In each spy, event 50 opens in the cycle after event 100 closes, as after a restart of the count, and a request naming 100 arrives while 50 is open. 100 is the event before the latest recorded one and has closed, so the spy must stop at once on entry 0 with event 100 and one entry held, although 100 is later than 50 in serial order.
 
 The checker bound to each spy (``dv/checkers/amu_dbg_spy_chk.sv``) follows
 the write stage to the RAM port:
@@ -1941,7 +1949,7 @@ every random-start line.
      - none
      - none
    * - spy
-     - 2 (4 runs)
+     - 4 (8 runs)
      - spy_freeze_at_close (small)
    * - srt
      - 9 (17 runs)

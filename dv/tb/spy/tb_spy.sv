@@ -127,13 +127,14 @@ module tb_spy;
 
   // One frame on the links, with a freeze request in the cycle of word
   // freeze_word (NO_FREEZE for none)
-  task automatic send_frame(input logic [EVT_NUM_W-1:0] number, input int freeze_word);
+  task automatic send_frame(input logic [EVT_NUM_W-1:0] number, input int freeze_word,
+                            input logic [EVT_NUM_W-1:0] named = OLD_EVENT);
     for (int word = 0; word < FRAME_WORDS; word++) begin
       ofm_valid <= 1'b1;
       ofm_sof <= word == 0;
       ofm_data <= frame_word(number, word);
       freeze <= word == freeze_word;
-      freeze_num <= OLD_EVENT;
+      freeze_num <= named;
       @(posedge clk);
     end
     ofm_valid <= 1'b0;
@@ -144,7 +145,9 @@ module tb_spy;
 
   // One input spy event: the tagged record, every row, then the error
   // record, with a freeze request in the cycle of row freeze_row
-  task automatic send_event(input logic [EVT_NUM_W-1:0] number, input int freeze_row);
+  task automatic send_event(input logic [EVT_NUM_W-1:0] number, input int freeze_row,
+                            input logic [EVT_NUM_W-1:0] named = OLD_EVENT,
+                            input bit back_to_back = 1'b0);
     evt_valid <= 1'b1;
     evt_num   <= number;
     @(posedge clk);
@@ -153,7 +156,7 @@ module tb_spy;
       row_valid <= 1'b1;
       row_data <= row_word(number, row);
       in_freeze <= row == freeze_row;
-      in_freeze_num <= OLD_EVENT;
+      in_freeze_num <= named;
       @(posedge clk);
     end
     row_valid <= 1'b0;
@@ -162,7 +165,7 @@ module tb_spy;
     err_valid <= 1'b1;
     @(posedge clk);
     err_valid <= 1'b0;
-    @(posedge clk);
+    if (!back_to_back) @(posedge clk);
   endtask
 
   // A read decided in the first cycle after a freeze request is taken, while
@@ -201,6 +204,16 @@ module tb_spy;
     read = 1'b0;
     repeat (3) @(negedge clk);
     data = rdata;
+  endtask
+
+  task automatic read_row(input int entry, input int row, output logic [SPY_IN_W-1:0] data);
+    @(negedge clk);
+    row_read = 1'b1;
+    row_addr = ROW_ADDR_W'(entry * NUM_ROWS + row);
+    @(negedge clk);
+    row_read = 1'b0;
+    repeat (3) @(negedge clk);
+    data = row_rdata;
   endtask
 
   task automatic expect_value(input string what, input logic [31:0] actual,
@@ -383,6 +396,98 @@ module tb_spy;
     expect_value("frame spy meetings", u_dut.u_amu_dbg_spy_chk.stage_meet_count, 32'd2);
   endtask
 
+  // OLDER EVENT AFTER AN ABANDONED ENTRY
+  // Events 100 and 101 complete in entries 0 and 1. A request naming 101
+  // while 102 is open stops the spy at once on entry 1 and abandons entry 2.
+  // The re-arm comes in the cycle 103 opens, so 103 is not recorded and 104
+  // opens in entry 3. A request naming 103 while 104 is open names an older
+  // event, so the spy must stop at once on the latest complete event, 101 in
+  // entry 1, with 100 one entry below it.
+  task automatic older_after_abandon();
+    logic [SPY_IN_W-1:0] row;
+    logic [SPY_FRAME_W-1:0] word;
+    logic [SPY_FRAME_W-1:0] expected;
+
+    // Input spy
+    send_event(FIRST_EVENT, NO_FREEZE);
+    send_event(FIRST_EVENT + 1, NO_FREEZE);
+    send_event(FIRST_EVENT + 2, 1, FIRST_EVENT + 1);
+    #1;
+    expect_status("input spy first stop", in_status, 1, 2);
+    expect_value("input spy first stop event", in_event_num, FIRST_EVENT + 1);
+    fork
+      send_event(FIRST_EVENT + 3, NO_FREEZE);
+      begin
+        in_rearm <= 1'b1;
+        @(posedge clk);
+        in_rearm <= 1'b0;
+      end
+    join
+    send_event(FIRST_EVENT + 4, 1, FIRST_EVENT + 3);
+    #1;
+    expect_status("input spy older stop", in_status, 1, 2);
+    expect_value("input spy older stop event", in_event_num, FIRST_EVENT + 1);
+    expect_value("input spy older stop valid entries", in_entry_valid, 32'h3);
+    expect_value("input spy older stop readable", 32'(in_readable), 32'd1);
+    read_row(1, 0, row);
+    expect_data("input spy entry 1 row 0", row, row_word(FIRST_EVENT + 1, 0));
+    read_row(0, NUM_ROWS - 1, row);
+    expect_data("input spy entry 0 last row", row, row_word(FIRST_EVENT, NUM_ROWS - 1));
+
+    // Frame spy
+    send_frame(FIRST_EVENT, NO_FREEZE);
+    @(posedge clk);
+    send_frame(FIRST_EVENT + 1, NO_FREEZE);
+    @(posedge clk);
+    send_frame(FIRST_EVENT + 2, 2, FIRST_EVENT + 1);
+    repeat (4) @(posedge clk);
+    #1;
+    expect_status("frame spy first stop", status, 1, 2);
+    expect_value("frame spy first stop event", event_num, FIRST_EVENT + 1);
+    fork
+      send_frame(FIRST_EVENT + 3, NO_FREEZE);
+      begin
+        rearm <= 1'b1;
+        @(posedge clk);
+        rearm <= 1'b0;
+      end
+    join
+    @(posedge clk);
+    send_frame(FIRST_EVENT + 4, 2, FIRST_EVENT + 3);
+    repeat (4) @(posedge clk);
+    #1;
+    expect_status("frame spy older stop", status, 1, 2);
+    expect_value("frame spy older stop event", event_num, FIRST_EVENT + 1);
+    expect_value("frame spy older stop valid entries", entry_valid, 32'h3);
+    expect_value("frame spy older stop readable", 32'(readable), 32'd1);
+    read_word(1, 0, word);
+    expected = frame_word(FIRST_EVENT + 1, 0);
+    expect_data("frame spy entry 1 word 0", SPY_IN_W'(word), SPY_IN_W'(expected));
+    read_word(0, FRAME_WORDS - 1, word);
+    expected = frame_word(FIRST_EVENT, FRAME_WORDS - 1);
+    expect_data("frame spy entry 0 last word", SPY_IN_W'(word), SPY_IN_W'(expected));
+  endtask
+
+  // PREVIOUS EVENT BACK TO BACK
+  // Event 50 opens in the cycle after event 100 closes, as after a restart
+  // of the count. A request naming 100 while 50 is open names the event
+  // before the latest recorded one, which has closed, so the spy must stop
+  // at once on 100 in entry 0 although 100 is later in serial order.
+  task automatic previous_back_to_back();
+    send_event(FIRST_EVENT, NO_FREEZE, OLD_EVENT, 1'b1);
+    send_event(OLD_EVENT, 1, FIRST_EVENT);
+    #1;
+    expect_status("input spy", in_status, 0, 1);
+    expect_value("input spy event", in_event_num, FIRST_EVENT);
+
+    send_frame(FIRST_EVENT, NO_FREEZE);
+    send_frame(OLD_EVENT, 2, FIRST_EVENT);
+    repeat (4) @(posedge clk);
+    #1;
+    expect_status("frame spy", status, 0, 1);
+    expect_value("frame spy event", event_num, FIRST_EVENT);
+  endtask
+
   initial begin
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -390,6 +495,10 @@ module tb_spy;
 
     if ($test$plusargs("read_meets_stage")) begin
       read_meets_stage();
+    end else if ($test$plusargs("older_after_abandon")) begin
+      older_after_abandon();
+    end else if ($test$plusargs("previous_back_to_back")) begin
+      previous_back_to_back();
     end else begin
       freeze_at_close();
     end
