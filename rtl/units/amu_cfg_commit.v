@@ -191,10 +191,9 @@ module amu_cfg_commit (
   // While idle the event compare looks at the COMMIT data under decode, so
   // the tags in the two cycles before a check starts are already judged.
   reg tracker_valid_q;
-  reg [EVT_NUM_W-1:0] tracker_q;
+  reg [EVT_NUM_W-1:0] tracker_q;  // most recent entered event
   wire [EVT_NUM_W-1:0] compare_event = (state_q == ST_IDLE) ? wr_data_i : commit_event_q;
   wire [EVT_NUM_W-1:0] event_ahead = lnk_evt_num_i - compare_event;
-  wire [EVT_NUM_W-1:0] tracker_ahead = lnk_evt_num_i - tracker_q;
   wire [EVT_NUM_W-1:0] commit_behind = tracker_q - wr_data_i;
   wire entered = lnk_evt_valid_i & ~lnk_evt_predicted_i;
   wire hit = entered & ~event_ahead[EVT_NUM_W-1];
@@ -207,7 +206,7 @@ module amu_cfg_commit (
       tracker_q       <= {EVT_NUM_W{1'b0}};
     end else if (resync_i) begin
       tracker_valid_q <= 1'b0;
-    end else if (entered && (!tracker_valid_q || !tracker_ahead[EVT_NUM_W-1])) begin
+    end else if (entered) begin
       tracker_valid_q <= 1'b1;
       tracker_q       <= lnk_evt_num_i;
     end
