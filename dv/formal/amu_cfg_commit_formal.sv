@@ -162,7 +162,10 @@ module amu_cfg_commit_formal #(
   reg [          4:0] event_q = 5'd0;  // E of the running commit, as an offset
   reg [EVT_NUM_W-1:0] event_full_q = {EVT_NUM_W{1'b0}};
   reg [  TIMER_W-1:0] timer_q = {TIMER_W{1'b0}};  // cycles since acceptance
-  reg [         15:0] entered_q = 16'd0;  // offsets of entered events since resync
+  reg                 recent_valid_q = 1'b0;  // an entered event since reset or resync
+  reg [          3:0] recent_q = 4'd0;  // offset of the most recent one
+  reg                 late_q = 1'b0;  // entered event of E or later since acceptance
+  reg [          4:0] late_event_q = 5'd0;  // E of the accepted commit, as an offset
   reg [          2:0] count_q   [0:1];
   reg [HOLD_MAX-1:0] hold_bank_q;  // banks of queued events, oldest in bit 0
   reg [          2:0] hold_count_q = 3'd0;
@@ -181,26 +184,17 @@ module amu_cfg_commit_formal #(
 
   // TAG DECISION
   wire        entered = evt_valid & ~evt_predicted;
-  wire [15:0] entered_now = resync ? 16'd0 : (entered_q | (entered ? (16'd1 << evt_offset) : 16'd0));
+  wire        recent_valid_now = ~resync & (entered | recent_valid_q);
+  wire [ 3:0] recent_now = entered ? evt_offset : recent_q;
   wire        reaches = {1'b0, evt_offset} >= event_q;
+  wire        reaches_late = {1'b0, evt_offset} >= late_event_q;
   wire        flip = state_q == ST_ARMED && entered && reaches;
   wire        bank_now = active_q ^ flip;
 
-  function automatic late_for;
-    input [15:0] set;
-    input [4:0] offset;
-    integer n;
-    begin
-      late_for = 1'b0;
-      for (n = 0; n < 16; n = n + 1) begin
-        if (set[n] && n >= offset) late_for = 1'b1;
-      end
-    end
-  endfunction
-
-  // Acceptance refusals from the cycle of acceptance
+  // Acceptance refusals from the cycle of acceptance. TOO_LATE looks at the
+  // most recent entered event only, which can be lower than an older one.
   wire accept_busy = state_q != ST_IDLE || count_q[~active_q] != 3'd0;
-  wire accept_late = late_for(entered_now, accept_offset);
+  wire accept_late = recent_valid_now && {1'b0, recent_now} >= accept_offset;
   wire [1:0] accept_code = banked_pending ? 2'd1 : (accept_busy ? 2'd2 : (accept_late ? 2'd3 : 2'd0));
 
   // Check end
@@ -208,23 +202,35 @@ module amu_cfg_commit_formal #(
   // The CRC verdict is read from the design, and the sby script cuts it
   // free, so every verdict is explored but the CRC value is not proved.
   wire crc_good = ~u_dut.crc_bad;
-  wire decide_late = late_for(entered_now, event_q);
+  wire decide_late = ~resync & (late_q | (entered & reaches_late));
   wire decide_uncorr = uncorr_q || (bus_rvalid && bus_rerr);
   wire decide_armed = !decide_uncorr && crc_good && !decide_late;
 
   always @(posedge clk_i) begin
     if (!rst_n) begin
-      state_q      <= ST_IDLE;
-      outcome_q    <= OUT_NONE;
-      active_q     <= 1'b0;
-      entered_q    <= 16'd0;
-      timer_q      <= {TIMER_W{1'b0}};
-      pend_q       <= 1'b0;
-      event_full_q <= {EVT_NUM_W{1'b0}};
-      uncorr_q     <= 1'b0;
+      state_q        <= ST_IDLE;
+      outcome_q      <= OUT_NONE;
+      active_q       <= 1'b0;
+      recent_valid_q <= 1'b0;
+      late_q         <= 1'b0;
+      timer_q        <= {TIMER_W{1'b0}};
+      pend_q         <= 1'b0;
+      event_full_q   <= {EVT_NUM_W{1'b0}};
+      uncorr_q       <= 1'b0;
     end else begin
-      entered_q <= entered_now;
-      active_q  <= bank_now;
+      recent_valid_q <= recent_valid_now;
+      recent_q       <= recent_now;
+      active_q       <= bank_now;
+
+      // Entered events that make a started check too late
+      if (accept && accept_commit && accept_code == 2'd0) begin
+        late_q       <= 1'b0;
+        late_event_q <= accept_offset;
+      end else if (resync) begin
+        late_q <= 1'b0;
+      end else if (entered && reaches_late) begin
+        late_q <= 1'b1;
+      end
 
       if (accept && accept_commit) begin
         pend_q            <= 1'b1;
@@ -335,17 +341,6 @@ module amu_cfg_commit_formal #(
   // INDUCTION INVARIANTS
   // These tie the model to the design's own registers so that k-induction
   // closes across the whole check. They are proof aids, not rules.
-  function automatic [4:0] top_offset;
-    input [15:0] set;
-    integer n;
-    begin
-      top_offset = 5'd0;
-      for (n = 0; n < 16; n = n + 1) begin
-        if (set[n]) top_offset = n;
-      end
-    end
-  endfunction
-
   wire [EVT_NUM_W-1:0] data_window = data_q - number_base;
   wire [EVT_NUM_W-1:0] left_expected = CFG_CHECK_CYCLES - timer_q;
   integer entry_index;
@@ -369,11 +364,10 @@ module amu_cfg_commit_formal #(
       i_timer : assert (state_q != ST_CHECKING || (timer_q >= 3 && timer_q <= CFG_CHECK_CYCLES));
       i_check_left : assert (state_q != ST_CHECKING
           || u_dut.check_left_q == left_expected[TIMER_W-1:0]);
-      i_tracker_valid : assert (u_dut.tracker_valid_q == (entered_q != 16'd0));
-      i_tracker : assert (entered_q == 16'd0
-          || u_dut.tracker_q == number_base + top_offset(entered_q));
-      i_late : assert (state_q != ST_CHECKING || timer_q < 3
-          || u_dut.late_q == late_for(entered_q, event_q));
+      i_tracker_valid : assert (u_dut.tracker_valid_q == recent_valid_q);
+      i_tracker : assert (!recent_valid_q || u_dut.tracker_q == number_base + recent_q);
+      i_late_event : assert (state_q == ST_IDLE || late_event_q == event_q);
+      i_late : assert (state_q != ST_CHECKING || timer_q < 3 || u_dut.late_q == late_q);
       i_uncorr : assert (state_q != ST_CHECKING || u_dut.uncorr_q == uncorr_q);
     end
   end
