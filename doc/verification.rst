@@ -176,6 +176,10 @@ not be taken, and an orbit marker inside the sweep.
      - both
      -
      - Commits for events already entered, where CRC_MISMATCH and BUSY must win.
+   * - commit_reload
+     - both
+     -
+     - Event numbers go back 50 across the 2^32 wrap, a commit below the most recent one is TOO_LATE, and one 26 above it is armed and switches while older numbers stand higher.
 
 common_tb
 ~~~~~~~~~

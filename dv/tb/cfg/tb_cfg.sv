@@ -1795,6 +1795,43 @@ module tb_cfg;
         compare_units();
       end
 
+      "commit_reload": begin
+        // the count goes back 50 numbers, then a commit names an event after
+        // the most recent entered one but before the older, higher ones
+        automatic bit [31:0] highest;
+        automatic bit [31:0] number;
+        retire_lag = 60;
+        start_running();
+        auto_number = 32'hFFFF_FFF0;
+        auto_records = 1'b1;
+        wait_cycles(6 * SLOT_CYCLES);
+        highest = auto_number - 1;
+        auto_number = auto_number - 50;
+        wait_cycles(3 * SLOT_CYCLES);
+        fill_shadow(10);
+        number = entered_num - 1;
+        commit(number, accepted);
+        expect_outcome(O_TOO_LATE, "older than the most recent event");
+        number = entered_num + 26;
+        checks++;
+        if (serial_ge(number, highest)) fail("reload left no older, higher number");
+        commit(number, accepted);
+        expect_outcome(O_CHECKING, "after the most recent event");
+        read_check(cfg_tb_offset("STATUS"));
+        wait_until(accepted + CFG_CHECK_CYCLES + 4);
+        expect_outcome(O_ARMED, "armed below the older numbers");
+        read_check(cfg_tb_offset("STATUS"));
+        while (serial_ge(number + 2, auto_number)) @(negedge clk);
+        wait_cycles(SLOT_CYCLES);
+        checks++;
+        if (active != 1'b1) fail("reference: no switch at the commit's event");
+        expect_outcome(O_SWITCHED, "switched at the commit's event");
+        read_check(cfg_tb_offset("STATUS"));
+        quiet_events();
+        check_plain_registers();
+        compare_units();
+      end
+
       "drain": begin
         retire_lag = 700;
         start_running();
