@@ -341,6 +341,7 @@ module amu_lnk_rx (
   wire [31:0] crc_of_init;
   reg frm_tracked_q;
   reg frm_loss_q;
+  reg frm_lost_later_q;  // a later window lost alignment since word 0
   reg ctrl_err_q;
   reg crc_err_q;
 
@@ -381,16 +382,21 @@ module amu_lnk_rx (
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frm_tracked_q <= 1'b0;
-      frm_loss_q    <= 1'b0;
-      ctrl_err_q    <= 1'b0;
-      crc_err_q     <= 1'b0;
+      frm_tracked_q    <= 1'b0;
+      frm_loss_q       <= 1'b0;
+      frm_lost_later_q <= 1'b0;
+      ctrl_err_q       <= 1'b0;
+      crc_err_q        <= 1'b0;
     end else if (frm_word0_i) begin
-      frm_tracked_q <= voter_q;
-      frm_loss_q    <= loss_q;
-      ctrl_err_q    <= 1'b0;
-      crc_err_q     <= 1'b0;
+      frm_tracked_q    <= voter_q;
+      frm_loss_q       <= loss_q;
+      frm_lost_later_q <= align_loss;
+      ctrl_err_q       <= 1'b0;
+      crc_err_q        <= 1'b0;
     end else begin
+      if (align_loss) begin
+        frm_lost_later_q <= 1'b1;
+      end
       if (frm_check_i & frame_ctrl) begin
         ctrl_err_q <= 1'b1;
       end
@@ -419,8 +425,8 @@ module amu_lnk_rx (
 
   // MASK AND RECOVERY
   // An alignment loss of the next window can come before this frame ends in
-  // the small build, so it takes priority and a frame of a link that has
-  // since lost its lock never counts as good.
+  // the small build, so it takes priority. The frame then never counts as
+  // good, also when the link has locked again by its end.
   reg masked_q;
   reg [GOOD_W-1:0] good_q;
 
@@ -437,7 +443,7 @@ module amu_lnk_rx (
         masked_q <= 1'b1;
       end
     end else if (frm_end_i & frm_tracked_q) begin
-      if (frame_good & (lock_state_q == LOCK_LOCKED)) begin
+      if (frame_good & ~frm_lost_later_q) begin
         if (good_q != LNK_RECOVER_FRAMES[GOOD_W-1:0]) begin
           good_q <= good_q + 1'b1;
         end
