@@ -1616,12 +1616,14 @@ with ID 0. The slot start settles these early words by the ID it brings.
 * A locked link whose word fits either ID is held as a voter. At the slot
   start it loses alignment when its word does not fit the slot's ID, with
   the usual mask, count and state, a few cycles later than a loss found
-  live.
+  live. A link whose word is missing or fits neither ID is not a voter and
+  loses alignment at the slot start in the same way.
 * A scanning link locks on the expected ID as before, and keeps the earliest
   word with ID 0 aside, with its position and word 1. When the slot starts
   with a new ID, that word replaces the live result. Without one the link
   is unlocked and scans on from the slot start.
-* A window closed by a marker that moves the phase is not settled.
+* A window closed by a marker that moves the phase is not settled, so its
+  early words unlock, mask and error no link.
 
 Before the first marker after the sweep the early words change no link
 state, because amu_lnk cannot tell whether that marker will start their

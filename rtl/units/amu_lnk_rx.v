@@ -134,12 +134,14 @@ module amu_lnk_rx (
   // will give the slot crossing ID 0. Words of that part are also taken
   // with ID 0, and the slot start keeps the outcome of the ID it brings.
   // A locked link whose word fits either ID is held as a voter until then.
+  // A locked link loses alignment on an early word only at the slot start,
+  // so that a marker which moves the phase before it drops the check.
   // A scanning link locks live on the expected ID and keeps the earliest
   // word with ID 0 aside, with its word 1, to lock on instead.
   // Before the first marker after the sweep a scanning link keeps the word
-  // with the expected ID aside and does not lock, and a locked link loses
-  // alignment only at the slot start. The start of a slot at that marker
-  // drops the early words, because its window opens at the marker.
+  // with the expected ID aside and does not lock. The start of a slot at
+  // that marker drops the early words, because its window opens at the
+  // marker.
   wire early_wait = win_early_i & early_hold_i;
   wire aside_bcid_ok = early_hold_i ? sof_bcid_ok : (in_data_q[BCID_W-1:0] == {BCID_W{1'b0}});
   wire sof_restart = win_early_i & sof_frame & aside_bcid_ok;
@@ -156,8 +158,7 @@ module amu_lnk_rx (
   wire restart_catch = scan_window & sof_restart & ~(restart_hit_q & ~win_first_i);
   wire early_check = at_lock_pos & win_early_i;
   wire early_kept = win_restart_i ? early_restart_ok_q : early_ok_q;
-  wire early_held = early_ok_q | early_restart_ok_q | early_hold_i;  // no live loss was taken
-  wire early_loss = early_take_i & ~early_drop_i & early_checked_q & early_held & ~early_kept;
+  wire early_loss = early_take_i & ~early_drop_i & early_checked_q & ~early_kept;
   wire restart_take = early_take_i & (win_restart_i | early_hold_i) & scan_window_q;
   wire restart_hit = restart_hit_q & ~early_drop_i;
   wire take_now = restart_take & ~restart_hit & win_open_i & sof_word;
@@ -201,7 +202,7 @@ module amu_lnk_rx (
 
   wire acquire = scan & sof_word & ~early_wait;
   wire sof_good = acquire | (at_lock_pos & (sof_word | sof_restart));
-  wire align_loss = (at_lock_pos & ~sof_word & ~sof_restart & ~early_wait) | early_loss;
+  wire align_loss = (at_lock_pos & ~win_early_i & ~sof_word) | early_loss;
 
   // LOCK STATE
   always @(posedge clk_i or negedge rst_ni) begin
