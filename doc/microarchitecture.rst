@@ -113,6 +113,14 @@ read the coefficients of row 0.
      - 15
      - tagged record only: configuration ID of that bank
 
+The link record's fields are loaded in the cycle before the record, and
+only when the window would start an event as seen in that cycle. A window
+that starts no event (slot 0 after a marker that moves the phase, or any
+slot while events are stopped) leaves them alone, because the rows of the
+previous event may still be leaving amu_lnk under its mask. A marker or a
+resync seen in the record cycle itself can still cancel an event whose
+fields were loaded. No rows of another event pass at that time.
+
 The **error record** (``lnk_err_valid``, ``lnk_err_links[35:0]``,
 ``lnk_err_cut``) leaves amu_lnk ``LNK_ERR_LAG`` cycles after the event's last
 row. A link is errored in an event when it lost alignment at that event's

@@ -165,7 +165,8 @@ module amu_lnk_count (
 
   // LINK RECORD
   // A window that starts no event leaves the record fields alone, because the
-  // rows of an earlier event may still be using its mask.
+  // rows of an earlier event may still be using its mask. Whether it starts
+  // one is taken from the run state of the cycle before the record.
   reg rec_pending_q;
   reg rec_loaded_q;
   reg rec_differs_q;
@@ -193,7 +194,7 @@ module amu_lnk_count (
         rec_loaded_q  <= checked;
         rec_differs_q <= loaded_q & any_voter_q & ~reload & vote_differs;
       end
-      if (vote_c_q & ~number_only_i) begin
+      if (vote_c_q & tmg_run_i & ~number_only_i) begin
         evt_num_o       <= use_vote ? vote_q : next_num_q;
         evt_bcid_o      <= exp_bcid_i;
         evt_masked_o    <= masked_i | loss_i | mismatch;
