@@ -30,5 +30,7 @@ bind amu_lnk amu_lnk_chk u_amu_lnk_chk (
     .link_locked_i   (link_locked),
     .deskew_wptr_i   (wptr_q),
     .deskew_rd_base_i(rd_base_q),
-    .link_skew_i     (link_skew)
+    .link_skew_i     (link_skew),
+    .frm_word0_i     (frm_word0_q),
+    .frm_end_i       (frm_end_q)
 );

@@ -29,7 +29,9 @@ module amu_lnk_chk (
     link_locked_i,
     deskew_wptr_i,
     deskew_rd_base_i,
-    link_skew_i
+    link_skew_i,
+    frm_word0_i,
+    frm_end_i
 );
 
   `include "amu_defs.vh"
@@ -69,6 +71,8 @@ module amu_lnk_chk (
   input logic [DESKEW_ADDR_W-1:0] deskew_wptr_i;
   input logic [DESKEW_ADDR_W-1:0] deskew_rd_base_i;
   input logic [NUM_LINKS*POS_W-1:0] link_skew_i;  // LNK_SKEW_MAX less the lock position
+  input logic frm_word0_i;  // word 0 of a frame leaves the deskew buffer
+  input logic frm_end_i;  // the frame's outcome is taken
 
   logic in_reset;
   assign in_reset = !rst_ni;
@@ -293,6 +297,45 @@ module amu_lnk_chk (
 
   c_early_drop :
   cover property (@(posedge clk_i) disable iff (in_reset) early_drop_i);
+
+  // EARLY WORDS SETTLED AT THE SLOT START
+  // A marker that moves the phase before the slot start closes the window,
+  // so no early word may unlock a link before then.
+  a_early_keeps_lock :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      win_early_i |=> ($past(link_locked_i) & ~link_locked_i) == '0)
+  else $error("amu_lnk: a link lost its lock on an early word before the slot start");
+
+  // NO GOOD FRAME ACROSS A LATER LOSS
+  // A link whose lock fell after a frame's word 0 does not count that frame
+  // as good, also when it has locked again by the frame end.
+  logic [NUM_LINKS-1:0] locked_prev_q;
+  logic [NUM_LINKS-1:0] fell_since_word0_q;
+  logic [NUM_LINKS-1:0] lock_fell;
+
+  assign lock_fell = locked_prev_q & ~link_locked_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      locked_prev_q      <= '0;
+      fell_since_word0_q <= '0;
+    end else begin
+      locked_prev_q <= link_locked_i;
+      if (frm_word0_i) begin
+        fell_since_word0_q <= lock_fell;
+      end else begin
+        fell_since_word0_q <= fell_since_word0_q | lock_fell;
+      end
+    end
+  end
+
+  for (genvar link = 0; link < NUM_LINKS; link++) begin : g_recovery
+    a_no_good_after_loss :
+    assert property (@(posedge clk_i) disable iff (in_reset)
+        frm_end_i && (fell_since_word0_q[link] || lock_fell[link]) |=>
+        link_good_i[link*GOOD_W+:GOOD_W] <= $past(link_good_i[link*GOOD_W+:GOOD_W]))
+    else $error("amu_lnk: link %0d counted a good frame across its alignment loss", link);
+  end
 
   // CONFIGURATION BUS
   logic read_accepted;
