@@ -887,6 +887,7 @@ package amu_model_pkg;
     bit [NUM_LINKS-1:0] last_mask;
     int skew[NUM_LINKS];
     int good[NUM_LINKS];
+    longint loss_cycle[NUM_LINKS];  // lock position of the latest alignment loss
     int link_crc_errors[NUM_LINKS];
     int link_align_losses[NUM_LINKS];
     int link_masked_events[NUM_LINKS];
@@ -951,6 +952,7 @@ package amu_model_pkg;
       foreach (skew[l]) begin
         skew[l] = 0;
         good[l] = 0;
+        loss_cycle[l] = -1;
         link_crc_errors[l] = 0;
         link_align_losses[l] = 0;
         link_masked_events[l] = 0;
@@ -1039,7 +1041,9 @@ package amu_model_pkg;
 
     // Marker in cycle m that moves the phase
     function void phase_move(longint m, bit resync);
-      // old-phase windows not yet tagged start no event and check nothing
+      // Old-phase windows not yet tagged start no event. A slot that has
+      // begun still checks the start-of-frame words that came by the marker.
+      foreach (pending[i]) early_checks(pending[i], m);
       pending.delete();
       foreach (flight[i]) cut(flight[i], m, resync);
       foreach (ghosts[i]) cut(ghosts[i], m, resync);
@@ -1051,6 +1055,29 @@ package amu_model_pkg;
     // Rows after the marker read as zero and the trailer goes unchecked. An
     // event dropped by a resync, also one in cycle m, keeps no cut flag, and
     // a frame cut by an earlier marker stays cut there.
+    // Start-of-frame positions of locked links up to cycle m in a window the
+    // marker closes. It takes no vote and locks no link.
+    function void early_checks(amu_event ev, longint m);
+      bit [31:0] data;
+      bit ctrl;
+      longint position;
+      for (int l = 0; l < NUM_LINKS; l++) begin
+        if (!locked[l]) continue;
+        position = ev.slot_start + ev.window - skew[l];
+        if (position > m || position < ev.window_open) continue;
+        ctrl = word_at(position, l, data);
+        if (!sof_ok(ctrl, data, ev.bcid)) align_lost(l, position);
+      end
+    endfunction
+
+    function void align_lost(int l, longint position);
+      locked[l] = 0;
+      masked[l] = 1;
+      good[l] = 0;
+      loss_cycle[l] = position;
+      if (link_align_losses[l] < 'hFFFF) link_align_losses[l]++;
+    endfunction
+
     function void cut(amu_event ev, longint m, bit resync);
       if (ev.tag_cycle > m || ev.trailer_cycle <= m || ev.link_cut) return;
       ev.link_cut = 1;
@@ -1222,10 +1249,7 @@ package amu_model_pkg;
             voter[l] = 1;
           end else begin
             align_loss[l] = 1;
-            locked[l] = 0;
-            masked[l] = 1;
-            good[l] = 0;
-            if (link_align_losses[l] < 'hFFFF) link_align_losses[l]++;
+            align_lost(l, latest - skew[l]);
           end
         end else begin
           for (int k = LNK_SKEW_MAX; k >= 0; k--) begin
@@ -1394,7 +1418,10 @@ package amu_model_pkg;
           ev.errored[l] = 1;
           masked[l] = 1;
           good[l] = 0;
-        end else if (good[l] < 0) begin
+        end else if (good[l] < 0 || loss_cycle[l] > sof) begin
+          // A marker can settle a later window's alignment loss before this
+          // trailer, and the link may have locked again since. The frame
+          // began before that loss, so it is not good.
           good[l] = 0;
         end else begin
           if (good[l] < LNK_RECOVER_FRAMES) good[l]++;
