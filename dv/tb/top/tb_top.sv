@@ -176,6 +176,7 @@ module tb_top;
   bit accuracy_grid = 0;        // events from the accuracy generator
   bit tx_finish_frames = 0;     // at a phase move, frames already begun run to their end
   int tx_ahead = 0;             // extra cycles the transmitters run ahead of their slots
+  bit tx_ignore_marker = 0;     // the transmitters keep their slots at a marker
   bit [15:0] grid[NUM_ROWS][NUM_PHI];
   bit [32:0] sched[SCHED_DEPTH][NUM_LINKS];
   longint sched_cycle[SCHED_DEPTH];
@@ -590,7 +591,7 @@ module tb_top;
     // transmitters, two cycles ahead so that a frame can lead its slot by 17
     // under WINDOW 16, and tx_ahead more under a smaller WINDOW
     tx_now = c;
-    if (traffic_enable && next_orbit == c + 1 + tx_ahead) begin
+    if (traffic_enable && next_orbit == c + 1 + tx_ahead && !tx_ignore_marker) begin
       if (!tx_anchored || (c + 2 + tx_ahead - tx_anchor) % SLOT_CYCLES != 0) begin
         if (tx_finish_frames && tx_anchored) drop_unbegun_frames(c + 1);
         else clear_schedule_after(c + 1);
@@ -994,6 +995,7 @@ module tb_top;
 `include "amu_ecc_backdoor.svh"
 `include "tb_top_ecc_tests.svh"
 `include "tb_top_upsets.svh"
+`include "tb_top_link_tests.svh"
 
   // SCENARIOS
 
@@ -1079,6 +1081,7 @@ module tb_top;
     else if (hole_test(name)) run_hole_test(name);
     else if (topn_test(name)) run_topn_test(name);
     else if (ecc_test(name)) run_ecc_test(name);
+    else if (link_test(name)) run_link_test(name);
     else if (name == "first_marker_lead_cut") test_first_marker_lead_cut();
     else run_test(name);
 `endif
