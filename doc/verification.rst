@@ -981,6 +981,9 @@ alone. Every test keeps its own line, which ``make test-full`` runs.
    * - suite_top_n
      - both
      - top_n_jets, top_n_eg, top_n_tau, top_n_lrj
+   * - suite_link
+     - both
+     - relock_recovery_count
    * - suite_ecc
      - small
      - ecc_single, ecc_cal_double, ecc_double_tables, ecc_host_reads, ecc_commit, ecc_field_write, ecc_iso_pair, ecc_scrub_ctrl, ecc_irq, ecc_snapshot, ecc_trst_scrub (Protected tables below)
@@ -997,7 +1000,8 @@ of these groups that reset or resync on purpose run alone:
 tau_cleared_bank and lrj_cleared_bank (the first events on the cleared
 bank), lrj_first_event, first_marker_lead, orbit_move_numbering,
 sweep_first_marker, orbit_move_window_early, resync_then_phase_marker and
-cut_then_resync. So do lrj_frame_spy, ispy_cut_record and
+cut_then_resync, and resync_marker_mask and early_window_marker, which
+resync or run under WINDOW 8. So do lrj_frame_spy, ispy_cut_record and
 marker_in_tag_cycle, which freeze a spy or route a cross-trigger lane, and
 the spy and cross-trigger tests, whose spy references start at the reset.
 suite_tau, suite_lrj, suite_bank, suite_orbit and suite_top_n have no
@@ -1246,6 +1250,18 @@ Links and orbit
      - both
      -
      - WINDOW 12, the first marker after the sweep two or three cycles before a slot start of the phase kept from reset, closing that slot's window while links 0 to 17 have start-of-frame words with its crossing ID in the early part. The words are dropped, so every link locks in slot 0 of the marker and is unmasked from the 17th frame. The phase before the marker is read from the timing unit, because the ports do not show it.
+   * - relock_recovery_count
+     - both
+     -
+     - Link 16 at skew 16 misses its start-of-frame word at a slot start, and a marker 2 to 4 cycles later moves the phase. The link locks again in slot 0 at the same skew. Its good-frame count reads 0 in slot 0 and 1 in slot 1, and it stays masked up to slot 15, because the frame of the slot before the loss is not good.
+   * - resync_marker_mask
+     - both
+     -
+     - A resync and a marker that moves the phase in one cycle, 1 to 4 cycles after a tag, with transmitters that keep their slots. The mask of the dropped event holds over its rows (a_mask_held), every link loses alignment once in slot 0 and recovers after the restart.
+   * - early_window_marker
+     - both
+     -
+     - WINDOW 8, link l at skew l mod 17, and a marker 2 to 8 cycles before a slot start whose window has opened. The closed window checks no link, so none loses alignment or is masked.
 
 Resets
 ^^^^^^
