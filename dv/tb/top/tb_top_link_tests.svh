@@ -194,7 +194,7 @@
       $display("round %0d: marker %0d cycles before slot start %0d, early links 0x%09h", round,
                lead[round], start, early);
       marker_at(marker);
-      wait_slots(6);
+      while (cycle < frame_start_of(marker + 1 + 4 * SLOT_CYCLES) + OFM_FRAME_WORDS) @(posedge clk);
       number = number_at(marker + 1 + SLOT_CYCLES);
       expect_no_frame(number - 1, "slot 0 of the new phase");
       for (int i = 0; i < 4; i++) expect_clean(number + i);
