@@ -113,6 +113,14 @@ read the coefficients of row 0.
      - 15
      - tagged record only: configuration ID of that bank
 
+The link record's fields are loaded in the cycle before the record, and
+only when the window would start an event as seen in that cycle. A window
+that starts no event (slot 0 after a marker that moves the phase, or any
+slot while events are stopped) leaves them alone, because the rows of the
+previous event may still be leaving amu_lnk under its mask. A marker or a
+resync seen in the record cycle itself can still cancel an event whose
+fields were loaded. No rows of another event pass at that time.
+
 The **error record** (``lnk_err_valid``, ``lnk_err_links[35:0]``,
 ``lnk_err_cut``) leaves amu_lnk ``LNK_ERR_LAG`` cycles after the event's last
 row. A link is errored in an event when it lost alignment at that event's
@@ -1616,12 +1624,14 @@ with ID 0. The slot start settles these early words by the ID it brings.
 * A locked link whose word fits either ID is held as a voter. At the slot
   start it loses alignment when its word does not fit the slot's ID, with
   the usual mask, count and state, a few cycles later than a loss found
-  live.
+  live. A link whose word is missing or fits neither ID is not a voter and
+  loses alignment at the slot start in the same way.
 * A scanning link locks on the expected ID as before, and keeps the earliest
   word with ID 0 aside, with its position and word 1. When the slot starts
   with a new ID, that word replaces the live result. Without one the link
   is unlocked and scans on from the slot start.
-* A window closed by a marker that moves the phase is not settled.
+* A window closed by a marker that moves the phase is not settled, so its
+  early words unlock, mask and error no link.
 
 Before the first marker after the sweep the early words change no link
 state, because amu_lnk cannot tell whether that marker will start their

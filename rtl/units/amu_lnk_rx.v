@@ -134,12 +134,14 @@ module amu_lnk_rx (
   // will give the slot crossing ID 0. Words of that part are also taken
   // with ID 0, and the slot start keeps the outcome of the ID it brings.
   // A locked link whose word fits either ID is held as a voter until then.
+  // A locked link loses alignment on an early word only at the slot start,
+  // so that a marker which moves the phase before it drops the check.
   // A scanning link locks live on the expected ID and keeps the earliest
   // word with ID 0 aside, with its word 1, to lock on instead.
   // Before the first marker after the sweep a scanning link keeps the word
-  // with the expected ID aside and does not lock, and a locked link loses
-  // alignment only at the slot start. The start of a slot at that marker
-  // drops the early words, because its window opens at the marker.
+  // with the expected ID aside and does not lock. The start of a slot at
+  // that marker drops the early words, because its window opens at the
+  // marker.
   wire early_wait = win_early_i & early_hold_i;
   wire aside_bcid_ok = early_hold_i ? sof_bcid_ok : (in_data_q[BCID_W-1:0] == {BCID_W{1'b0}});
   wire sof_restart = win_early_i & sof_frame & aside_bcid_ok;
@@ -156,8 +158,7 @@ module amu_lnk_rx (
   wire restart_catch = scan_window & sof_restart & ~(restart_hit_q & ~win_first_i);
   wire early_check = at_lock_pos & win_early_i;
   wire early_kept = win_restart_i ? early_restart_ok_q : early_ok_q;
-  wire early_held = early_ok_q | early_restart_ok_q | early_hold_i;  // no live loss was taken
-  wire early_loss = early_take_i & ~early_drop_i & early_checked_q & early_held & ~early_kept;
+  wire early_loss = early_take_i & ~early_drop_i & early_checked_q & ~early_kept;
   wire restart_take = early_take_i & (win_restart_i | early_hold_i) & scan_window_q;
   wire restart_hit = restart_hit_q & ~early_drop_i;
   wire take_now = restart_take & ~restart_hit & win_open_i & sof_word;
@@ -201,7 +202,7 @@ module amu_lnk_rx (
 
   wire acquire = scan & sof_word & ~early_wait;
   wire sof_good = acquire | (at_lock_pos & (sof_word | sof_restart));
-  wire align_loss = (at_lock_pos & ~sof_word & ~sof_restart & ~early_wait) | early_loss;
+  wire align_loss = (at_lock_pos & ~win_early_i & ~sof_word) | early_loss;
 
   // LOCK STATE
   always @(posedge clk_i or negedge rst_ni) begin
@@ -341,6 +342,7 @@ module amu_lnk_rx (
   wire [31:0] crc_of_init;
   reg frm_tracked_q;
   reg frm_loss_q;
+  reg frm_lost_later_q;  // a later window lost alignment since word 0
   reg ctrl_err_q;
   reg crc_err_q;
 
@@ -381,16 +383,21 @@ module amu_lnk_rx (
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      frm_tracked_q <= 1'b0;
-      frm_loss_q    <= 1'b0;
-      ctrl_err_q    <= 1'b0;
-      crc_err_q     <= 1'b0;
+      frm_tracked_q    <= 1'b0;
+      frm_loss_q       <= 1'b0;
+      frm_lost_later_q <= 1'b0;
+      ctrl_err_q       <= 1'b0;
+      crc_err_q        <= 1'b0;
     end else if (frm_word0_i) begin
-      frm_tracked_q <= voter_q;
-      frm_loss_q    <= loss_q;
-      ctrl_err_q    <= 1'b0;
-      crc_err_q     <= 1'b0;
+      frm_tracked_q    <= voter_q;
+      frm_loss_q       <= loss_q;
+      frm_lost_later_q <= align_loss;
+      ctrl_err_q       <= 1'b0;
+      crc_err_q        <= 1'b0;
     end else begin
+      if (align_loss) begin
+        frm_lost_later_q <= 1'b1;
+      end
       if (frm_check_i & frame_ctrl) begin
         ctrl_err_q <= 1'b1;
       end
@@ -419,8 +426,8 @@ module amu_lnk_rx (
 
   // MASK AND RECOVERY
   // An alignment loss of the next window can come before this frame ends in
-  // the small build, so it takes priority and a frame of a link that has
-  // since lost its lock never counts as good.
+  // the small build, so it takes priority. The frame then never counts as
+  // good, also when the link has locked again by its end.
   reg masked_q;
   reg [GOOD_W-1:0] good_q;
 
@@ -437,7 +444,7 @@ module amu_lnk_rx (
         masked_q <= 1'b1;
       end
     end else if (frm_end_i & frm_tracked_q) begin
-      if (frame_good & (lock_state_q == LOCK_LOCKED)) begin
+      if (frame_good & ~frm_lost_later_q) begin
         if (good_q != LNK_RECOVER_FRAMES[GOOD_W-1:0]) begin
           good_q <= good_q + 1'b1;
         end
