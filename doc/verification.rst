@@ -1270,15 +1270,15 @@ Links and orbit
      - WINDOW 12, the first marker after the sweep two or three cycles before a slot start of the phase kept from reset, closing that slot's window while links 0 to 17 have start-of-frame words with its crossing ID in the early part. The words are dropped, so every link locks in slot 0 of the marker and is unmasked from the 17th frame. The phase before the marker is read from the timing unit, because the ports do not show it.
    * - relock_recovery_count
      - both
-     - small (Known issues)
+     -
      - Link 16 at skew 16 misses its start-of-frame word at a slot start, and a marker 2 to 4 cycles later moves the phase. The link locks again in slot 0 at the same skew. Its good-frame count reads 0 in slot 0 and 1 in slot 1, and it stays masked up to slot 15, because the frame of the slot before the loss is not good.
    * - resync_marker_mask
      - both
-     - both (Known issues)
+     -
      - A resync and a marker that moves the phase in one cycle, 1 to 4 cycles after a tag, with transmitters that keep their slots. The mask of the dropped event holds over its rows (a_mask_held), every link loses alignment once in slot 0 and recovers after the restart.
    * - early_window_marker
      - both
-     - both (Known issues)
+     -
      - WINDOW 8, link l at skew l mod 17, and a marker 2 to 8 cycles before a slot start whose window has opened. The closed window checks no link, so none loses alignment or is masked.
 
 Resets

@@ -389,17 +389,6 @@ doc/microarchitecture.rst ("Layout runs").
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
   window can give two seeds, and the specification says so.
-- Three link tests are expected to fail on this RTL: top/suite_link and
-  top/relock_recovery_count in the small build, top/resync_marker_mask and
-  top/early_window_marker in both builds. A link that loses alignment at a
-  slot start, with a marker a few cycles later that moves the phase, locks
-  again in slot 0 before the trailer check of its previous frame. It counts
-  that frame as good and is unmasked after 15 good frames instead of 16.
-  After a resync and a phase-moving marker in one cycle, the link record of
-  slot 0 changes the event mask while the rows of the dropped event pass,
-  and amu_lnk_chk.a_mask_held fires. Under WINDOW 8, a marker two or more
-  cycles before a slot start takes the early lock positions of the window
-  it closes as alignment losses, so those links are masked for 16 events.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - The reference model predicts WRITE_PENDING from the cycle after a unit
