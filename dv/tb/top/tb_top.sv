@@ -990,6 +990,7 @@ module tb_top;
 `include "tb_top_lrj_tests.svh"
 `include "tb_top_hole_tests.svh"
 `include "tb_top_marker_tests.svh"
+`include "tb_top_spy_commit_tests.svh"
 `include "tb_top_topn_tests.svh"
 `include "amu_ecc_backdoor.svh"
 `include "tb_top_ecc_tests.svh"
@@ -1079,6 +1080,7 @@ module tb_top;
     else if (hole_test(name)) run_hole_test(name);
     else if (topn_test(name)) run_topn_test(name);
     else if (ecc_test(name)) run_ecc_test(name);
+    else if (spy_commit_test(name)) run_spy_commit_test(name);
     else if (name == "first_marker_lead_cut") test_first_marker_lead_cut();
     else run_test(name);
 `endif
