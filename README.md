@@ -390,6 +390,16 @@ doc/microarchitecture.rst ("Layout runs").
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
   window can give two seeds, and the specification says so.
+- top/spy_freeze_older_abandoned (large build),
+  top/frame_spy_freeze_older_abandoned and top/commit_after_reload (both
+  builds) are expected to fail, and so is top/suite_spy_commit, which runs
+  all three in CI. A freeze that names an event older than the spy's latest
+  recorded one, taken while an event is open in the entry after an abandoned
+  one, stops the spy on the abandoned entry and reports the abandoned
+  event's number, where the specification asks for the latest complete
+  event. After the event count is reloaded to lower numbers, a COMMIT for a
+  number after the most recent entered event but before the events entered
+  ahead of the reload is refused TOO_LATE.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - The reference model predicts WRITE_PENDING from the cycle after a unit
