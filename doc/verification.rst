@@ -875,8 +875,8 @@ which build each line takes there:
 
 * latency, throughput and reconfig in both builds, because they measure a
   target or carry random traffic;
-* the seven scenario suites below, suite_orbit and suite_top_n in both
-  builds;
+* the seven scenario suites below, suite_orbit, suite_top_n and
+  suite_spy_commit in both builds;
 * one build of every directed test that runs alone, of every reset test
   (reset_midtraffic, reset_noclk, spy_reset, jtag_core_reset,
   jtag_tck_reset) and of sum_accuracy, whose directed sum events have no
@@ -984,6 +984,9 @@ alone. Every test keeps its own line, which ``make test-full`` runs.
    * - suite_ecc
      - small
      - ecc_single, ecc_cal_double, ecc_double_tables, ecc_host_reads, ecc_commit, ecc_field_write, ecc_iso_pair, ecc_scrub_ctrl, ecc_irq, ecc_snapshot, ecc_trst_scrub (Protected tables below)
+   * - suite_spy_commit
+     - both
+     - spy_freeze_older_abandoned, frame_spy_freeze_older_abandoned, commit_after_reload
 
 The orbit scenarios move the slot phase, which the links follow without
 losing lock, and they restore the transmitters before they end. suite_orbit
@@ -1002,14 +1005,26 @@ marker_in_tag_cycle, which freeze a spy or route a cross-trigger lane, and
 the spy and cross-trigger tests, whose spy references start at the reset.
 suite_tau, suite_lrj, suite_bank, suite_orbit and suite_top_n have no
 random-start line, because each scenario's own test has one.
-scenarios_large, scenarios_small and suite_ecc have one each.
+scenarios_large, scenarios_small and suite_ecc have one each, and
+suite_spy_commit has none for the same reason as the first five.
+
+The scenarios of suite_spy_commit freeze and re-arm a spy and keep the
+bench's entry pointers in step with it, so they can share a bring-up. They
+run first after it, with spies that have been armed since the reset, and
+each waits until its spy has recorded 34 events, so that every entry holds
+one. frame_spy_freeze_older_abandoned and commit_after_reload change the
+transmitters' numbering and raise it above every number used before they
+end. The suite runs in both builds because only the large build has an
+input event open at the CRC word of a frame. It is an expected failure in
+both builds (rows below).
 
 Each spy and cross-trigger feature runs in CI in one build. The input spy
 entry is read whole in the large build by spy_link_error and in the small
 build by ispy_cut_record, and the frame spy entry, whose length differs
 between the builds, by lrj_frame_spy in both. spy_commit and
 marker_in_tag_cycle freeze the frame spy from the commit lane, one in each
-build. spy_reset runs in the small build as a reset test.
+build. spy_reset runs in the small build as a reset test. The freezes that
+name an older event run in both builds in suite_spy_commit.
 
 Data path and acceptance
 ^^^^^^^^^^^^^^^^^^^^^^^^
@@ -1130,6 +1145,10 @@ Commits and banks
      - both
      -
      - Reads of the calibration and jet calibration words while the rows read that ring word, active view and just after a switch.
+   * - commit_after_reload
+     - both
+     - Both builds: refused TOO_LATE against the events entered before the reload
+     - The transmitters number 50 lower and the count reloads. A commit for the count + 26 must start checking (COMMIT_STATUS 1, commit state 1), arm and switch at its event, with REFUSED_TOO_LATE unchanged.
 
 Links and orbit
 ^^^^^^^^^^^^^^^
@@ -1370,6 +1389,14 @@ JTAG, spies and cross-triggers
      - both
      -
      - Beats of an empty spy entry, and a re-arm in the middle of a burst.
+   * - spy_freeze_older_abandoned
+     - large, small (2 lines)
+     - Large build: the spy stops on the abandoned entry
+     - Saturation routed to the input spy freeze for the CRC word of event n alone, so the spy stops at once on n (in the large build n + 1 is open and abandoned). A re-arm taken one cycle before the tagged record of event m, then the same freeze at m's CRC word. The spy must stop on the latest complete event (n in the large build, m + 1 in the small one), and the beats of the held and abandoned entries are read.
+   * - frame_spy_freeze_older_abandoned
+     - both
+     - Both builds: the spy stops on the abandoned entry
+     - Two reloads of the count to lower numbers, each followed by a SPY_CTRL freeze of the frame spy that names the reloaded event while a frame is open, with a re-arm between them that misses one frame. Both freezes must stop on the frame before the first open one.
    * - xtrig_wire_or
      - both
      -
