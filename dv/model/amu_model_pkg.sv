@@ -911,6 +911,7 @@ package amu_model_pkg;
     bit [31:0] computed_crc;
     bit entered_valid;
     bit [31:0] last_entered;
+    bit late_in_check;             // an entered event of E or later since the commit was taken
     int inflight[2];
     bit locked_at_start;           // lock and BUSY of a write accepted in this cycle
     int refusal_due[longint];      // commit refusals by the cycle they are entered
@@ -969,6 +970,7 @@ package amu_model_pkg;
       bank_crc = 0;
       computed_crc = 0;
       entered_valid = 0;
+      late_in_check = 0;
       inflight[0] = 0;
       inflight[1] = 0;
       locked_at_start = 0;
@@ -1080,6 +1082,8 @@ package amu_model_pkg;
       predicted_next = 0;
       vote_missed = 0;
       restart_pending = 1;
+      entered_valid = 0;
+      late_in_check = 0;
     endfunction
 
     // CYCLE STEP
@@ -1141,7 +1145,7 @@ package amu_model_pkg;
         end else if (computed_crc != bank_crc) begin
           commit_state = COMMIT_IDLE;
           refuse(OUTCOME_CRC_MISMATCH);
-        end else if (entered_valid && serial_ge(last_entered, commit_event)) begin
+        end else if (late_in_check) begin
           commit_state = COMMIT_IDLE;
           refuse(OUTCOME_TOO_LATE);
         end else begin
@@ -1326,6 +1330,8 @@ package amu_model_pkg;
         end
         entered_valid = 1;
         last_entered = ev.number;
+        if (commit_state == COMMIT_CHECKING && serial_ge(ev.number, commit_event))
+          late_in_check = 1;
       end
       ev.bank = active;
       ev.cfg = new(bank[active]);
@@ -1477,6 +1483,7 @@ package amu_model_pkg;
       commit_state = COMMIT_CHECKING;
       outcome = OUTCOME_CHECKING;
       commit_event = number;
+      late_in_check = 0;
       check_end = cycle + CFG_CHECK_CYCLES;
       ecc_check_start(cycle);
       if (verbose)
