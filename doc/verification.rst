@@ -1017,10 +1017,10 @@ transmitters' numbering and raise it above every number used before they
 end. The suite runs in both builds because only the large build has an
 input event open at the CRC word of a frame. It is an expected failure in
 both builds (rows below).
-In Verilator the three tests and the suite were built in two parts of the
-small build (``scripts/run_verilator.py --only <names> top:small``) and
-gave the same outcomes as in the simulator. The large build was not run
-there.
+
+In Verilator the three tests and the suite were built in two parts of each
+build (``scripts/run_verilator.py --only <names> top:small`` and
+``top:large``) and gave the same outcomes as in the simulator.
 
 Each spy and cross-trigger feature runs in CI in one build. The input spy
 entry is read whole in the large build by spy_link_error and in the small
