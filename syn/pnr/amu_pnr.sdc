@@ -112,12 +112,14 @@ if {$has_tck} {
   # TCK and the core clock have no phase relation. The request, the answer
   # and each side's reset state cross between them through two-flop
   # synchronizers, whose first stage may go metastable by design, so paths
-  # into it are false.
-  set crossing_syncs [get_cells -quiet {u_cdc.*.chain_q[0]*}]
-  if {[llength $crossing_syncs] == 0} {
+  # to its data pins are false. The exception names the D pins alone
+  # because a false path to the whole cell would also cut its reset pin,
+  # whose recovery and removal must stay timed in its own domain.
+  set crossing_sync_inputs [get_pins -quiet {u_cdc.*.chain_q[0]*/D}]
+  if {[llength $crossing_sync_inputs] == 0} {
     error "amu_pnr.sdc: no crossing synchronizer found under u_cdc"
   }
-  set_false_path -to $crossing_syncs
+  set_false_path -to $crossing_sync_inputs
 
   # The bridge payload (address, data, operation one way, answer the other)
   # is held stable from before its request or answer toggles until the
