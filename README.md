@@ -147,28 +147,28 @@ the figures were measured on this tree.
 | Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 47 | 47 | `make test` (top/latency) |
 | Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 63 | 63 | `make test` (top/latency) |
 | Throughput at full link occupancy | one event per slot | one frame per slot | one frame per slot | `make test` (top/throughput) |
-| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (338 switched, the rest refused too late or on a CRC mismatch), 29,211 frames with 214,542 τs and 222,819 large-radius jets; 1,857 single-bit upsets in the four protected tables, 1,660 written back by the scrubber and the rest overwritten by the host, no word left with an error; no error | 500 commits (356 switched), 32,872 frames with 148,262 τs and 128,792 large-radius jets; 1,023 upsets, 932 written back, no word left with an error; no error | `make reconfig-long` (run here by `make test-full`) |
-| Calibrated jet ET against a double-precision model | within 1 LSB | 7,565 jets, largest error 0.50 LSB | 4,384 jets, largest error 0.50 LSB | `make accuracy` |
-| Large-radius jet ET against the double-precision sum S / 256 | within 1 LSB | 5,902 jets (310 clamped, 1,144 saturated), largest error 0.50 LSB | 3,420 jets (45 clamped, 426 saturated), largest error 0.50 LSB | `make accuracy` |
-| Missing ET magnitude | within 2 LSB or 0.5% | 1,334 events, largest error 0.53 LSB, 0.12% | 1,366 events, largest error 0.51 LSB, 0.11% | `make accuracy` |
-| Missing HT magnitude | within 2 LSB or 0.5% | 966 events, largest error 0.58 LSB, 0.10% | 1,184 events, largest error 0.59 LSB, 0.07% | `make accuracy` |
-| Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (33 events below 4 LSB not counted) | at most 1 bin (25 events below 4 LSB not counted) | `make accuracy` |
-| Line and branch coverage of `rtl/` | 90 % each | 95.0 % of lines (798 of 840), 97.7 % of branches (1,062 of 1,087), top-level tests in the small build with top/lrj_top_n in the large build, points excluded with their reasons | | `make coverage` (in `.ci/run`) |
+| Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (338 switched, the rest refused too late or on a CRC mismatch), 29,211 frames with 214,542 τs and 222,819 large-radius jets; 1,857 single-bit upsets in the four protected tables, 1,660 written back by the scrubber and the rest overwritten by the host, no word left with an error; no error | 500 commits (356 switched), 32,872 frames with 148,262 τs and 128,792 large-radius jets; 1,023 upsets, 932 written back, no word left with an error; no error | `make reconfig-long` |
+| Calibrated jet ET against a double-precision model | within 1 LSB | 7,455 jets, largest error 0.50 LSB | 4,267 jets, largest error 0.50 LSB | `make accuracy` |
+| Large-radius jet ET against the double-precision sum S / 256 | within 1 LSB | 6,274 jets (221 clamped, 1,348 saturated), largest error 0.50 LSB | 2,896 jets (32 clamped, 347 saturated), largest error 0.50 LSB | `make accuracy` |
+| Missing ET magnitude | within 2 LSB or 0.5% | 1,360 events, largest error 0.53 LSB, 0.12% | 1,334 events, largest error 0.50 LSB, 0.12% | `make accuracy` |
+| Missing HT magnitude | within 2 LSB or 0.5% | 1,213 events, largest error 0.57 LSB, 0.11% | 1,128 events, largest error 0.61 LSB, 0.10% | `make accuracy` |
+| Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (25 events below 4 LSB not counted) | at most 1 bin (38 events below 4 LSB not counted) | `make accuracy` |
+| Line and branch coverage of `rtl/` | 90 % each | 95.0 % of lines (798 of 840), 97.7 % of branches (1,066 of 1,091), top-level tests in the small build with top/lrj_top_n in the large build, points excluded with their reasons | | `make coverage` (in `.ci/run`) |
 | Cover points of the test plan | every point hit | 163 of 163 hit | | `make coverage` (in `.ci/run`) |
 | Planted faults | 30 killed or proved equivalent, at most two waived | 72 rows: 64 killed, each by a CI line of its build, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 10 rows of the table code are all killed, by the ecc unit bench | 28 of the killed rows run their killing test in the small build (`top/small/<test>` or `dbg_access/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 71 rows not waived); the waived row in `make test-full` |
 | Formal proofs | every job proved or passed at its stated depth | 33 tasks pass: 18 proved for all depths (7 by k-induction, 11 by PDR, the bridge crossing on the synchronizer model and the SECDED code at 64 data bits among them), 2 CRC-32 comparisons proved, 9 bounded checks (the sorter at depth 31 or 24, the ECC wrapper's read data at depth 10), 4 cover runs reached | | `make formal` (in `.ci/run`) |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | met, worst slack, cells and layout estimate in the table under Synthesis | met (Synthesis) | `make synth` |
-| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass. Six runs on the RTL of this tree, eleven on RTL of earlier trees that has not changed since but for a shared read select of the same function (Layout) | | `make pnr`, `make pnr RUN=<run>` |
+| Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass on this tree, recovery and removal timed on every driven reset pin but the two of the TCK reset synchronizer; thinnest margin +2.9 ps (amu_dbg, BC hold) (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | 66.3 CPU-minutes (3,980 CPU-s): lint 79 s, test 1,358 s (242 simulator runs, 2 of them expected failures, 974 s in the runs; planted faults 371 s, 64 killed and 7 proved), elab 7 s, coverage 1,433 s, formal 1,103 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 of an otherwise idle machine, on a clean clone of this tree before its last changes to README.md |
-| CI run on two cores | at most 60 minutes | 35 minutes (2,119 s): lint 40 s, test 689 s, elab 7 s, coverage 807 s, formal 576 s | | the same run of `.ci/run` |
-| `make test-full` | passes | not run on this tree. Its parts that changed were run alone: `make reconfig-long` (above), every line of the new ECC, top-N and spy tests in both builds on the branches that brought them, and `make test-verilator`, whose top-level bench builds in ten parts but fails on top/jtag_commit at the runner's limit and was not run to its end (Known issues) | | `make test-full` |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | 65.7 CPU-minutes (3,944 CPU-s): lint 58 s, test 1,391 s (256 simulator runs, 2 of them expected failures, 1,035 s in the runs; planted faults 343 s, 64 killed and 7 proved), elab 7 s, coverage 1,441 s, formal 1,047 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 while the other six cores ran simulations, on a clean clone of this tree before its last changes to README.md |
+| CI run on two cores | at most 60 minutes | 36 minutes (2,133 s): lint 29 s, test 714 s, elab 6 s, coverage 830 s, formal 554 s | | the same run of `.ci/run` |
+| `make test-full` | passes | not passed as a whole: its lint of the bench tops, its 938 simulator runs (934 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) pass on this tree, and `make test-verilator` was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
-and the remote trigger ports active beside the host (1,472 bridge accesses
-and 324 spy entries checked in the large build, 841 and 189 in the small
+and the remote trigger ports active beside the host (1,534 bridge accesses
+and 338 spy entries checked in the large build, 851 and 192 in the small
 one), and every commit draws new τ and large-radius thresholds, hadronic
 minimum and isolation limits.
 
@@ -202,16 +202,22 @@ estimate is the tool's own (wires, clock tree, port buffers).
 
 | Run | Cells (registers) | Worst setup slack, core clock | Lowest units | TCK | Layout estimate, core clock | Measured by |
 |---|---|---|---|---|---|---|
-| large build | 987,275 (218,145) | +46 ps | u_lrj +46, u_pus +101, u_sum +109, u_eg +120, u_jet +163, u_lnk +184 | +2,289 ps | met, 13 ps to spare | `make synth BUILD=large` |
-| small build | 912,022 (202,668) | +21 ps | u_pus +21, u_lrj +32, u_sum +57, u_eg +92, u_jet +143, u_cfg +163 | +2,281 ps | met, 16 ps to spare | `make synth BUILD=small` |
+| large build | 987,263 (218,180) | +59 ps | u_lrj +59, u_pus +98, u_sum +107, u_eg +123, u_jet +142, u_cfg +219 | +2,288 ps | met, 1 ps to spare | `make synth BUILD=large` |
+| small build | 906,698 (202,704) | +26 ps | u_pus +26, u_jet +93, u_cfg +108, u_sum +117, u_eg +161, u_lrj +182 | +2,288 ps | met, 1 ps to spare | `make synth BUILD=small` |
 
-The table code added about 70,000 cells to the large build and 62,000 to
-the small one: the check bits, an encoder and decoders per table, the
-registers that keep each RAM's last user read beside the scrubbers, and
-the counts in amu_cfg. Its latest path by the layout estimate is the bus
-read decode of the JCAL table into amu_pus's response register in both
-builds. The stage staging the spy writes (next to the spy RAM macros, for
-hold at the fast corner) added about 3,000 cells to amu_dbg.
+The latest path by the layout estimate is the decode of a calibration
+ring word into amu_cal's input register in the large build, and the read
+of the jet calibration table into the calibration stage of amu_pus in the
+small one. Both units are untouched by the changes of this tree. The run
+of the tree before met the estimate with 13 and 16 ps to spare, on the bus
+read decode of the jet calibration table in both builds, so the estimate
+moves by about 15 ps between runs whose RTL differs elsewhere (known
+issues).
+
+The table code adds the check bits, an encoder and decoders per table,
+the registers that keep each RAM's last user read beside the scrubbers,
+and the counts in amu_cfg. The stage staging the spy writes sits next to
+the spy RAM macros, for hold at the fast corner.
 
 The large-radius finder added about 54,000 cells to the large build and
 47,000 to the small one. Its five-column sums are a kept carry-save tree
@@ -227,9 +233,9 @@ uncertainty, port delays of 500 ps) has 86,936 cells and +449 ps in both
 builds. Its long carry chains are split, with the upper half formed for
 each carry and kept from merging by a keep attribute.
 
-The units that hold a protected table, and amu_cfg and amu_dbg, alone
-under the same unit constraints (`make synth-unit UNIT=<module>`), on this
-tree:
+The units that hold a protected table, and amu_cfg, amu_dbg and amu_lnk,
+alone under the same unit constraints (`make synth-unit UNIT=<module>`), on
+the RTL of this tree:
 
 | Unit | Build | Cells (registers) | Area (um²) | Worst setup slack | Layout estimate |
 |---|---|---|---|---|---|
@@ -237,15 +243,16 @@ tree:
 | amu_pus | large | 57,648 (9,766) | 13,135.9 | +26.2 ps | 45 ps to spare |
 | amu_eg | large | 208,484 (52,640) | 31,594.0 | +269.0 ps | 161 ps to spare |
 | amu_tau | large | 69,398 (18,653) | 10,320.1 | +59.1 ps | 72 ps to spare |
+| amu_cfg | small | 10,710 (2,657) | 1,752.0 | +559.8 ps | 534 ps to spare |
+| amu_dbg | small | 20,087 (6,368) | 47,408.2 | +607.4 ps | 869 ps to spare |
+| amu_lnk | small | 146,724 (35,269) | 21,692.1 | +394.1 ps | 287 ps to spare |
 
-Before the table code, amu_cal had 53,812 cells and +631.4 ps, amu_pus
-42,859 and +33.7 ps, amu_eg 189,770 and +441.7 ps and amu_tau 52,560 and
-+722.7 ps in the large build. amu_pus's worst path is its input-port path,
-which the table code does not touch. The small-build units were not
-synthesized alone on this tree. amu_cfg at the small build went from 8,011
-cells and +461.3 ps to 10,785 cells and +583.4 ps, and amu_dbg from 17,085
-cells and +660.1 ps to 20,068 cells and +574.7 ps with the staged spy
-writes, both measured on their own branches before the last merges.
+amu_pus's worst path is its input-port path. amu_lnk's latest path by the
+layout estimate runs from the slot phase to the good-frame counts of the
+links, 27 ps closer to the clock than on the tree before (314 ps to spare),
+while its worst slack rose from +336.7 ps. The rows of amu_cal, amu_pus,
+amu_eg and amu_tau were measured on the tree before, whose RTL of those
+units is that of this tree.
 
 ### Layout
 
@@ -259,41 +266,50 @@ parameters of each of its instances, and amu_dbg with its spy RAM macros.
 Each run ends with the equivalence check of the routed netlist against the
 unit's RTL at its build. Slacks are in ps, worst over the unit's registers
 and ports, recovery and removal included, and cells are counted after
-layout, buffers included. Every run has no router DRC violation and no
-unrouted net.
+layout, buffers included. A run fails when a clock's setup or hold, or the
+recovery or removal of reset pins that are not tied off, has no timed path
+(`scripts/pnr_report.py --check`). The last column counts the driven reset
+pins that a timed path reaches. Every run has no router DRC violation and
+no unrouted net.
 
-| Run | Unit | Build | Cells (synthesis / layout) | WC setup | WC hold | BC setup | BC hold | Routed netlist |
-|---|---|---|---|---|---|---|---|---|
-| dbg_access | amu_dbg_access | small | 1,172 / 1,980 | +1,204.7 (TCK +2,304.3) | +49.4 (TCK +74.5) | +1,301.9 (TCK +2,408.9) | +21.4 (TCK +19.1) | proved |
-| ofm | amu_ofm | small | 6,455 / 10,079 | +1,401.5 | +11.4 | +1,617.2 | +18.8 | proved |
-| lbf | amu_lbf | layout, utilisation 30 %, pins on two layers each way | 5,629 / 30,046 | +1,425.6 | +46.9 | +1,659.1 | +19.8 | proved |
-| lrj_srt | amu_srt, 8 slots | small | 7,466 / 11,471 | +1,309.2 | +52.1 | +1,727.0 | +18.9 | proved |
-| cfg | amu_cfg | small | 10,691 / 17,277 | +605.2 | +30.0 | +1,225.7 | +19.9 | proved |
-| cal | amu_cal | layout | 18,561 / 24,620 | +680.7 | +38.6 | +994.4 | +16.0 | proved |
-| pus | amu_pus | layout | 24,419 / 30,454 | +295.3 | +34.7 | +1,042.7 | +15.5 | proved |
-| jet_srt | amu_srt, 18 slots | small | 14,692 / 22,919 | +1,218.6 | +51.8 | +1,714.2 | +17.4 | proved |
-| jet | amu_jet | layout | 17,229 / 26,605 | +612.6 | +33.6 | +1,232.9 | +18.5 | proved |
-| lnk | amu_lnk | layout | 17,703 / 24,399 | +866.3 | +22.3 | +1,113.6 | +17.7 | proved |
-| dbg | amu_dbg, 19 macros | small | 20,083 / 51,687 | +622.3 | +40.4 | +1,106.5 | +4.7 | proved |
-| eg | amu_eg | layout | 39,037 / 59,132 | +393.1 | +29.3 | +1,085.5 | +14.5 | proved |
-| tau_srt | amu_srt, 24 slots | small | 20,296 / 29,635 | +1,238.2 | +44.5 | +1,719.6 | +19.4 | proved |
-| eg_srt | amu_srt, 36 slots | small | 35,951 / 52,353 | +1,151.6 | +52.5 | +1,679.1 | +16.3 | proved |
-| tau | amu_tau | layout | 24,190 / 33,958 | +976.6 | +21.2 | +1,155.3 | +17.6 | proved |
-| lrj | amu_lrj | small | 36,431 / 43,231 | +413.9 | +28.2 | +1,094.0 | +18.3 | proved |
-| sum | amu_sum | layout | 31,830 / 36,005 | +603.3 | +45.2 | +1,424.2 | +17.8 | proved |
+| Run | Unit | Build | Cells (synthesis / layout) | WC setup | WC hold | BC setup | BC hold | Reset pins timed | Routed netlist |
+|---|---|---|---|---|---|---|---|---|---|
+| dbg_access | amu_dbg_access | small | 1,172 / 1,980 | +1,204.6 (TCK +2,303.4) | +45.8 (TCK +74.6) | +1,301.7 (TCK +2,408.6) | +21.5 (TCK +19.1) | 95 of 97 | proved |
+| ofm | amu_ofm | small | 6,483 / 10,349 | +1,385.3 | +20.7 | +1,596.9 | +18.7 | 398 of 398 | proved |
+| lbf | amu_lbf | layout, utilisation 30 %, pins on two layers each way | 5,629 / 30,046 | +1,425.6 | +46.9 | +1,659.1 | +19.8 | 80 of 80 | proved |
+| lrj_srt | amu_srt, 8 slots | small | 7,466 / 11,471 | +1,309.2 | +52.1 | +1,727.0 | +18.9 | 16 of 16 | proved |
+| cfg | amu_cfg | small | 10,667 / 17,035 | +608.9 | +24.5 | +1,197.1 | +19.4 | 2,130 of 2,130 | proved |
+| cal | amu_cal | layout | 18,561 / 24,620 | +680.7 | +38.6 | +994.4 | +16.0 | 147 of 147 | proved |
+| pus | amu_pus | layout | 24,419 / 30,454 | +295.3 | +34.7 | +1,042.7 | +15.5 | 172 of 172 | proved |
+| jet_srt | amu_srt, 18 slots | small | 14,692 / 22,919 | +1,218.6 | +51.8 | +1,714.2 | +17.4 | 16 of 16 | proved |
+| jet | amu_jet | layout | 17,229 / 26,605 | +612.6 | +33.6 | +1,232.9 | +18.5 | 54 of 54 | proved |
+| lnk | amu_lnk | layout | 17,647 / 24,460 | +826.2 | +41.4 | +1,093.8 | +17.1 | 866 of 866 | proved |
+| dbg | amu_dbg, 19 macros | small | 20,085 / 48,367 | +683.8 | +48.2 | +1,174.7 | +2.9 | 910 of 910 | proved |
+| eg | amu_eg | layout | 39,037 / 59,132 | +393.1 | +29.3 | +1,085.5 | +14.5 | 210 of 210 | proved |
+| tau_srt | amu_srt, 24 slots | small | 20,296 / 29,635 | +1,238.2 | +44.5 | +1,719.6 | +19.4 | 16 of 16 | proved |
+| lrj | amu_lrj | small | 36,431 / 43,231 | +413.9 | +28.2 | +1,094.0 | +18.3 | 53 of 53 | proved |
+| eg_srt | amu_srt, 36 slots | small | 35,951 / 52,353 | +1,151.6 | +52.5 | +1,679.1 | +16.3 | 16 of 16 | proved |
+| tau | amu_tau | layout | 24,190 / 33,958 | +976.6 | +21.2 | +1,155.3 | +17.6 | 190 of 190 | proved |
+| sum | amu_sum | layout | 31,830 / 36,005 | +603.3 | +45.2 | +1,424.2 | +17.8 | 254 of 254 | proved |
 
-The rows of cfg, cal, pus, dbg, eg and tau were measured on the RTL of
-this tree (`make pnr RUN="pus cal tau cfg eg dbg"`, then `make pnr RUN=tau`).
-amu_tau now has 45,973 cells at the small build, past the 40,000 of the
-rule, so it moved to the layout build. amu_dbg meets hold at the fast
-corner since the spy writes are staged one cycle before the register next
-to the macros, with +4.7 ps, the thinnest margin of the table. The rows of
-ofm, lnk and lrj are from the tree before, and those of lrj_srt, jet,
-dbg_access, lbf, jet_srt, tau_srt, eg_srt and sum from earlier trees. The
-RTL of those units has not changed since, except that amu_lnk's deskew RAM
-wrapper now takes its zero-padded read select from a shared module of the
-same function. The whole `make pnr` was not repeated. The area of the
-routed cells is 5,838 um² for amu_lrj at the small build.
+Every row was measured on this tree by one `make pnr`. The worst recovery
+slack is +896.6 ps (amu_dbg at WC) and the worst removal slack +22.7 ps
+(amu_dbg_access at BC). The two reset pins of amu_dbg_access that no path
+reaches are those of the TCK reset synchronizer, behind the false path
+from `jtag_trst_ni`. Every register of the library has a set and a reset
+pin, and the one a register does not use is tied off and not counted.
+amu_tau has 45,973 cells at the small build, past the 40,000 of the rule,
+so it is laid out at the layout build. amu_dbg meets hold at the fast
+corner with +2.9 ps, the thinnest margin of the table, on a path from the
+staged spy write data into a spy RAM macro (+4.7 ps on the tree before).
+Other figures that fell against the tree before: amu_dbg_access WC hold
++49.4 to +45.8 ps, where the removal of the synchronizer reset pins now
+timed takes part, amu_cfg WC hold +30.0 to +24.5 and BC setup +1,225.7 to
++1,197.1, amu_lnk WC setup +866.3 to +826.2 and BC setup +1,113.6 to
++1,093.8, and amu_ofm, whose RTL is unchanged, WC setup +1,401.5 to
++1,385.3 and BC setup +1,617.2 to +1,596.9. The twelve other runs give
+the same figures as on the tree before.
+The area of the routed cells is 5,838 um² for amu_lrj at the small build.
 
 The paths between units, the clock tree of the whole chip and the shipped
 sizes of the units laid out at the layout build are not laid out. The port
@@ -319,7 +335,8 @@ doc/microarchitecture.rst ("Layout runs").
   alone, not for the whole module (the top-level tests compare whole
   frames).
 - Synthesis margins are thin in both builds, in the worst slack and in the
-  layout estimate (Synthesis, `make synth`). Unit slacks moved by tens and
+  layout estimate, which meets the clock with 1 ps to spare in each build
+  (Synthesis, `make synth`). Unit slacks moved by tens and
   at times hundreds of ps between runs whose RTL differed elsewhere: with
   the τ finder added, u_jet went from +85 to −84 ps and u_cfg to −21 and
   then −36 ps, and both met the clock again after changes to amu_jet_seed
@@ -420,6 +437,32 @@ doc/microarchitecture.rst ("Layout runs").
   window opens, and ALIGN_LOSSES moves one cycle after the loss. The
   restart handling holds a spare word 1 and position per link, about 1,600
   flops in all.
+- A link that is not locked still locks live on an early start-of-frame
+  word with the expected crossing ID, also in a window that a marker moving
+  the phase later closes before its slot start, and that lock is kept. The
+  specification drops such a window as at the first marker after the sweep,
+  where no link locks. Holding the lock back would take a second held word
+  per link. No test drives the case.
+- The link record is loaded only for a window that starts an event, judged
+  by the run state of the cycle before the record. A marker or resync in
+  the record cycle itself can still load it with no event started, and
+  under a WINDOW near the end of its range a resync followed within about
+  20 cycles by a marker in phase might start an event for a slot that began
+  before the resync. Both rest on reading the RTL. Neither is asserted or
+  driven by a test.
+- A freeze that names an older event while the spy holds no complete event
+  (before the first event closes, or after every entry was abandoned)
+  stops the spy at once, with the entry and number of the last event that
+  completed (0 after reset). The specification does not say what such a
+  spy shows. The rule that a frozen spy stops on the latest complete event
+  or the one before it is asserted in simulation only; the proofs hold the
+  part that its entry holds an event. The top-level spy tests keep the
+  bench's expected entry by the specification's timing, not by a model of
+  the spy.
+- When a marker closes a window whose slot has started, the reference
+  model lets no unlocked link lock on its words and keeps the recovery
+  count of a locked link whose early word was good. The specification
+  does not settle either, and no test drives them.
 - top/first_marker_lead_cut drives the closed window with scanning links
   only. A link locked on the phase kept from reset is not exercised there,
   because the reference model has no slots before the first marker, and
@@ -452,8 +495,8 @@ doc/microarchitecture.rst ("Layout runs").
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
 - CI holds its budget with a margin that depends on the load. The run
-  pinned to two cores of an idle machine took 66.3 CPU-minutes and 35
-  minutes (`.ci/run`). An earlier run of a tree with fewer tests took 80.3
+  pinned to two cores took 65.7 CPU-minutes and 36 minutes (`.ci/run`)
+  while the other six cores ran simulations. An earlier run of a tree with fewer tests took 80.3
   CPU-minutes idle and 94.1 beside other work, because the simulator, the
   C++ builds of Verilator and the proofs slow down on a shared machine, and
   the proofs alone have moved by half between idle runs. A machine loaded
