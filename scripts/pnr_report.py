@@ -197,7 +197,8 @@ def slack_text(value):
 
 
 def slack_ps(value):
-    return "no path" if value is None else f"{value:+.1f} ps"
+    text = slack_text(value)
+    return text if value is None else f"{text} ps"
 
 
 def print_run(result):
