@@ -138,7 +138,10 @@ module amu_lnk (
   // Every window belongs to one slot, and a slot takes at most one window,
   // so a WINDOW write in mid-slot cannot open a second frame for the slot.
   // The run state at each slot start is kept so that an event starts only
-  // when run was high at the start of its own slot.
+  // when run was high at the start of its own slot. A resync clears it for
+  // every slot, because the tag cycle of a slot that began before the
+  // resync may come after the marker that raises run again. A slot start in
+  // the resync cycle still takes tmg_run_i, which amu_cfg drops in that cycle.
   // A marker that moves the phase starts its slot two IDs on and clears the
   // run state of the ID skipped, because a window opened on the old phase
   // may already hold that ID and must not start an event.
@@ -186,6 +189,9 @@ module amu_lnk (
       phase_prev_q <= tmg_phase_i;
       if (tmg_run_i) begin
         ran_q <= 1'b1;
+      end
+      if (tmg_resync_i) begin
+        slot_run_q <= {SLOT_IDS{1'b0}};
       end
       if (phase_jump) begin
         slot_run_q[slot_id_skipped] <= 1'b0;
