@@ -24,6 +24,8 @@ bind amu_lnk amu_lnk_chk u_amu_lnk_chk (
     .early_take_i    (early_take),
     .win_restart_i   (win_restart),
     .tmg_bcid_i      (tmg_bcid_i),
+    .tmg_resync_i    (tmg_resync_i),
+    .window_i        (window),
     .win_early_i     (win_early),
     .early_hold_i    (early_hold),
     .early_drop_i    (early_drop),

@@ -23,6 +23,8 @@ module amu_lnk_chk (
     early_take_i,
     win_restart_i,
     tmg_bcid_i,
+    tmg_resync_i,
+    window_i,
     win_early_i,
     early_hold_i,
     early_drop_i,
@@ -40,6 +42,7 @@ module amu_lnk_chk (
   localparam int ROW_GAP = 14;  // empty cycles at least between the rows of two events
   localparam int POS_W = $clog2(LNK_SKEW_MAX + 1);
   localparam int DESKEW_ADDR_W = $clog2(LNK_DESKEW_DEPTH);
+  localparam int WINDOW_W = 7;
 
   input logic clk_i;
   input logic rst_ni;
@@ -64,6 +67,8 @@ module amu_lnk_chk (
   input logic early_take_i;  // the slot start settles the words of its early window
   input logic win_restart_i;  // with the crossing ID a marker in phase gave
   input logic [BCID_W-1:0] tmg_bcid_i;
+  input logic tmg_resync_i;
+  input logic [WINDOW_W-1:0] window_i;  // WINDOW register
   input logic win_early_i;  // the input register holds an early word
   input logic early_hold_i;  // no marker since the sweep
   input logic early_drop_i;  // the slot start at that marker drops the early words
@@ -126,6 +131,33 @@ module amu_lnk_chk (
       lnk_evt_valid_o, LNK_REC_LEAD
   ))
   else $error("amu_lnk: row 0 without a link record %0d cycles before", LNK_REC_LEAD);
+
+  // NO RECORD FOR A SLOT THAT BEGAN BY A RESYNC
+  // The link record of a slot leaves in its tag cycle, WINDOW + LNK_DLY
+  // cycles after the slot start, so a record no later than that after a
+  // resync belongs to a slot that began in or before the resync cycle. The
+  // check takes the current WINDOW, and a write shortly before such a record
+  // can therefore mislead it.
+  localparam int AGE_W = 8;
+
+  logic [AGE_W-1:0] resync_age_q;
+  logic [AGE_W-1:0] resync_age;
+
+  assign resync_age = tmg_resync_i ? '0 : resync_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resync_age_q <= '1;
+    end else if (resync_age != '1) begin
+      resync_age_q <= resync_age + 1'b1;
+    end
+  end
+
+  a_no_record_before_resync :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_evt_valid_o |-> int'(resync_age) > int'(window_i) + LNK_DLY)
+  else $error("amu_lnk: link record %0d cycles after a resync, for a slot that began before it",
+              resync_age);
 
   // ROW SEQUENCE
   a_flags_need_valid :
