@@ -117,9 +117,10 @@ The link record's fields are loaded in the cycle before the record, and
 only when the window would start an event as seen in that cycle. A window
 that starts no event (slot 0 after a marker that moves the phase, or any
 slot while events are stopped) leaves them alone, because the rows of the
-previous event may still be leaving amu_lnk under its mask. A marker or a
-resync seen in the record cycle itself can still cancel an event whose
-fields were loaded. No rows of another event pass at that time.
+previous event may still be leaving amu_lnk under its mask. A marker that
+moves the phase or a resync seen in the record cycle itself can still
+cancel an event whose fields were loaded. No rows of another event pass at
+that time.
 
 The **error record** (``lnk_err_valid``, ``lnk_err_links[35:0]``,
 ``lnk_err_cut``) leaves amu_lnk ``LNK_ERR_LAG`` cycles after the event's last
@@ -1663,6 +1664,12 @@ them at the cycle its CRC word would have left, so that the drain count in
 amu_cfg falls at a fixed time. The frame on the links completes with the
 event's own results, because the sorter and the sums of that event were
 never cleared.
+
+amu_lnk keeps, for each slot, whether events ran at the slot start, and a
+window starts an event only when that bit and the run state of its record
+cycle are both set. A resync clears the bit of every slot, so no slot that
+began before the resync starts an event, also when its tag cycle comes after
+the marker that restarts events.
 
 Layout build
 ------------

@@ -444,12 +444,11 @@ doc/microarchitecture.rst ("Layout runs").
   where no link locks. Holding the lock back would take a second held word
   per link. No test drives the case.
 - The link record is loaded only for a window that starts an event, judged
-  by the run state of the cycle before the record. A marker or resync in
-  the record cycle itself can still load it with no event started, and
-  under a WINDOW near the end of its range a resync followed within about
-  20 cycles by a marker in phase might start an event for a slot that began
-  before the resync. Both rest on reading the RTL. Neither is asserted or
-  driven by a test.
+  by the run state of the cycle before the record. A resync or a marker
+  that moves the phase, sampled in the cycle before the tag cycle, reaches
+  amu_lnk in the record cycle itself and can still load the record with no
+  event started. The rows of the previous event have left by then. This
+  rests on reading the RTL and is neither asserted nor driven by a test.
 - A freeze that names an older event while the spy holds no complete event
   (before the first event closes, or after every entry was abandoned)
   stops the spy at once, with the entry and number of the last event that
