@@ -131,18 +131,19 @@ module amu_lnk_rx (
 
   // EARLY WORDS
   // Before its slot starts, a window cannot tell whether a marker in phase
-  // will give the slot crossing ID 0. Words of that part are also taken
-  // with ID 0, and the slot start keeps the outcome of the ID it brings.
-  // A locked link whose word fits either ID is held as a voter until then.
-  // A locked link loses alignment on an early word only at the slot start,
-  // so that a marker which moves the phase before it drops the check.
-  // A scanning link locks live on the expected ID and keeps the earliest
-  // word with ID 0 aside, with its word 1, to lock on instead.
-  // Before the first marker after the sweep a scanning link keeps the word
-  // with the expected ID aside and does not lock. The start of a slot at
-  // that marker drops the early words, because its window opens at the
-  // marker.
-  wire early_wait = win_early_i & early_hold_i;
+  // will give the slot crossing ID 0, or whether a marker that moves the
+  // phase will close it. Its words therefore change no lock state, position
+  // or loss until the slot start, which keeps the outcome of the ID it
+  // brings. A window closed by such a marker drops them.
+  // A locked link whose word fits either ID is held as a voter until then,
+  // and it loses alignment on an early word only at the slot start.
+  // A scanning link keeps aside the earliest word with the expected ID,
+  // whose word 1 goes straight to word1_q, and the earliest with ID 0, with
+  // its own word 1. The slot start locks it on the one its ID selects, or
+  // else on the word of the slot start itself.
+  // Before the first marker after the sweep the ID 0 place keeps the word
+  // with the expected ID instead. The start of a slot at that marker drops
+  // the early words, because its window opens at the marker.
   wire aside_bcid_ok = early_hold_i ? sof_bcid_ok : (in_data_q[BCID_W-1:0] == {BCID_W{1'b0}});
   wire sof_restart = win_early_i & sof_frame & aside_bcid_ok;
   reg scan_window_q;  // the link scans in this window
@@ -150,19 +151,28 @@ module amu_lnk_rx (
   reg [POS_W-1:0] restart_pos_q;
   reg restart_seen_q;  // its word 1 is in the input register
   reg [LINK_W-1:0] restart_word1_q;
+  reg expect_hit_q;
+  reg [POS_W-1:0] expect_pos_q;
   reg early_checked_q;  // the lock position lay in the early part
   reg early_ok_q;
   reg early_restart_ok_q;
 
   wire scan_window = win_first_i ? (lock_state_q != LOCK_LOCKED) : scan_window_q;
   wire restart_catch = scan_window & sof_restart & ~(restart_hit_q & ~win_first_i);
+  wire expect_catch = scan_window & win_early_i & ~early_hold_i & sof_word
+      & ~(expect_hit_q & ~win_first_i);
   wire early_check = at_lock_pos & win_early_i;
   wire early_kept = win_restart_i ? early_restart_ok_q : early_ok_q;
   wire early_loss = early_take_i & ~early_drop_i & early_checked_q & ~early_kept;
-  wire restart_take = early_take_i & (win_restart_i | early_hold_i) & scan_window_q;
+
+  // Slot start of a scanning link
+  wire scan_take = early_take_i & scan_window_q;
+  wire take_aside = win_restart_i | early_hold_i;  // take the ID 0 place
   wire restart_hit = restart_hit_q & ~early_drop_i;
-  wire take_now = restart_take & ~restart_hit & win_open_i & sof_word;
-  wire take_lock = restart_hit | take_now;
+  wire held_hit = take_aside ? restart_hit : expect_hit_q;
+  wire [POS_W-1:0] held_pos = take_aside ? restart_pos_q : expect_pos_q;
+  wire take_now = ~held_hit & win_open_i & sof_word;
+  wire take_lock = held_hit | take_now;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -170,6 +180,8 @@ module amu_lnk_rx (
       restart_hit_q      <= 1'b0;
       restart_pos_q      <= {POS_W{1'b0}};
       restart_seen_q     <= 1'b0;
+      expect_hit_q       <= 1'b0;
+      expect_pos_q       <= {POS_W{1'b0}};
       early_checked_q    <= 1'b0;
       early_ok_q         <= 1'b0;
       early_restart_ok_q <= 1'b0;
@@ -183,6 +195,12 @@ module amu_lnk_rx (
         restart_pos_q <= win_pos_i;
       end else if (win_first_i) begin
         restart_hit_q <= 1'b0;
+      end
+      if (expect_catch) begin
+        expect_hit_q <= 1'b1;
+        expect_pos_q <= win_pos_i;
+      end else if (win_first_i) begin
+        expect_hit_q <= 1'b0;
       end
       if (early_check) begin
         early_checked_q    <= 1'b1;
@@ -200,7 +218,7 @@ module amu_lnk_rx (
     end
   end
 
-  wire acquire = scan & sof_word & ~early_wait;
+  wire acquire = scan & sof_word & ~win_early_i;
   wire sof_good = acquire | (at_lock_pos & (sof_word | sof_restart));
   wire align_loss = (at_lock_pos & ~win_early_i & ~sof_word) | early_loss;
 
@@ -209,10 +227,10 @@ module amu_lnk_rx (
     if (!rst_ni) begin
       lock_state_q <= LOCK_UNLOCKED;
       lock_pos_q   <= LNK_SKEW_MAX[POS_W-1:0];
-    end else if (restart_take) begin
+    end else if (scan_take) begin
       lock_state_q <= take_lock ? LOCK_LOCKED : LOCK_UNLOCKED;
-      if (restart_hit) begin
-        lock_pos_q <= restart_pos_q;
+      if (held_hit) begin
+        lock_pos_q <= held_pos;
       end else if (take_now) begin
         lock_pos_q <= win_pos_i;
       end
@@ -258,11 +276,11 @@ module amu_lnk_rx (
       loss_q     <= 1'b0;
       sof_seen_q <= 1'b0;
     end else begin
-      sof_seen_q <= restart_take ? take_now : sof_good;
+      sof_seen_q <= scan_take ? take_now : (sof_good | expect_catch);
       if (win_first_i) begin
         voter_q <= sof_good;
         loss_q  <= align_loss;
-      end else if (restart_take) begin
+      end else if (scan_take) begin
         voter_q <= take_lock;
       end else if (early_drop_i) begin
         voter_q <= sof_good;
@@ -280,10 +298,14 @@ module amu_lnk_rx (
   // EVENT NUMBER WORD
   // The vote starts in the cycle after a zero-skew link's word 1 reaches the
   // input register, so it reads that word before it is captured.
+  // An early word with the expected ID brings its word 1 here before the
+  // slot start decides on it. No one reads word1_q from the vote of the
+  // previous window to the slot start, and a word 1 that is not taken
+  // belongs to no voter.
   reg [LINK_W-1:0] word1_q;
 
   always @(posedge clk_i) begin
-    if (restart_take & restart_hit) begin
+    if (scan_take & take_aside & restart_hit) begin
       word1_q <= restart_seen_q ? in_data_q : restart_word1_q;
     end else if (sof_seen_q) begin
       word1_q <= in_data_q;
