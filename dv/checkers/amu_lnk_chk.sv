@@ -306,6 +306,18 @@ module amu_lnk_chk (
       win_early_i |=> ($past(link_locked_i) & ~link_locked_i) == '0)
   else $error("amu_lnk: a link lost its lock on an early word before the slot start");
 
+  // NO LOCK BEFORE THE SLOT START
+  // A scanning link locks on an early word only at the slot start, so that a
+  // marker which closes the window before it leaves the link unlocked.
+  a_early_no_lock :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      win_early_i |=> (~$past(link_locked_i) & link_locked_i) == '0)
+  else $error("amu_lnk: a link locked on an early word before the slot start");
+
+  a_early_keeps_skew :
+  assert property (@(posedge clk_i) disable iff (in_reset) win_early_i |=> $stable(link_skew_i))
+  else $error("amu_lnk: a link position moved on an early word before the slot start");
+
   // NO GOOD FRAME ACROSS A LATER LOSS
   // A link whose lock fell after a frame's word 0 does not count that frame
   // as good, also when it has locked again by the frame end.
