@@ -1626,17 +1626,22 @@ with ID 0. The slot start settles these early words by the ID it brings.
   the usual mask, count and state, a few cycles later than a loss found
   live. A link whose word is missing or fits neither ID is not a voter and
   loses alignment at the slot start in the same way.
-* A scanning link locks on the expected ID as before, and keeps the earliest
-  word with ID 0 aside, with its position and word 1. When the slot starts
-  with a new ID, that word replaces the live result. Without one the link
-  is unlocked and scans on from the slot start.
-* A window closed by a marker that moves the phase is not settled, so its
-  early words unlock, mask and error no link.
+* A scanning link does not lock before the slot start. It keeps aside the
+  earliest word with the expected ID and the earliest with ID 0, each with
+  its position. The word 1 of the first goes straight to the word 1
+  register, which nothing reads between the vote of the previous window and
+  the slot start, and the second keeps its word 1 in a register of its own.
+  The slot start locks the link on the word of the ID it brings, or else on
+  a word with that ID in its own cycle. Without one the link is unlocked and
+  scans on from the slot start.
+* A window closed by a marker that moves the phase is not settled. Its held
+  words are dropped, so its early words lock, unlock, mask and error no
+  link, and LOCKED and LINK_STATUS never show a lock taken from them.
 
 Before the first marker after the sweep the early words change no link
 state, because amu_lnk cannot tell whether that marker will start their
-slot. A scanning link keeps the earliest word with the expected ID aside
-instead of locking on it, and a locked link whose word does not carry the
+slot. A scanning link keeps the earliest word with the expected ID in the
+place of the ID 0 word, and a locked link whose word does not carry the
 expected ID loses alignment only at the slot start.
 
 * Any other slot start locks a scanning link on the word kept aside and
