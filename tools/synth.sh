@@ -80,3 +80,11 @@ summary=$out/summary.txt
   grep -m 20 '^Endpoint ' "$out/worst_endpoints.txt" || fail "no endpoints in $out/worst_endpoints.txt"
 } >"$summary"
 cat "$summary"
+
+# A missed clock fails the target, after the summary is shown
+while read -r _ clock _ slack _; do
+  case $slack in
+    none) ;;
+    -*) fail "clock $clock is missed, worst setup slack $slack ps" ;;
+  esac
+done < <(grep '^clock ' "$summary")
