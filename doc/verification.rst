@@ -1021,9 +1021,10 @@ of these groups that reset or resync on purpose run alone:
 tau_cleared_bank and lrj_cleared_bank (the first events on the cleared
 bank), lrj_first_event, first_marker_lead, orbit_move_numbering,
 sweep_first_marker, orbit_move_window_early, resync_then_phase_marker and
-cut_then_resync, and resync_marker_mask and early_window_marker, which
-resync or run under WINDOW 8. So do lrj_frame_spy, ispy_cut_record and
-marker_in_tag_cycle, which freeze a spy or route a cross-trigger lane, and
+cut_then_resync, and resync_marker_mask, early_window_marker and
+resync_tag_after_marker, which resync or run under another WINDOW. So do
+lrj_frame_spy, ispy_cut_record and marker_in_tag_cycle, which freeze a spy
+or route a cross-trigger lane, and
 the spy and cross-trigger tests, whose spy references start at the reset.
 suite_tau, suite_lrj, suite_bank, suite_orbit and suite_top_n have no
 random-start line, because each scenario's own test has one.
@@ -1302,6 +1303,10 @@ Links and orbit
      - both
      -
      - WINDOW 8, link l at skew l mod 17, and a marker 2 to 8 cycles before a slot start whose window has opened. The closed window checks no link, so none loses alignment or is masked.
+   * - resync_tag_after_marker
+     - both
+     - Both builds: slot s starts an event in a tag cycle after the restart marker
+     - WINDOW 38, SLOT_CYCLES − 1 and SLOT_CYCLES − 5, a resync 1, 18 or SLOT_CYCLES − 2 cycles after the start S of slot s, and a restart marker in phase at S + SLOT_CYCLES − 1, so that the tag cycle of slot s follows the marker (WINDOW 38 in the large build tags it inside slot s). Taken at the output ports, no frame may begin between the resync and the frame of slot s + 1, which carries the restart flag and the links' number, and DROPPED and EVENTS must move as the Resync rules give.
 
 Resets
 ^^^^^^

@@ -214,9 +214,177 @@
     finish_test(40);
   endtask
 
+  // Header word 0 by the cycle its frame began on the output links, taken
+  // at the ports and not from the scoreboard, so that the checks below do
+  // not lean on the model's numbering
+  bit [63:0] port_header0[longint];
+  longint no_frame_after = -1;   // no frame may begin after this cycle
+  longint no_frame_before = -1;  // and before this one
+  int early_frames = 0;          // frames begun between the two
+  longint early_start;
+  bit [63:0] early_header0;
+
+  task automatic watch_frame_starts();
+    fork
+      forever begin
+        @(posedge clk);
+        if (rst_n && ofm_sof === {OFM_LINKS{1'b1}}) begin
+          port_header0[cycle] = ofm_data[OFM_W-1:0];
+          if (cycle > no_frame_after && cycle < no_frame_before) begin
+            if (early_frames == 0) begin
+              early_start = cycle;
+              early_header0 = ofm_data[OFM_W-1:0];
+            end
+            early_frames++;
+            fail($sformatf({"frame of event 0x%08h (restart flag %0d) begun after the resync ",
+                            "and before the restart event"}, ofm_data[31:0],
+                           ofm_data[HDR0_RESTART_BIT]));
+          end
+        end
+      end
+    join_none
+  endtask
+
+  // Under WINDOW SLOT_CYCLES - 5 to SLOT_CYCLES - 1 the tag cycle of slot s
+  // lies in slot s + 1. A resync in slot s and a marker in its last cycle,
+  // which keeps the phase, restart events in slot s + 1. Slot s starts no
+  // event although the block runs again by its tag cycle, and the restart
+  // flag goes to slot s + 1 with the number the links send. WINDOW 38 in the
+  // large build tags slot s inside its own slot, before or after the resync.
+  task automatic test_resync_tag_after_marker();
+    int windows[3] = '{38, SLOT_CYCLES - 1, SLOT_CYCLES - 5};
+    int offsets[3] = '{1, 18, SLOT_CYCLES - 2};
+    longint start;
+    longint resync;
+    longint marker;
+    longint slot;
+    longint restart_frame;
+    longint read_first;
+    longint read_last;
+    bit [31:0] number;
+    bit [31:0] dropped_before;
+    bit [31:0] dropped;
+    bit [31:0] events_before;
+    bit [31:0] events;
+    bit [63:0] header;
+    int expect_dropped;
+    int expect_events;
+    int rounds = 0;
+    watchdog_cycles = 1500000;
+    watch_frame_starts();
+
+    foreach (windows[w]) begin
+      // fresh start under the new WINDOW
+      traffic_enable = 0;
+      tx_anchored = 0;
+      next_orbit = -1;
+      clear_schedule_after(cycle);
+      faults.delete();
+      all_links(1);
+      tx_ahead = 0;
+      reset_dut();
+      wait_sweep();
+      write_reg("LNK_WINDOW", windows[w]);
+      tx_window = windows[w];
+      fill_shadow(identity_bank(15'h0B40 + 15'(w), 1, 0));
+      commit(tx_base);
+      wait_armed();
+      start_orbit();
+      wait_slots(LNK_RECOVER_FRAMES + 6);
+      expect_all_locked();
+      expect_unmasked();
+
+      foreach (offsets[k]) begin
+        read_counter("DROPPED", dropped_before);
+        read_counter("EVENTS", events_before);
+        read_first = cycle;
+        start = slot_start_ahead(3);
+        resync = start + offsets[k];
+        marker = start + SLOT_CYCLES - 1;
+        restart_frame = frame_start_of(start + SLOT_CYCLES);
+        number = number_at(start + SLOT_CYCLES);
+        $display("round %0d: WINDOW %0d, S = %0d, tag of slot s at S + %0d, resync at S + %0d, %s",
+                 rounds, windows[w], start, tag_of(start) - start, offsets[k],
+                 $sformatf("marker at S + %0d", marker - start));
+        no_frame_after = resync + 1;
+        no_frame_before = restart_frame;
+        early_frames = 0;
+        resync_at = resync;
+        marker_at(marker);
+        while (cycle < frame_start_of(start + 2 * SLOT_CYCLES) + OFM_FRAME_WORDS) @(posedge clk);
+        no_frame_after = -1;
+        no_frame_before = -1;
+        read_counter("DROPPED", dropped);
+        read_counter("EVENTS", events);
+        read_last = cycle;
+
+        // Slots up to s tagged by the resync are started. Those whose frame
+        // would begin after resync + 1 are dropped, and the others complete.
+        expect_dropped = 0;
+        for (int back = 0; back <= 4; back++) begin
+          slot = start - back * SLOT_CYCLES;
+          if (tag_of(slot) > resync) continue;
+          if (frame_start_of(slot) > resync + 1) expect_dropped++;
+          else if (!port_header0.exists(frame_start_of(slot)))
+            fail($sformatf("frame of slot S - %0d, begun before the resync, not sent", back));
+          else expect_value($sformatf("number of the frame of slot S - %0d", back),
+                            port_header0[frame_start_of(slot)][31:0], number_at(slot));
+        end
+
+        // every slot tagged between the reads starts an event, except those
+        // up to s tagged after the resync
+        expect_events = 0;
+        for (slot = start - 8 * SLOT_CYCLES; slot <= read_last; slot += SLOT_CYCLES)
+          if (tag_of(slot) > read_first && tag_of(slot) <= read_last &&
+              !(slot <= start && tag_of(slot) > resync))
+            expect_events++;
+
+        // restart event in slot s + 1, the next one after it
+        if (!port_header0.exists(restart_frame)) begin
+          fail("no frame of slot s + 1 after the restart");
+          header = '0;
+        end else begin
+          header = port_header0[restart_frame];
+          expect_value("number of the restart event", header[31:0], number);
+          expect_value("restart flag of slot s + 1", header[HDR0_RESTART_BIT], 1);
+          expect_value("predicted flag of slot s + 1", header[HDR0_PREDICTED_BIT], 0);
+          expect_value("crossing ID of slot s + 1", header[43:32], 0);
+        end
+        if (!port_header0.exists(restart_frame + SLOT_CYCLES)) begin
+          fail("no frame of slot s + 2 after the restart");
+        end else begin
+          expect_value("number of slot s + 2", port_header0[restart_frame + SLOT_CYCLES][31:0],
+                       number + 1);
+          expect_value("restart flag of slot s + 2",
+                       port_header0[restart_frame + SLOT_CYCLES][HDR0_RESTART_BIT], 0);
+        end
+        if (early_frames > 0)
+          $display("round %0d: %0d frames begun between the resync and slot s + 1, %s", rounds,
+                   early_frames,
+                   $sformatf("the first in cycle S + %0d, event 0x%08h restart %0d predicted %0d",
+                             early_start - start, early_header0[31:0],
+                             early_header0[HDR0_RESTART_BIT], early_header0[HDR0_PREDICTED_BIT]));
+        expect_value("DROPPED", dropped - dropped_before, expect_dropped);
+        expect_value("EVENTS", events - events_before, expect_events);
+        $display("round %0d: frame of slot s + 1 event 0x%08h restart %0d predicted %0d, %s",
+                 rounds, header[31:0], header[HDR0_RESTART_BIT], header[HDR0_PREDICTED_BIT],
+                 $sformatf("DROPPED +%0d (expected +%0d), EVENTS +%0d (expected +%0d)",
+                           dropped - dropped_before, expect_dropped, events - events_before,
+                           expect_events));
+        expect_all_locked();
+        expect_unmasked();
+        rounds++;
+      end
+    end
+    read_registers();
+    finish_test(40);
+  endtask
+
   function automatic bit link_test(string name);
     case (name)
-      "relock_recovery_count", "resync_marker_mask", "early_window_marker": return 1;
+      "relock_recovery_count", "resync_marker_mask", "early_window_marker",
+          "resync_tag_after_marker":
+        return 1;
       default: return 0;
     endcase
   endfunction
@@ -226,6 +394,7 @@
       "relock_recovery_count": test_relock_recovery_count();
       "resync_marker_mask": test_resync_marker_mask();
       "early_window_marker": test_early_window_marker();
+      "resync_tag_after_marker": test_resync_tag_after_marker();
       default: ;
     endcase
   endtask
