@@ -406,14 +406,6 @@ doc/microarchitecture.rst ("Layout runs").
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
   window can give two seeds, and the specification says so.
-- top/resync_tag_after_marker (expected to fail in both builds): under a
-  WINDOW of SLOT_CYCLES − 5 or more the tag cycle of slot s lies in slot
-  s + 1. After a resync in slot s and a restart marker that keeps the
-  phase, the design still starts the event of slot s in that tag cycle and
-  sends its frame with the restart flag, and the frame of slot s + 1
-  follows without the flag. The specification starts no event for slot s
-  (Interface specification, Timing inputs and Resync), and the reference
-  model starts none.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - The reference model predicts WRITE_PENDING from the cycle after a unit
