@@ -29,7 +29,7 @@ Benches
    * - lnk
      - amu_lnk
      - link-state and event-count reference
-     - lock, skew 0 to 16, every link fault, recovery after 16 frames, vote and reload, resync, WINDOW changes, registers (the phase never moves here, so the cut flag of the error record is only checked clear, and cuts are covered by the top-level orbit tests)
+     - lock, skew 0 to 16, every link fault, recovery after 16 frames, vote and reload, resync, a resync before a marker in phase, WINDOW changes, registers (the phase moves only in early_lock_closed_window, which checks its links by hand with the reference off, so the cut flag of the error record is only checked clear, and cuts are covered by the top-level orbit tests)
    * - cfg
      - amu_cfg
      - register and commit reference with fake units
@@ -582,6 +582,26 @@ configuration bus.
      - both
      -
      - The same links locked two slots before the run. Links 0 to 17 are not checked in the first run slot and recover one slot after links 18 to 35.
+   * - resync_tag_after_marker
+     - both
+     - Both builds: the event of the slot that the resync fell in is started in its tag cycle with the restart flag
+     - WINDOW SLOT_CYCLES − 2, so the tag cycle of a slot lies in the next one. A tmg_resync pulse at every offset of a slot from 1 to WINDOW + 1 (at most SLOT_CYCLES − 1), a marker in phase at the slot's end and the run raised at the next slot start, as amu_cfg drives them. The first record after each resync must be that of the next slot, with crossing ID 0, number 0 and the restart flag.
+   * - resync_tag_after_marker_edge
+     - both
+     - As resync_tag_after_marker
+     - The same under WINDOW SLOT_CYCLES − 5, where the tag cycle falls in the cycle in which the run rises.
+   * - resync_tag_after_marker_last
+     - both
+     - As resync_tag_after_marker
+     - The same under WINDOW SLOT_CYCLES − 1.
+   * - early_lock_closed_window
+     - both
+     - Both builds: the links lock on the lone words, lose alignment in the second slot of the new phase and are errored and counted
+     - WINDOW 8, five links at skews 12 to 16 sending a lone start-of-frame word at the start of a window that a marker moving the phase closes before its slot start, then silent for two slots and good from the third. The reference cannot follow the marker, so it is off. LOCKED is read in every cycle up to the first good frame and must show the five links unlocked, no error record may error them, and at the end their loss and CRC counters are 0 and each is locked and unmasked at its skew. Every record of the new phase is checked for its crossing ID, number and mask of the five links.
+   * - early_lock_closed_window_low
+     - both
+     - As early_lock_closed_window
+     - The same under WINDOW 4.
 
 skew_random_2 and errors_random_2 run in ``make test-full`` only.
 
@@ -1987,7 +2007,7 @@ every random-start line.
      - 8 (16 runs)
      - jet_mixed (small)
    * - lnk
-     - 22 (44 runs)
+     - 27 (54 runs)
      - reset_midtraffic (small)
    * - lrj
      - 7 (14 runs)

@@ -84,6 +84,21 @@ module tb_lnk;
     bit [31:0] care;
   } read_exp_t;
 
+  typedef struct {
+    longint at;
+    bit [31:0] num;
+    bit [BCID_W-1:0] bcid;
+    bit [NUM_LINKS-1:0] masked;
+    bit predicted;
+    bit restart;
+  } port_record_t;
+
+  typedef struct {
+    longint at;  // cycle the read was taken
+    int unsigned address;
+    bit [31:0] value;
+  } read_seen_t;
+
   // CLOCK AND RESET
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -175,6 +190,14 @@ module tb_lnk;
   bit snapshot_request = 1'b0;
   longint ignore_from = -1;
   longint ignore_to = -1;
+  longint phase_base = 0;  // cycle of slot 0 on the current phase
+  longint orbit_marks[$];  // slots that begin at an orbit marker, in order
+
+  // Tests that move the phase turn the reference off and check their own
+  // links (hand_links) by hand, because the reference has no cut or slot 0.
+  bit hand_checked = 1'b0;
+  bit [NUM_LINKS-1:0] hand_links = '0;
+  read_seen_t reads_seen[$];
 
   // link words by cycle
   bit [32:0] ring[NUM_LINKS][RING];
@@ -203,6 +226,7 @@ module tb_lnk;
   row_t row_exp[longint];
   bit [NUM_LINKS-1:0] err_exp[longint];
   record_t rec_seen[longint];  // by slot, for the tests' own checks
+  port_record_t port_records[$];  // every link record at the ports
 
   bus_op_t bus_now[$];  // issued at once
   int unsigned bus_quiet[$];  // reads issued in quiet windows
@@ -210,11 +234,13 @@ module tb_lnk;
 
   // SLOT ARITHMETIC
   function automatic longint slot_start(longint slot);
-    return slot * SLOT_CYCLES;
+    return phase_base + slot * SLOT_CYCLES;
   endfunction
 
   function automatic bit [BCID_W-1:0] slot_bcid(longint slot);
-    return BCID_W'((slot * SLOT_CROSSINGS) % ORBIT_CROSSINGS);
+    longint since = slot;
+    foreach (orbit_marks[index]) if (orbit_marks[index] <= slot) since = slot - orbit_marks[index];
+    return BCID_W'((since * SLOT_CROSSINGS) % ORBIT_CROSSINGS);
   endfunction
 
   function automatic int window_of(longint slot);
@@ -542,16 +568,24 @@ module tb_lnk;
     return limit;
   endfunction
 
+  // LINK RECORDS AT THE PORTS
+  always @(posedge clk) begin
+    if (rst_n && evt_valid === 1'b1)
+      port_records.push_back('{cycle, evt_num, evt_bcid, evt_masked, evt_predicted, evt_restart});
+  end
+
   // CYCLE LOOP
   bit [31:0] read_value;
   bit [31:0] read_care;
+  bit rows_failing = 1'b0;
 
   always @(posedge clk) begin
     automatic longint now = cycle;
+    automatic bit row_presence_bad = 1'b0;
 
     // OUTPUTS OF THE CYCLE THAT ENDS
     if (rst_n) begin
-      while (next_slot >= 0 && record_cycle(next_slot) <= now) begin
+      while (!hand_checked && next_slot >= 0 && record_cycle(next_slot) <= now) begin
         automatic bit started = tmg_run && run_since >= 0 && run_since <= slot_start(next_slot)
             && record_cycle(next_slot) == now;
         reference_slot(next_slot, started);
@@ -565,7 +599,13 @@ module tb_lnk;
         $display("cycle %0d: record num %0d bcid %0d mask %h", now, evt_num, evt_bcid, evt_masked);
       if ($test$plusargs("verbose") && row_valid === 1'b1 && (row_first || row_last))
         $display("cycle %0d: row %0d", now, row_eta);
-      if (now >= ignore_from && now < ignore_to) begin
+      if (hand_checked) begin
+        if (err_valid === 1'b1) begin
+          checks++;
+          if ((err_links & hand_links) !== '0)
+            fail($sformatf("error record %h errors a hand-checked link (%h)", err_links, hand_links));
+        end
+      end else if (now >= ignore_from && now < ignore_to) begin
         rec_exp.delete(now);
         row_exp.delete(now);
         err_exp.delete(now);
@@ -585,12 +625,14 @@ module tb_lnk;
         end else if (evt_valid === 1'b1) begin
           fail($sformatf("unexpected link record num %0d bcid %0d", evt_num, evt_bcid));
         end
-        // rows
+        // rows, a run of missing or unexpected rows reported at its first
         if (row_exp.exists(now)) begin
           automatic row_t want = row_exp[now];
           checks++;
-          if (row_valid !== 1'b1) fail($sformatf("slot %0d: row %0d missing", want.slot, want.eta));
-          else if (row_first !== want.first || row_last !== want.last || row_eta !== want.eta)
+          if (row_valid !== 1'b1) begin
+            if (!rows_failing) fail($sformatf("slot %0d: rows missing from row %0d", want.slot, want.eta));
+            row_presence_bad = 1'b1;
+          end else if (row_first !== want.first || row_last !== want.last || row_eta !== want.eta)
             fail($sformatf("slot %0d: row %0d sideband first %b last %b eta %0d", want.slot,
                            want.eta, row_first, row_last, row_eta));
           else if (row_data !== want.data) begin
@@ -605,15 +647,17 @@ module tb_lnk;
           end
           row_exp.delete(now);
         end else if (row_valid === 1'b1) begin
-          fail($sformatf("unexpected row eta %0d", row_eta));
+          if (!rows_failing) fail($sformatf("unexpected rows from eta %0d", row_eta));
+          row_presence_bad = 1'b1;
         end
+        rows_failing = row_presence_bad;
         // error record
         if (err_exp.exists(now)) begin
           checks++;
           if (err_valid !== 1'b1) fail("error record missing");
           else if (err_links !== err_exp[now])
             fail($sformatf("error record: seen %h expected %h", err_links, err_exp[now]));
-          // the phase never moves here, so no event is cut
+          // the tests under the reference never move the phase, so no event is cut
           else if (err_cut !== 1'b0) fail("error record with the cut flag");
           err_exp.delete(now);
         end else if (err_valid === 1'b1) begin
@@ -627,6 +671,7 @@ module tb_lnk;
         else begin
           automatic read_exp_t want = read_pending.pop_front();
           checks++;
+          if (hand_checked) reads_seen.push_back('{now - CFGBUS_RD_LAT, want.address, bus_rdata});
           if ((bus_rdata & want.care) !== (want.value & want.care))
             fail($sformatf("register 0x%0h: seen %h expected %h (care %h)",
                            want.address * 4 + LINK_BLOCK, bus_rdata, want.value, want.care));
@@ -638,8 +683,8 @@ module tb_lnk;
     cycle <= now + 1;
     begin
       automatic longint next = now + 1;
-      automatic int phase = int'(next % SLOT_CYCLES);
-      automatic longint slot = next / SLOT_CYCLES;
+      automatic int phase = int'((next - phase_base) % SLOT_CYCLES);
+      automatic longint slot = (next - phase_base) / SLOT_CYCLES;
       automatic bit [NUM_LINKS*LINK_W-1:0] data;
       automatic bit [NUM_LINKS-1:0] ctrl;
 
@@ -703,7 +748,8 @@ module tb_lnk;
         if (op.write) begin
           if (op.address == unit_address(lnk_tb_offset("LNK_WINDOW"))) window_reg = op.wdata[6:0];
         end else begin
-          expected_register(op.address, read_value, read_care);
+          if (hand_checked) {read_value, read_care} = '0;
+          else expected_register(op.address, read_value, read_care);
           read_pending.push_back('{op.address, read_value, read_care});
         end
       end else if (rst_n && bus_quiet.size() > 0 && next >= quiet_lo && next + 2 < quiet_hi) begin
@@ -1121,6 +1167,216 @@ module tb_lnk;
         end
       end
 
+      // WINDOW late in the slot, so that the tag cycle of a slot lies in the
+      // next one. A resync at each offset of a slot is followed by a marker
+      // in phase at its end, and the run rises again at the next slot start,
+      // before the tag cycle of the slot the resync fell in.
+      "resync_tag_after_marker": begin
+        automatic int window = -2;
+        automatic int last_offset;
+        automatic longint slot;
+        automatic string failing = "";
+        void'($value$plusargs("window=%d", window));
+        if (window < 0) window = SLOT_CYCLES + window;
+        last_offset = window + 1 < SLOT_CYCLES ? window + 1 : SLOT_CYCLES - 1;
+        random_skews();
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
+        gen_window = window;
+        start_traffic(first + 1);
+        wait_slot(first + 20);
+        check_registers();
+        slot = (cycle - phase_base) / SLOT_CYCLES + 2;
+
+        for (int offset = 1; offset <= last_offset; offset++) begin
+          automatic longint resync_at = slot_start(slot) + offset;
+          automatic longint record_at = slot_start(slot + 1) + window + LNK_DLY;
+          automatic int index = 0;
+          automatic int errors_before = errors;
+
+          // marker in phase before slot + 1, senders number from 0 there
+          wait_slot(slot - 1);
+          orbit_marks.push_back(slot + 1);
+          num_slot0 = slot + 1;
+          num_base = 0;
+
+          // resync pulse in cycle resync_at
+          wait_cycle(resync_at - 1);
+          resync_request = 1'b1;
+          run_from_slot = slot + 1;
+
+          // first record at the ports after the resync
+          wait_cycle(record_at + 1);
+          checks++;
+          while (index < port_records.size() && port_records[index].at < resync_at) index++;
+          if (index >= port_records.size()) begin
+            fail($sformatf("resync at slot %0d + %0d: no link record after it", slot, offset));
+          end else begin
+            automatic port_record_t seen = port_records[index];
+            if (seen.at != record_at || seen.bcid !== slot_bcid(slot + 1) || seen.restart !== 1'b1
+                || seen.predicted !== 1'b0 || seen.num !== 0)
+              fail($sformatf(
+                   "resync at slot %0d + %0d: first record in cycle %0d bcid %0d num %0d restart %0d pred %0d, expected slot %0d in cycle %0d bcid %0d num 0 restart 1 pred 0",
+                   slot, offset, seen.at, seen.bcid, seen.num, seen.restart, seen.predicted,
+                   slot + 1, record_at, slot_bcid(slot + 1)));
+          end
+          checks++;
+          if (rec_seen.exists(slot) || !rec_seen.exists(slot + 1) || !rec_seen[slot+1].restart)
+            fail($sformatf("reference: slot %0d started or slot %0d without the restart flag", slot,
+                           slot + 1));
+          if (errors != errors_before) failing = {failing, $sformatf(" %0d", offset)};
+          slot += 3;
+        end
+        $display("resync offsets 1 to %0d with a failure:%s", last_offset,
+                 failing == "" ? " none" : failing);
+
+        wait_slot(slot + 2);
+        check_registers();
+      end
+
+      // Five links at skews 12 to 16 send a lone start-of-frame word of
+      // slot target at the start of its window, and a marker then moves the
+      // phase ahead of that slot's start. The links are silent for two slots
+      // of the new phase and send good frames from the third (frame 1).
+      // The reference has no cut and no slot 0, so it is off, and the
+      // values below are those of the closed-window and recovery rules.
+      "early_lock_closed_window": begin
+        automatic int window = 8;
+        automatic longint target = first + 5;
+        automatic longint jump;  // slot 0 of the new phase starts here
+        automatic longint reads_to;
+        automatic int loop_reads = 0;
+        automatic int ids[NUM_LINKS];
+        automatic int last_k = 0;
+        automatic bit [63:0] locked_want = 0;
+        automatic longint locked_from[NUM_LINKS];
+        automatic longint locked_to[NUM_LINKS];
+        void'($value$plusargs("window=%d", window));
+        if (window > LNK_SKEW_MAX - 7) fail($sformatf("WINDOW %0d leaves no room for the marker", window));
+        hand_checked = 1'b1;
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
+        gen_window = window;
+        foreach (ids[index]) ids[index] = index;
+        ids.shuffle();
+        foreach (link_on[index]) link_on[index] = 1'b0;
+        for (int index = 0; index < 5; index++) begin
+          link = ids[index];
+          skew[link] = LNK_SKEW_MAX - 4 + index;
+          link_on[link] = 1'b1;
+          hand_links[link] = 1'b1;
+        end
+        locked_want[NUM_LINKS-1:0] = hand_links;
+
+        // The marker comes at least one cycle after the last lone word.
+        jump = slot_start(target) - $urandom_range(LNK_SKEW_MAX - 6 - window, 1);
+        run_from_slot = first;
+        wait_slot(target - 1);
+        foreach (skew[index]) begin
+          if (hand_links[index])
+            ring[index][int'((slot_start(target) + window - skew[index]) % RING)] =
+                {1'b1, LNK_SOF_CODE, 12'd0, slot_bcid(target)};
+        end
+
+        // LOCKED in every cycle, until two cycles before frame 1
+        reads_to = jump + 2 * SLOT_CYCLES + window - LNK_SKEW_MAX - 2;
+        while (cycle < reads_to) begin
+          if (cycle == jump - 1) begin
+            phase_base = jump - target * SLOT_CYCLES;
+            orbit_marks.push_back(target);
+            traffic_from = target + 2;
+            num_slot0 = target + 2;
+          end
+          bus_read_now(lnk_tb_offset(cycle % 2 ? "LNK_LOCKED_HI" : "LNK_LOCKED_LO"));
+          loop_reads++;
+          @(negedge clk);
+        end
+
+        // counters and status after frame 1 + 24
+        wait_slot(target + 2 + LNK_RECOVER_FRAMES + 8);
+        foreach (skew[index]) begin
+          if (!hand_links[index]) continue;
+          for (int field = 0; field < 4; field++) begin
+            if (field != 2) bus_read_now(lnk_tb_link_offset(0, index, field));
+          end
+        end
+        bus_read_now(lnk_tb_offset("LNK_LOCKED_LO"));
+        bus_read_now(lnk_tb_offset("LNK_LOCKED_HI"));
+        while (bus_now.size() > 0 || read_pending.size() > 0) @(negedge clk);
+
+        foreach (locked_from[index]) locked_from[index] = -1;
+        checks++;
+        if (reads_seen.size() != loop_reads + 3 * 5 + 2)
+          fail($sformatf("%0d register reads answered, %0d issued", reads_seen.size(),
+                         loop_reads + 3 * 5 + 2));
+        foreach (reads_seen[index]) begin
+          automatic read_seen_t seen = reads_seen[index];
+          automatic int unsigned host = seen.address * 4 + LINK_BLOCK;
+          automatic bit [63:0] locked = 0;
+          automatic bit [31:0] want;
+          checks++;
+          if (host == lnk_tb_offset("LNK_LOCKED_LO")) locked[31:0] = seen.value;
+          else if (host == lnk_tb_offset("LNK_LOCKED_HI")) locked[63:32] = seen.value;
+          if (index < loop_reads) begin
+            locked &= locked_want;
+            for (int link_index = 0; link_index < NUM_LINKS; link_index++) begin
+              if (!locked[link_index]) continue;
+              if (locked_from[link_index] < 0) locked_from[link_index] = seen.at;
+              locked_to[link_index] = seen.at;
+            end
+            continue;
+          end
+          if (host == lnk_tb_offset("LNK_LOCKED_LO") || host == lnk_tb_offset("LNK_LOCKED_HI")) begin
+            automatic bit [63:0] half = host == lnk_tb_offset("LNK_LOCKED_LO") ? 64'hFFFF_FFFF : 64'hFFFF_FFFF << 32;
+            if ((locked & locked_want & half) != (locked_want & half))
+              fail($sformatf("LOCKED (%0h) at the end %h, hand links %h", host, seen.value, hand_links));
+            continue;
+          end
+          for (int link_index = 0; link_index < NUM_LINKS; link_index++) begin
+            if (!hand_links[link_index]) continue;
+            for (int field = 0; field < 4; field++) begin
+              if (host != lnk_tb_link_offset(0, link_index, field)) continue;
+              want = field == 3 ? lnk_tb_status(1, 0, LNK_RECOVER_FRAMES, skew[link_index]) : 0;
+              if (seen.value != want)
+                fail($sformatf("link %0d field %0d (%0h) at the end: seen %h expected %h", link_index,
+                               field, host, seen.value, want));
+            end
+          end
+        end
+
+        foreach (locked_from[index]) begin
+          if (locked_from[index] >= 0)
+            fail($sformatf("link %0d (skew %0d) shown locked in reads from cycle %0d to %0d, marker seen in cycle %0d, frame 1 in cycle %0d",
+                           index, skew[index], locked_from[index], locked_to[index], jump,
+                           reads_to + 2 + LNK_SKEW_MAX - skew[index]));
+        end
+
+        // records of the new phase, slot k after its start at jump
+        foreach (port_records[index]) begin
+          automatic port_record_t seen = port_records[index];
+          automatic longint offset = seen.at - jump - window - LNK_DLY;
+          automatic int k = int'(offset / SLOT_CYCLES);
+          automatic bit masked = k < 2 + LNK_RECOVER_FRAMES;
+          if (seen.at <= jump) continue;
+          checks++;
+          if (offset < 0 || offset % SLOT_CYCLES != 0 || k != last_k + 1) begin
+            fail($sformatf("record in cycle %0d is not that of slot %0d of the new phase", seen.at,
+                           last_k + 1));
+            break;
+          end
+          last_k = k;
+          if (seen.bcid !== BCID_W'(k * SLOT_CROSSINGS)
+              || (seen.masked & hand_links) !== (masked ? hand_links : '0)
+              || seen.predicted !== (k < 2)
+              || (k >= 2 && seen.num !== num_base + 32'(k - 2)))
+            fail($sformatf(
+                 "record of new slot %0d: bcid %0d num %0d pred %0d hand links masked %h, expected bcid %0d num %0d pred %0d masked %0d",
+                 k, seen.bcid, seen.num, seen.predicted, seen.masked & hand_links, k * SLOT_CROSSINGS,
+                 num_base + 32'(k - 2), k < 2, masked));
+        end
+        checks++;
+        if (last_k < 2 + LNK_RECOVER_FRAMES + 2)
+          fail($sformatf("only %0d records in the new phase", last_k));
+      end
+
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
@@ -1130,6 +1386,7 @@ module tb_lnk;
     checks++;
     if (rec_exp.size() != 0 || row_exp.size() != 0 || err_exp.size() != 0 || read_pending.size() != 0)
       fail("expected outputs left over at the end");
+    if (hand_checked) events_started = port_records.size();
     if (events_started < 10) fail($sformatf("only %0d events were started", events_started));
     $display("%s: %0d events, %0d checks, %0d errors", test_name, events_started, checks, errors);
     if (errors == 0) $display("TEST PASSED");

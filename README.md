@@ -442,14 +442,20 @@ doc/microarchitecture.rst ("Layout runs").
   the phase later closes before its slot start, and that lock is kept. The
   specification drops such a window as at the first marker after the sweep,
   where no link locks. Holding the lock back would take a second held word
-  per link. No test drives the case.
+  per link. lnk/early_lock_closed_window and early_lock_closed_window_low
+  (expected to fail) drive the case at the unit's ports. The links show
+  locked from their lone word until the second slot of the new phase, where
+  each loses alignment, is errored and counts one alignment loss.
 - The link record is loaded only for a window that starts an event, judged
   by the run state of the cycle before the record. A marker or resync in
-  the record cycle itself can still load it with no event started, and
-  under a WINDOW near the end of its range a resync followed within about
-  20 cycles by a marker in phase might start an event for a slot that began
-  before the resync. Both rest on reading the RTL. Neither is asserted or
-  driven by a test.
+  the record cycle itself can still load it with no event started. That
+  rests on reading the RTL and is neither asserted nor driven by a test.
+  Under WINDOW SLOT_CYCLES − 5, − 2 and − 1, the values driven, a resync in
+  a slot followed by a marker in phase at its end starts the event of that
+  slot in its tag cycle, with the restart flag, although the specification
+  starts no event before the slot after the marker.
+  lnk/resync_tag_after_marker and its _edge and _last lines (expected to
+  fail) drive a resync at every offset of the slot, and every offset fails.
 - A freeze that names an older event while the spy holds no complete event
   (before the first event closes, or after every entry was abandoned)
   stops the spy at once, with the entry and number of the last event that
@@ -465,8 +471,9 @@ doc/microarchitecture.rst ("Layout runs").
   does not settle either, and no test drives them.
 - top/first_marker_lead_cut drives the closed window with scanning links
   only. A link locked on the phase kept from reset is not exercised there,
-  because the reference model has no slots before the first marker, and
-  the link unit bench never moves the phase. That part of the rule (no
+  because the reference model has no slots before the first marker. The
+  link unit bench moves the phase only in lnk/early_lock_closed_window,
+  with its reference off and scanning links. That part of the rule (no
   alignment loss and the recovery count kept) rests on reading amu_lnk.
 - From a random start, a reset synchronizer output drawn at its asserted
   value gives the simulator no edge, so the flops behind it take their reset
