@@ -1268,6 +1268,8 @@ module tb_lnk;
 
         // The marker comes at least one cycle after the last lone word.
         jump = slot_start(target) - $urandom_range(LNK_SKEW_MAX - 6 - window, 1);
+        $display("marker: phase 0 in cycle %0d, %0d cycles before the start of slot %0d", jump,
+                 slot_start(target) - jump, target);
         run_from_slot = first;
         wait_slot(target - 1);
         foreach (skew[index]) begin
