@@ -227,9 +227,11 @@ WINDOW value in force when the event's arrival window opened.
 * A window opened on the old phase whose tag cycle would come after cycle
   m starts no event. It takes no vote and leaves the reload pair of the
   event count alone. When its slot has started by cycle m, its
-  start-of-frame words that arrived by cycle m are checked as usual. A
-  window closed before its slot start is dropped as at the first marker
-  after the sweep, so no link is checked, errored or masked on it.
+  start-of-frame words that arrived by cycle m are checked as usual: a
+  link may lock or lose alignment on them, and the frame neither restarts
+  nor advances a recovery count. A window closed before its slot start is
+  dropped as at the first marker after the sweep, so no link is checked,
+  errored or masked on it.
 * **Slot 0 starts no event.** The slot that begins in cycle m + 1 starts
   no event, so that at least 14 empty cycles separate the rows of two
   events for every WINDOW. It still uses up one event number. Its frames
@@ -1937,7 +1939,8 @@ In **wire-OR** mode a trigger is a pulse of L = XTRIG_STRETCH + 1 cycles.
 ``xtrig_req_o[p]`` is high for L cycles and then low for at least L cycles,
 and the port is busy from the first high cycle to the last of those low
 cycles. Each pulse and each gap takes L from XTRIG_STRETCH as it stands
-when it begins. ``xtrig_ack_i[p]`` is ignored and ``xtrig_ack_o[p]`` stays 0.
+in the cycle before it begins. ``xtrig_ack_i[p]`` is ignored and
+``xtrig_ack_o[p]`` stays 0.
 Received, a trigger is a rising edge of the synchronized
 ``xtrig_req_i[p]``: input lane 4 + p pulses in the cycle after the
 synchronizer output rises. The remote must hold the request high and then
@@ -2232,7 +2235,7 @@ Requests that meet
    * - read of the active view in the cycle the bank flips
      - the read returns the bank that was active when the read left the queue stage; it never mixes banks
    * - host access to a unit during a check
-     - the check has the configuration bus, and the host may take two bus cycles in a check; further unit reads and writes wait until the check has read its last word, so they can be delayed by up to CFG_CRC_WORDS cycles. Registers held in amu_cfg are served at once. The check is never delayed
+     - the check has the configuration bus once it has read the banked scalars, and the host may take two bus cycles from then on; further unit reads and writes wait until the check has read its last word, so they can be delayed by up to CFG_CRC_WORDS cycles. Registers held in amu_cfg are served at once. The check is never delayed
    * - second COMMIT while one is armed
      - refused BUSY, the armed commit is kept
    * - resync while a commit checks or is armed
