@@ -437,12 +437,6 @@ doc/microarchitecture.rst ("Layout runs").
   window opens, and ALIGN_LOSSES moves one cycle after the loss. The
   restart handling holds a spare word 1 and position per link, about 1,600
   flops in all.
-- A link that is not locked still locks live on an early start-of-frame
-  word with the expected crossing ID, also in a window that a marker moving
-  the phase later closes before its slot start, and that lock is kept. The
-  specification drops such a window as at the first marker after the sweep,
-  where no link locks. Holding the lock back would take a second held word
-  per link. No test drives the case.
 - The link record is loaded only for a window that starts an event, judged
   by the run state of the cycle before the record. A resync or a marker
   that moves the phase, sampled in the cycle before the tag cycle, reaches
