@@ -434,9 +434,11 @@ doc/microarchitecture.rst ("Layout runs").
   moves the phase before the slot start drops them all. A locked link whose
   early word is missing or misses its position or crossing ID is therefore
   counted as an alignment loss at the slot start, up to 16 cycles after its
-  window opens, and ALIGN_LOSSES moves one cycle after the loss. The
-  restart handling holds a spare word 1 and position per link, about 1,600
-  flops in all.
+  window opens, and ALIGN_LOSSES moves one cycle after the loss. A link
+  that is not locked locks on an early word only at the slot start, so
+  LOCKED shows such a lock from then on (top/early_lock_closed_window,
+  lnk/early_lock_closed_window). The early handling holds a spare word 1
+  and two positions per link, about 1,800 flops in all.
 - The link record is loaded only for a window that starts an event, judged
   by the run state of the cycle before the record. A resync or a marker
   that moves the phase, sampled in the cycle before the tag cycle, reaches
