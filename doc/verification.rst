@@ -1290,6 +1290,10 @@ Links and orbit
      - both
      -
      - WINDOW 12, the first marker after the sweep two or three cycles before a slot start of the phase kept from reset, closing that slot's window while links 0 to 17 have start-of-frame words with its crossing ID in the early part. The words are dropped, so every link locks in slot 0 of the marker and is unmasked from the 17th frame. The phase before the marker is read from the timing unit, because the ports do not show it.
+   * - early_lock_closed_window
+     - both
+     - Both builds: a link that is not locked locks on its start-of-frame word in a window that the marker then closes
+     - WINDOW 8 (markers 2, 3 and 7 cycles before the slot start), WINDOW 0 (3 and 12) and WINDOW 13 (2), link l at skew l mod 17. The links whose lock position in the closed window falls at or before the marker are off from three slots before it, send one start-of-frame word with the old slot's crossing ID into that window, nothing in slots 0 and 1 and good frames from slot 2 on. LOCKED_LO is read back to back from that word to the window of slot 2 and must not show them locked. They lock in slot 2 at their skew, count no alignment loss beyond the dropout, are errored in no event and are unmasked from slot 18, while the other links stay locked and unmasked.
    * - relock_recovery_count
      - both
      -

@@ -1084,7 +1084,7 @@ module tb_top;
     else if (ecc_test(name)) run_ecc_test(name);
     else if (link_test(name)) run_link_test(name);
     else if (spy_commit_test(name)) run_spy_commit_test(name);
-    else if (name == "first_marker_lead_cut") test_first_marker_lead_cut();
+    else if (marker_test(name)) run_marker_test(name);
     else run_test(name);
 `endif
   endtask

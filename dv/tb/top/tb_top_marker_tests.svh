@@ -90,3 +90,163 @@
     $display("cycles simulated %0d", cycle);
     finish_test(40);
   endtask
+
+  // EARLY LOCK IN A CLOSED WINDOW
+
+  // Each round runs under WINDOW W with link l at skew l mod 17 and a
+  // marker L cycles before slot start S of the old phase, after the window
+  // of S has opened. The marker moves the phase and closes that window
+  // before S. Links W + L to 16 are off from slot S - 3, so they lose their
+  // lock there, and each sends a lone start-of-frame word with the crossing
+  // ID of S at its skew, at or before the marker. The closed window locks
+  // none of them. They send nothing in slots 0 and 1 of the new phase and
+  // lock in slot 2, so they are never errored, count no further alignment
+  // loss and are unmasked from slot 18.
+  task automatic test_early_lock_closed_window();
+    int round_window[6] = '{8, 8, 8, 0, 0, 13};
+    int round_lead[6] = '{3, 2, 7, 3, 12, 2};
+    int window = -1;
+    int lead;
+    longint start;
+    longint marker;
+    longint slot0;
+    longint poll_end;
+    bit [11:0] bcid;
+    bit [31:0] number;
+    bit [31:0] data;
+    bit [63:0] header;
+    bit [NUM_LINKS-1:0] early;
+    int losses[NUM_LINKS];
+    int crc_errors[NUM_LINKS];
+    int polls;
+    int polls_before;
+    bit seen_lock;
+    watchdog_cycles = 1500000;
+
+    foreach (round_window[round]) begin
+      lead = round_lead[round];
+
+      // bring-up under a new WINDOW
+      if (round_window[round] != window) begin
+        window = round_window[round];
+        traffic_enable = 0;
+        tx_anchored = 0;
+        tx_finish_frames = 0;
+        next_orbit = -1;
+        clear_schedule_after(cycle);
+        faults.delete();
+        all_links(1);
+        foreach (link_skew[l]) link_skew[l] = l % (LNK_SKEW_MAX + 1);
+        tx_ahead = LNK_SKEW_MAX - window;
+        reset_dut();
+        wait_sweep();
+        write_reg("LNK_WINDOW", window);
+        tx_window = window;
+        fill_shadow(identity_bank(15'h0B00 + 15'(window), 1, 0));
+        commit(tx_base);
+        wait_armed();
+        start_orbit();
+        tx_finish_frames = 1;
+        wait_slots(LNK_RECOVER_FRAMES + 6);
+        wait_quiet();
+        read_reg("LNK_LOCKED_LO", data);
+        expect_value("LOCKED_LO after the bring-up", data, 32'hFFFF_FFFF);
+        expect_unmasked();
+      end
+
+      read_link_counters(losses, crc_errors);
+      start  = slot_start_ahead(6);
+      marker = start - lead;
+      bcid   = 12'((((start - tx_anchor) / SLOT_CYCLES) * SLOT_CROSSINGS) % ORBIT_CROSSINGS);
+      early  = '0;
+      for (int l = window + lead; l <= LNK_SKEW_MAX; l++) early[l] = 1;
+
+      // Slot 0 of the new phase takes the transmitter index of S, so the
+      // faults named for S and S + 1 fall on slots 0 and 1.
+      foreach (early[l])
+        if (early[l]) begin
+          for (int k = 3; k >= -1; k--) add_fault(start - k * SLOT_CYCLES, l, F_OFF);
+          losses[l]++;
+        end
+      $display("round %0d: WINDOW %0d, marker %0d cycles before slot start %0d, early links 0x%09h",
+               round, window, lead, start, early);
+      next_orbit = marker;
+
+      // lone words, placed once the transmitters have moved to the new phase
+      while (cycle < marker - tx_ahead) @(posedge clk);
+      foreach (early[l])
+        if (early[l]) place(start + window - l, l, 1'b1, {LNK_SOF_CODE, 12'h0, bcid});
+
+      // No lock from the first word up to the window of slot 2. A read takes
+      // eight cycles and the design samples it in one of them, so the reads
+      // begun by the marker sample only part of the cycles from the first word.
+      slot0 = marker + 1;
+      poll_end = slot0 + 2 * SLOT_CYCLES + window - LNK_SKEW_MAX;
+      polls = 0;
+      polls_before = 0;
+      seen_lock = 0;
+      while (cycle < start + window - LNK_SKEW_MAX - 1) @(posedge clk);
+      while (cycle + 8 < poll_end) begin
+        if (cycle < marker) polls_before++;
+        read_reg("LNK_LOCKED_LO", data);
+        polls++;
+        if ((data & early[31:0]) != 0 && !seen_lock) begin
+          fail($sformatf("LOCKED_LO 0x%08h shows a link of 0x%08h locked before slot 2", data,
+                         early[31:0]));
+          seen_lock = 1;
+        end
+        if ((data | early[31:0]) != 32'hFFFF_FFFF)
+          fail($sformatf("LOCKED_LO 0x%08h, the other links unlocked", data));
+      end
+      $display("round %0d: %0d reads of LOCKED_LO, %0d of them begun by the marker", round, polls,
+               polls_before);
+      if (polls_before == 0) fail("no read of LOCKED_LO begun by the marker");
+
+      // locked in slot 2 at its own skew, still masked
+      while (cycle <= tag_of(slot0 + 2 * SLOT_CYCLES)) @(posedge clk);
+      wait_quiet();
+      read_reg("LNK_LOCKED_LO", data);
+      expect_value("LOCKED_LO after slot 2", data, 32'hFFFF_FFFF);
+      foreach (early[l])
+        if (early[l]) begin
+          wait_quiet();
+          read_at(LINK0_STATUS + 16'(16 * l), data);
+          expect_value($sformatf("link %0d locked after slot 2", l), data[0], 1);
+          expect_value($sformatf("link %0d masked after slot 2", l), data[1], 1);
+          expect_value($sformatf("link %0d skew", l), data[12:8], l);
+        end
+
+      // never errored, unmasked after 16 good frames from slot 2
+      while (cycle < frame_start_of(slot0 + 18 * SLOT_CYCLES) + OFM_FRAME_WORDS) @(posedge clk);
+      number = number_at(slot0);
+      expect_no_frame(number, "slot 0 of the new phase");
+      for (int k = 1; k <= 18; k++) begin
+        expect_clean(number + k, (k < 18) ? early : '0);
+        header = header1_for(number + k);
+        expect_value($sformatf("early links masked in slot %0d", k), header[35:0] & early,
+                     (k < 18) ? early : '0);
+      end
+      expect_link_counters(losses, crc_errors);
+      wait_quiet();
+      read_reg("LNK_LOCKED_HI", data);
+      expect_value("LOCKED_HI", data, 4'hF);
+      expect_unmasked();
+    end
+    read_registers();
+    finish_test(80);
+  endtask
+
+  function automatic bit marker_test(string name);
+    case (name)
+      "first_marker_lead_cut", "early_lock_closed_window": return 1;
+      default: return 0;
+    endcase
+  endfunction
+
+  task automatic run_marker_test(string name);
+    case (name)
+      "first_marker_lead_cut": test_first_marker_lead_cut();
+      "early_lock_closed_window": test_early_lock_closed_window();
+      default: ;
+    endcase
+  endtask

@@ -442,7 +442,11 @@ doc/microarchitecture.rst ("Layout runs").
   the phase later closes before its slot start, and that lock is kept. The
   specification drops such a window as at the first marker after the sweep,
   where no link locks. Holding the lock back would take a second held word
-  per link. No test drives the case.
+  per link. top/early_lock_closed_window drives the case and fails in both
+  builds (an expected failure in `make test`): such a link reads as locked
+  from the cycle after its word, misses its word at that position in slot 1
+  of the new phase, counts an alignment loss there and is errored in that
+  event.
 - The link record is loaded only for a window that starts an event, judged
   by the run state of the cycle before the record. A marker or resync in
   the record cycle itself can still load it with no event started, and
