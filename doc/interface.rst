@@ -227,9 +227,11 @@ WINDOW value in force when the event's arrival window opened.
 * A window opened on the old phase whose tag cycle would come after cycle
   m starts no event. It takes no vote and leaves the reload pair of the
   event count alone. When its slot has started by cycle m, its
-  start-of-frame words that arrived by cycle m are checked as usual. A
-  window closed before its slot start is dropped as at the first marker
-  after the sweep, so no link is checked, errored or masked on it.
+  start-of-frame words that arrived by cycle m are checked as usual: a link
+  may lock or lose alignment on them, and the frame neither restarts nor
+  advances a recovery count. A window closed before its slot start is
+  dropped as at the first marker after the sweep, so no link is checked,
+  errored or masked on it.
 * **Slot 0 starts no event.** The slot that begins in cycle m + 1 starts
   no event, so that at least 14 empty cycles separate the rows of two
   events for every WINDOW. It still uses up one event number. Its frames
