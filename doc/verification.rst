@@ -1294,6 +1294,10 @@ Links and orbit
      - both
      - Both builds: a link that is not locked locks on its start-of-frame word in a window that the marker then closes
      - WINDOW 8 (markers 2, 3 and 7 cycles before the slot start), WINDOW 0 (3 and 12) and WINDOW 13 (2), link l at skew l mod 17. The links whose lock position in the closed window falls at or before the marker are off from three slots before it, send one start-of-frame word with the old slot's crossing ID into that window, nothing in slots 0 and 1 and good frames from slot 2 on. LOCKED_LO is read back to back from that word to the window of slot 2 and must not show them locked. They lock in slot 2 at their skew, count no alignment loss beyond the dropout, are errored in no event and are unmasked from slot 18, while the other links stay locked and unmasked.
+   * - begun_slot_marker_lock
+     - both
+     -
+     - WINDOW 16 (markers 14 and 20 cycles after the slot start) and WINDOW 30 (28 and 34), link l at skew l mod 17, each marker before the tag of its slot. Links 2, 9 and 16 are off for three slots and send the frame of that slot, whose start-of-frame word comes at or before the marker, so they lock on it. Link 12 recovers from a CRC error two slots before, and link 6 misses its word before the marker. Under WINDOW 30 LOCKED_LO is read between the marker and the window of slot 0. Under WINDOW 16 links 2, 9 and 16 send nothing in slot 0 and count the alignment loss there. The skews, good-frame counts and masks follow the reference model, in which the closed frame moves no recovery count.
    * - relock_recovery_count
      - both
      -

@@ -1057,18 +1057,37 @@ package amu_model_pkg;
     // Rows after the marker read as zero and the trailer goes unchecked. An
     // event dropped by a resync, also one in cycle m, keeps no cut flag, and
     // a frame cut by an earlier marker stays cut there.
-    // Start-of-frame positions of locked links up to cycle m in a window the
-    // marker closes. It takes no vote and locks no link.
+    // Start-of-frame words up to cycle m in a begun window that the marker
+    // closes. A locked link is checked at its position and an unlocked one
+    // may lock, but the window takes no vote and moves no recovery count.
     function void early_checks(amu_event ev, longint m);
       bit [31:0] data;
       bit ctrl;
+      longint latest;
       longint position;
+      latest = ev.slot_start + ev.window;
       for (int l = 0; l < NUM_LINKS; l++) begin
-        if (!locked[l]) continue;
-        position = ev.slot_start + ev.window - skew[l];
-        if (position > m || position < ev.window_open) continue;
-        ctrl = word_at(position, l, data);
-        if (!sof_ok(ctrl, data, ev.bcid)) align_lost(l, position);
+        if (locked[l]) begin
+          position = latest - skew[l];
+          if (position > m || position < ev.window_open) continue;
+          ctrl = word_at(position, l, data);
+          if (!sof_ok(ctrl, data, ev.bcid)) align_lost(l, position);
+          continue;
+        end
+
+        // earliest word with the expected crossing ID
+        for (int k = LNK_SKEW_MAX; k >= 0; k--) begin
+          position = latest - k;
+          if (position > m || position < ev.window_open) continue;
+          ctrl = word_at(position, l, data);
+          if (sof_ok(ctrl, data, ev.bcid)) begin
+            locked[l] = 1;
+            skew[l] = k;
+            if (verbose) $display("model: cycle %0d link %0d locks at skew %0d in a closed window",
+                                  m, l, k);
+            break;
+          end
+        end
       end
     endfunction
 

@@ -236,9 +236,152 @@
     finish_test(80);
   endtask
 
+  // LOCK IN A BEGUN SLOT CLOSED BY A MARKER
+
+  // WINDOW 16 or 30, link l at skew l mod 17, and a marker in cycle S + D
+  // of slot start S, after the slot start and before its tag, that moves
+  // the phase and closes the window of S. Links 2, 9 and 16 are off from
+  // slot S - 3 and send the frame of S, whose start-of-frame word comes at
+  // or before the marker, so they lock on it. Link 12 recovers from a CRC
+  // error in slot S - 2, and link 6 misses its word of S before the marker.
+  // The transmitters end the frames of S at the marker and send on the new
+  // phase. The closed frame moves no recovery count.
+  //
+  // Under WINDOW 30 the window of slot 0 opens 15 cycles after the marker,
+  // so LOCKED_LO is read before it. Under WINDOW 16 no read fits there, so
+  // links 2, 9 and 16 send nothing in slot 0 and must lose their lock there.
+  task automatic test_begun_slot_marker_lock();
+    int round_window[4] = '{16, 16, 30, 30};
+    int round_delay[4] = '{14, 20, 28, 34};
+    int locking[3] = '{2, 9, 16};
+    int recovering_link = 12;
+    int lost_link = 6;
+    int window = -1;
+    bit read_early;
+    longint start;
+    longint marker;
+    longint slot0;
+    bit [31:0] number;
+    bit [31:0] data;
+    bit [63:0] header;
+    bit [NUM_LINKS-1:0] locking_mask;
+    bit [NUM_LINKS-1:0] watched;
+    int losses[NUM_LINKS];
+    int crc_errors[NUM_LINKS];
+    int unmasked_from;
+    watchdog_cycles = 1500000;
+
+    foreach (round_window[round]) begin
+
+      // bring-up under a new WINDOW
+      if (round_window[round] != window) begin
+        window = round_window[round];
+        traffic_enable = 0;
+        tx_anchored = 0;
+        tx_finish_frames = 0;
+        next_orbit = -1;
+        clear_schedule_after(cycle);
+        faults.delete();
+        all_links(1);
+        foreach (link_skew[l]) link_skew[l] = l % (LNK_SKEW_MAX + 1);
+        tx_ahead = 0;
+        reset_dut();
+        wait_sweep();
+        write_reg("LNK_WINDOW", window);
+        tx_window = window;
+        fill_shadow(identity_bank(15'h0B40 + 15'(window), 1, 0));
+        commit(tx_base);
+        wait_armed();
+        start_orbit();
+        wait_slots(LNK_RECOVER_FRAMES + 6);
+        wait_quiet();
+        read_reg("LNK_LOCKED_LO", data);
+        expect_value("LOCKED_LO after the bring-up", data, 32'hFFFF_FFFF);
+        expect_unmasked();
+      end
+      read_early = (window - LNK_SKEW_MAX > 12);
+
+      // Slot 0 of the new phase takes the transmitter index of S + 1,
+      // because S has been sent.
+      read_link_counters(losses, crc_errors);
+      start  = slot_start_ahead(5);
+      marker = start + round_delay[round];
+      locking_mask = '0;
+      foreach (locking[i]) begin
+        for (int k = 3; k >= 1; k--) add_fault(start - k * SLOT_CYCLES, locking[i], F_OFF);
+        losses[locking[i]]++;
+        if (!read_early) begin
+          add_fault(start + SLOT_CYCLES, locking[i], F_OFF);
+          losses[locking[i]]++;
+        end
+        locking_mask[locking[i]] = 1;
+        if (start + window - locking[i] > marker) fail("word of a locking link after the marker");
+      end
+      add_fault(start - 2 * SLOT_CYCLES, recovering_link, F_CRC);
+      crc_errors[recovering_link]++;
+      add_fault(start, lost_link, F_NO_SOF);
+      losses[lost_link]++;
+      watched = locking_mask;
+      watched[recovering_link] = 1;
+      watched[lost_link] = 1;
+      $display("round %0d: WINDOW %0d, slot start %0d, marker at slot phase %0d", round, window,
+               start, round_delay[round]);
+      marker_at(marker);
+      slot0 = marker + 1;
+
+      // locked from the marker, before any word of slot 0
+      if (read_early) begin
+        read_reg("LNK_LOCKED_LO", data);
+        if (cycle >= slot0 + window - LNK_SKEW_MAX) fail("LOCKED_LO read after the window opened");
+        expect_value("LOCKED_LO after the marker", data, 32'(~(32'h1 << lost_link)));
+      end
+
+      // slot 0 checked at the skew of the closed window
+      while (cycle <= tag_of(slot0)) @(posedge clk);
+      wait_quiet();
+      read_reg("LNK_LOCKED_LO", data);
+      expect_value("LOCKED_LO in slot 0", data, 32'(read_early ? '1 : ~locking_mask[31:0]));
+      if (!read_early) begin
+        while (cycle <= tag_of(slot0 + SLOT_CYCLES)) @(posedge clk);
+        wait_quiet();
+      end
+      foreach (watched[l])
+        if (watched[l]) begin
+          wait_quiet();
+          read_at(LINK0_STATUS + 16'(16 * l), data);
+          expect_value($sformatf("link %0d locked", l), data[0], 1);
+          expect_value($sformatf("link %0d masked", l), data[1], 1);
+          expect_value($sformatf("link %0d skew", l), data[12:8], l);
+          expect_value($sformatf("link %0d good frames", l), data[6:2],
+                       (model.good[l] < 0) ? 0 : model.good[l]);
+        end
+
+      // masks of the frames after the marker
+      while (cycle < frame_start_of(slot0 + 18 * SLOT_CYCLES) + OFM_FRAME_WORDS) @(posedge clk);
+      number = number_at(slot0);
+      expect_no_frame(number, "slot 0 of the new phase");
+      for (int k = 1; k <= 18; k++) begin
+        expect_clean(number + k, watched);
+        header = header1_for(number + k);
+        foreach (watched[l])
+          if (watched[l]) begin
+            if (l == recovering_link) unmasked_from = LNK_RECOVER_FRAMES - 1;
+            else if (locking_mask[l] && !read_early) unmasked_from = LNK_RECOVER_FRAMES + 1;
+            else unmasked_from = LNK_RECOVER_FRAMES;
+            expect_value($sformatf("link %0d mask in slot %0d", l, k), header[l],
+                         k < unmasked_from);
+          end
+      end
+      expect_link_counters(losses, crc_errors);
+      expect_unmasked();
+    end
+    read_registers();
+    finish_test(60);
+  endtask
+
   function automatic bit marker_test(string name);
     case (name)
-      "first_marker_lead_cut", "early_lock_closed_window": return 1;
+      "first_marker_lead_cut", "early_lock_closed_window", "begun_slot_marker_lock": return 1;
       default: return 0;
     endcase
   endfunction
@@ -247,6 +390,7 @@
     case (name)
       "first_marker_lead_cut": test_first_marker_lead_cut();
       "early_lock_closed_window": test_early_lock_closed_window();
+      "begun_slot_marker_lock": test_begun_slot_marker_lock();
       default: ;
     endcase
   endtask

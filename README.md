@@ -463,10 +463,15 @@ doc/microarchitecture.rst ("Layout runs").
   part that its entry holds an event. The top-level spy tests keep the
   bench's expected entry by the specification's timing, not by a model of
   the spy.
-- When a marker closes a window whose slot has started, the reference
-  model lets no unlocked link lock on its words and keeps the recovery
-  count of a locked link whose early word was good. The specification
-  does not settle either, and no test drives them.
+- When a marker closes a window whose slot has started, an unlocked link
+  may lock on its start-of-frame words that arrived by the marker, and the
+  closed frame moves no recovery count. top/begun_slot_marker_lock drives
+  this under WINDOW 16 and 30 only, so the early part of such a window
+  (WINDOW below 16) is not driven. Under WINDOW 16 no host read fits
+  between the marker and the window of slot 0, so there the lock is seen
+  only as the alignment loss of a link that sends nothing in slot 0. The
+  reference model takes the lock in the marker's cycle, and the bench
+  reads LOCKED only after it.
 - top/first_marker_lead_cut drives the closed window with scanning links
   only. A link locked on the phase kept from reset is not exercised there,
   because the reference model has no slots before the first marker, and
