@@ -454,10 +454,6 @@ doc/microarchitecture.rst ("Layout runs").
   part that its entry holds an event. The top-level spy tests keep the
   bench's expected entry by the specification's timing, not by a model of
   the spy.
-- When a marker closes a window whose slot has started, the reference
-  model lets no unlocked link lock on its words and keeps the recovery
-  count of a locked link whose early word was good. The specification
-  does not settle either, and no test drives them.
 - top/first_marker_lead_cut drives the closed window with scanning links
   only. A link locked on the phase kept from reset is not exercised there,
   because the reference model has no slots before the first marker, and
