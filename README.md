@@ -454,6 +454,11 @@ doc/microarchitecture.rst ("Layout runs").
   part that its entry holds an event. The top-level spy tests keep the
   bench's expected entry by the specification's timing, not by a model of
   the spy.
+- top/begun_slot_marker_lock drives begun windows that open at or after
+  their slot start (WINDOW 16 and 30). An early word of a begun window
+  under a WINDOW below 16 is not driven there. The reference model shows
+  such a lock from the marker cycle rather than from the word, and the test
+  reads LOCKED only after the marker.
 - top/first_marker_lead_cut drives the closed window with scanning links
   only. A link locked on the phase kept from reset is not exercised there,
   because the reference model has no slots before the first marker, and
