@@ -294,10 +294,13 @@ decoded, with the RAM and word in ``scrub_ram_o`` and ``scrub_addr_o``, and
 ``writeback_o`` pulses in the cycle a write-back is written.
 
 No table read moves earlier and no unit delay changes. The pipeline
-readers of amu_pus, amu_eg and amu_tau decode after the register that took
-the RAM output before the code was added. amu_cal decodes the ring word on
-its way into its input register instead, because behind it the decode left
-the breakpoint compares of all 72 towers short of the clock. Bus reads
+readers of amu_eg and amu_tau decode after the register that took the RAM
+output before the code was added. amu_cal and amu_pus decode the ring word
+on its way into that register instead, because behind it the decode left
+the breakpoint compares short of the clock (all 72 towers of amu_cal, and
+the jet slots of amu_pus in the large build). amu_pus registers the
+corrected and uncorrectable flags beside the word, so the ring word and its
+flags still leave the table two cycles after the read. Bus reads
 decode the RAM output on its way into the response register, so
 ``CFGBUS_RD_LAT`` stays 2. The units register their reports, so a count
 reaches amu_cfg one or two cycles after its read. A field write is a read, a

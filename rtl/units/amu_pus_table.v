@@ -296,7 +296,6 @@ module amu_pus_table (
   reg table_bank_q;
   reg [RING_ADDR_W-1:0] read_ring_q;
   reg [RING_ADDR_W-1:0] table_ring_q;
-  reg [CODE_W-1:0] table_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -315,12 +314,13 @@ module amu_pus_table (
   always @(posedge clk_i) begin
     read_ring_q  <= read_ring_i;
     table_ring_q <= read_ring_q;
-    if (read_q) begin
-      table_q <= ram_rdata[read_bank_q*CODE_W+:CODE_W];
-    end
   end
 
   // PIPELINE DECODE
+  // The ring word is corrected on its way into table_q, with its two flags
+  // beside it. Behind the register the decode left the breakpoint compares
+  // of the slots short of the clock in synthesis of the large build.
+  wire [RING_W-1:0] table_ring;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [CODE_W-1:0] table_fixed_word;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -330,16 +330,29 @@ module amu_pus_table (
   amu_ecc_dec #(
       .DATA_W(RING_W)
   ) u_table_dec (
-      .word_i         (table_q),
-      .data_o         (table_o),
+      .word_i         (ram_rdata[read_bank_q*CODE_W+:CODE_W]),
+      .data_o         (table_ring),
       .word_o         (table_fixed_word),
       .corrected_o    (table_dec_corrected),
       .uncorrectable_o(table_dec_uncorrectable)
   );
 
-  wire table_corrected = table_valid_q & table_dec_corrected;
-  wire table_uncorrectable = table_valid_q & table_dec_uncorrectable;
+  reg [RING_W-1:0] table_q;
+  reg table_corrected_q;
+  reg table_uncorrectable_q;
 
+  always @(posedge clk_i) begin
+    if (read_q) begin
+      table_q               <= table_ring;
+      table_corrected_q     <= table_dec_corrected;
+      table_uncorrectable_q <= table_dec_uncorrectable;
+    end
+  end
+
+  wire table_corrected = table_valid_q & table_corrected_q;
+  wire table_uncorrectable = table_valid_q & table_uncorrectable_q;
+
+  assign table_o = table_q;
   assign table_uncorr_o = table_uncorrectable;
 
   // ECC REPORT

@@ -545,11 +545,13 @@ doc/microarchitecture.rst ("Layout runs").
   through the bench's backdoor into the RAM models. The design review rows
   of the spy and of the injection name no test for that reason
   (doc/design_review.rst).
-- amu_cal corrects the ring word on its way into its input register, not
-  behind it as the other readers do, because behind it the decode left the
-  breakpoint compares of all 72 towers 38 ps short of the clock in
-  synthesis of the small build. The read is made in the same cycle as
-  before, so the event's bank still comes from its tagged record. The
+- amu_cal and amu_pus correct the ring word on its way into the register
+  that holds it, not behind it as amu_eg and amu_tau do, because behind it
+  the decode left the breakpoint compares short of the clock. In amu_cal
+  these are the compares of all 72 towers, 38 ps short in synthesis of the
+  small build, and in amu_pus those of the jet slots in synthesis of the
+  large build. The reads are made in the same cycle as before, so amu_cal's
+  event bank still comes from its tagged record. The
   latest path of the layout estimate is now the bus read decode of the
   JCAL table into amu_pus's response register (`make synth`).
 - With SCRUB_PERIOD below 3 the scrubber makes reads while a corrected word
