@@ -584,23 +584,23 @@ configuration bus.
      - The same links locked two slots before the run. Links 0 to 17 are not checked in the first run slot and recover one slot after links 18 to 35.
    * - resync_tag_after_marker
      - both
-     - Both builds: the event of the slot that the resync fell in is started in its tag cycle with the restart flag
+     -
      - WINDOW SLOT_CYCLES − 2, so the tag cycle of a slot lies in the next one. A tmg_resync pulse at every offset of a slot from 1 to WINDOW + 1 (at most SLOT_CYCLES − 1), a marker in phase at the slot's end and the run raised at the next slot start, as amu_cfg drives them. The first record after each resync must be that of the next slot, with crossing ID 0, number 0 and the restart flag.
    * - resync_tag_after_marker_edge
      - both
-     - As resync_tag_after_marker
+     -
      - The same under WINDOW SLOT_CYCLES − 5, where the tag cycle falls in the cycle in which the run rises.
    * - resync_tag_after_marker_last
      - both
-     - As resync_tag_after_marker
+     -
      - The same under WINDOW SLOT_CYCLES − 1.
    * - early_lock_closed_window
      - both
-     - Both builds: the links lock on the lone words, lose alignment in the second slot of the new phase and are errored and counted
+     -
      - WINDOW 8, five links at skews 12 to 16 sending a lone start-of-frame word at the start of a window that a marker moving the phase closes before its slot start, then silent for two slots and good from the third. The reference cannot follow the marker, so it is off. LOCKED is read in every cycle up to the first good frame and must show the five links unlocked, no error record may error them, and at the end their loss and CRC counters are 0 and each is locked and unmasked at its skew. Every record of the new phase is checked for its crossing ID, number and mask of the five links.
    * - early_lock_closed_window_low
      - both
-     - As early_lock_closed_window
+     -
      - The same under WINDOW 4.
 
 skew_random_2 and errors_random_2 run in ``make test-full`` only.
@@ -1313,7 +1313,7 @@ Links and orbit
      - WINDOW 12, the first marker after the sweep two or three cycles before a slot start of the phase kept from reset, closing that slot's window while links 0 to 17 have start-of-frame words with its crossing ID in the early part. The words are dropped, so every link locks in slot 0 of the marker and is unmasked from the 17th frame. The phase before the marker is read from the timing unit, because the ports do not show it.
    * - early_lock_closed_window
      - both
-     - Both builds: a link that is not locked locks on its start-of-frame word in a window that the marker then closes
+     -
      - WINDOW 8 (markers 2, 3 and 7 cycles before the slot start), WINDOW 0 (3 and 12) and WINDOW 13 (2), link l at skew l mod 17. The links whose lock position in the closed window falls at or before the marker are off from three slots before it, send one start-of-frame word with the old slot's crossing ID into that window, nothing in slots 0 and 1 and good frames from slot 2 on. LOCKED_LO is read back to back from that word to the window of slot 2 and must not show them locked. They lock in slot 2 at their skew, count no alignment loss beyond the dropout, are errored in no event and are unmasked from slot 18, while the other links stay locked and unmasked.
    * - begun_slot_marker_lock
      - both
@@ -1333,7 +1333,7 @@ Links and orbit
      - WINDOW 8, link l at skew l mod 17, and a marker 2 to 8 cycles before a slot start whose window has opened. The closed window checks no link, so none loses alignment or is masked.
    * - resync_tag_after_marker
      - both
-     - Both builds: slot s starts an event in a tag cycle after the restart marker
+     -
      - WINDOW 38, SLOT_CYCLES − 1 and SLOT_CYCLES − 5, a resync 1, 18 or SLOT_CYCLES − 2 cycles after the start S of slot s, and a restart marker in phase at S + SLOT_CYCLES − 1, so that the tag cycle of slot s follows the marker (WINDOW 38 in the large build tags it inside slot s). Taken at the output ports, no frame may begin between the resync and the frame of slot s + 1, which carries the restart flag and the links' number, and DROPPED and EVENTS must move as the Resync rules give.
 
 Resets
