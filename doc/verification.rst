@@ -2275,10 +2275,10 @@ Measured by ``make coverage JOBS=2`` with the list above, with the
 exclusions of ``dv/coverage/exclusions`` taken out of the counts. The
 required figures are 90 % of lines and 90 % of branches in total, every
 cover point hit, and at most 25 CPU-minutes. On this tree, in the run of
-``.ci/run`` pinned to two cores while the other six ran simulations, it
-reached 798 of 840 lines (95.0 %) and 1,066 of 1,091 branches (97.7 %), hit
-all 163 cover points and took 24.0 CPU-minutes (1,441 CPU-seconds) and
-830 s of wall time. The lines of the table code counted as not hit are its
+``.ci/run`` pinned to two cores while the other six ran layout runs, it
+reached 801 of 842 lines (95.1 %) and 1,074 of 1,099 branches (97.7 %), hit
+all 163 cover points and took 19.0 CPU-minutes (1,139 CPU-seconds) and
+651 s of wall time. The lines of the table code counted as not hit are its
 width and mask functions, which run only at elaboration. The figures that
 follow, and the unit table and the points left below it, are from the tree
 before the table code and were not taken again. In the two-core run of

@@ -153,7 +153,7 @@ the figures were measured on this tree.
 | Missing ET magnitude | within 2 LSB or 0.5% | 1,360 events, largest error 0.53 LSB, 0.12% | 1,334 events, largest error 0.50 LSB, 0.12% | `make accuracy` |
 | Missing HT magnitude | within 2 LSB or 0.5% | 1,213 events, largest error 0.57 LSB, 0.11% | 1,128 events, largest error 0.61 LSB, 0.10% | `make accuracy` |
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (25 events below 4 LSB not counted) | at most 1 bin (38 events below 4 LSB not counted) | `make accuracy` |
-| Line and branch coverage of `rtl/` | 90 % each | 95.0 % of lines (798 of 840), 97.7 % of branches (1,066 of 1,091), top-level tests in the small build with top/lrj_top_n in the large build, points excluded with their reasons | | `make coverage` (in `.ci/run`) |
+| Line and branch coverage of `rtl/` | 90 % each | 95.1 % of lines (801 of 842), 97.7 % of branches (1,074 of 1,099), top-level tests in the small build with top/lrj_top_n in the large build, points excluded with their reasons | | `make coverage` (in `.ci/run`) |
 | Cover points of the test plan | every point hit | 163 of 163 hit | | `make coverage` (in `.ci/run`) |
 | Planted faults | 30 killed or proved equivalent, at most two waived | 72 rows: 64 killed, each by a CI line of its build, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 10 rows of the table code are all killed, by the ecc unit bench | 28 of the killed rows run their killing test in the small build (`top/small/<test>` or `dbg_access/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 71 rows not waived); the waived row in `make test-full` |
 | Formal proofs | every job proved or passed at its stated depth | 33 tasks pass: 18 proved for all depths (7 by k-induction, 11 by PDR, the bridge crossing on the synchronizer model and the SECDED code at 64 data bits among them), 2 CRC-32 comparisons proved, 9 bounded checks (the sorter at depth 31 or 24, the ECC wrapper's read data at depth 10), 4 cover runs reached | | `make formal` (in `.ci/run`) |
@@ -161,8 +161,8 @@ the figures were measured on this tree.
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass on this tree, recovery and removal timed on every driven reset pin but the two of the TCK reset synchronizer; thinnest margin +2.9 ps (amu_dbg, BC hold) (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | 65.7 CPU-minutes (3,944 CPU-s): lint 58 s, test 1,391 s (256 simulator runs, 2 of them expected failures, 1,035 s in the runs; planted faults 343 s, 64 killed and 7 proved), elab 7 s, coverage 1,441 s, formal 1,047 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 while the other six cores ran simulations, on a clean clone of this tree before its last changes to README.md |
-| CI run on two cores | at most 60 minutes | 36 minutes (2,133 s): lint 29 s, test 714 s, elab 6 s, coverage 830 s, formal 554 s | | the same run of `.ci/run` |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | 58.6 CPU-minutes (3,514 CPU-s): lint 55 s, test 1,303 s (272 simulator runs, 2 of them expected failures, 964 s in the runs; planted faults 325 s, 64 killed and 7 proved), elab 7 s, coverage 1,139 s, formal 1,010 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 while the other six cores ran layout runs, on a clean clone of this tree before its last changes to README.md and doc/verification.rst |
+| CI run on two cores | at most 60 minutes | 31 minutes (1,880 s): lint 28 s, test 664 s, elab 7 s, coverage 651 s, formal 530 s | | the same run of `.ci/run` |
 | `make test-full` | passes | not passed as a whole: its lint of the bench tops, its 938 simulator runs (934 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) pass on this tree, and `make test-verilator` was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
@@ -491,8 +491,8 @@ doc/microarchitecture.rst ("Layout runs").
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
 - CI holds its budget with a margin that depends on the load. The run
-  pinned to two cores took 65.7 CPU-minutes and 36 minutes (`.ci/run`)
-  while the other six cores ran simulations. An earlier run of a tree with fewer tests took 80.3
+  pinned to two cores took 58.6 CPU-minutes and 31 minutes (`.ci/run`)
+  while the other six cores ran layout runs. An earlier run of a tree with fewer tests took 80.3
   CPU-minutes idle and 94.1 beside other work, because the simulator, the
   C++ builds of Verilator and the proofs slow down on a shared machine, and
   the proofs alone have moved by half between idle runs. A machine loaded
