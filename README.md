@@ -139,13 +139,15 @@ conventions are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-The targets are those of the requirements. Unless a row says otherwise,
-the figures were measured on this tree.
+The targets are those of the requirements. The latency, synthesis,
+layout, routed-netlist and netlist-simulation rows were measured on this
+tree. The other rows were measured on the tree before its changes to
+amu_lnk, amu_lnk_rx and amu_pus_table, and were not run again.
 
 | Figure | Target | Large | Small | Measured by |
 |---|---|---|---|---|
-| Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 47 | 47 | `make test` (top/latency) |
-| Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 63 | 63 | `make test` (top/latency) |
+| Latency from the latest allowed trailer arrival | at most 48 cycles, constant | 47 | 47 | `make test` (top/latency, run alone in both builds with the runner's `--only latency`) |
+| Latency from the actual last input word, links at the earliest arrival | at most 64 cycles, constant | 63 | 63 | `make test` (top/latency, the same runs) |
 | Throughput at full link occupancy | one event per slot | one frame per slot | one frame per slot | `make test` (top/throughput) |
 | Commits at random times under traffic with link faults | 500, every frame bit-exact with the model | 500 commits (338 switched, the rest refused too late or on a CRC mismatch), 29,211 frames with 214,542 τs and 222,819 large-radius jets; 1,857 single-bit upsets in the four protected tables, 1,660 written back by the scrubber and the rest overwritten by the host, no word left with an error; no error | 500 commits (356 switched), 32,872 frames with 148,262 τs and 128,792 large-radius jets; 1,023 upsets, 932 written back, no word left with an error; no error | `make reconfig-long` |
 | Calibrated jet ET against a double-precision model | within 1 LSB | 7,455 jets, largest error 0.50 LSB | 4,267 jets, largest error 0.50 LSB | `make accuracy` |
@@ -161,9 +163,9 @@ the figures were measured on this tree.
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass on this tree, recovery and removal timed on every driven reset pin but the two of the TCK reset synchronizer; thinnest margin +2.9 ps (amu_dbg, BC hold) (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | 65.7 CPU-minutes (3,944 CPU-s): lint 58 s, test 1,391 s (256 simulator runs, 2 of them expected failures, 1,035 s in the runs; planted faults 343 s, 64 killed and 7 proved), elab 7 s, coverage 1,441 s, formal 1,047 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 while the other six cores ran simulations, on a clean clone of this tree before its last changes to README.md |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | 65.7 CPU-minutes (3,944 CPU-s): lint 58 s, test 1,391 s (256 simulator runs, 2 of them expected failures, 1,035 s in the runs; planted faults 343 s, 64 killed and 7 proved), elab 7 s, coverage 1,441 s, formal 1,047 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 while the other six cores ran simulations, on a clean clone of the tree before |
 | CI run on two cores | at most 60 minutes | 36 minutes (2,133 s): lint 29 s, test 714 s, elab 6 s, coverage 830 s, formal 554 s | | the same run of `.ci/run` |
-| `make test-full` | passes | not passed as a whole: its lint of the bench tops, its 938 simulator runs (934 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) pass on this tree, and `make test-verilator` was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
+| `make test-full` | passes | not passed as a whole: its lint of the bench tops, its 938 simulator runs (934 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) pass on the tree before, and `make test-verilator` was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
@@ -202,17 +204,24 @@ estimate is the tool's own (wires, clock tree, port buffers).
 
 | Run | Cells (registers) | Worst setup slack, core clock | Lowest units | TCK | Layout estimate, core clock | Measured by |
 |---|---|---|---|---|---|---|
-| large build | 987,263 (218,180) | +59 ps | u_lrj +59, u_pus +98, u_sum +107, u_eg +123, u_jet +142, u_cfg +219 | +2,288 ps | met, 1 ps to spare | `make synth BUILD=large` |
-| small build | 906,698 (202,704) | +26 ps | u_pus +26, u_jet +93, u_cfg +108, u_sum +117, u_eg +161, u_lrj +182 | +2,288 ps | met, 1 ps to spare | `make synth BUILD=small` |
+| large build | 988,558 (218,355) | +66 ps | u_lrj +66, u_sum +83, u_pus +103, u_eg +139, u_jet +146, u_cfg +240 | +2,280 ps | met, 7 ps to spare | `make synth BUILD=large` |
+| small build | 907,278 (202,864) | +78 ps | u_lrj +78, u_cfg +109, u_pus +109, u_eg +110, u_sum +142, u_jet +153 | +2,290 ps | met, 4 ps to spare | `make synth BUILD=small` |
 
-The latest path by the layout estimate is the decode of a calibration
-ring word into amu_cal's input register in the large build, and the read
-of the jet calibration table into the calibration stage of amu_pus in the
-small one. Both units are untouched by the changes of this tree. The run
-of the tree before met the estimate with 13 and 16 ps to spare, on the bus
-read decode of the jet calibration table in both builds, so the estimate
-moves by about 15 ps between runs whose RTL differs elsewhere (known
-issues).
+The latest path by the layout estimate is the bus read decode of the jet
+calibration table into amu_pus's response register in the large build,
+and the decode of a calibration ring word into amu_cal's input register
+in the small one. The tree before met the estimate with 1 ps to spare in
+both builds, on amu_cal's ring word decode in the large build and on the
+read of the jet calibration table into the calibration stage of amu_pus
+in the small one. The decode of that pipeline read now sits in front of
+its register.
+
+Against the tree before, four figures of the table fell, all on paths
+whose RTL is unchanged: the TCK slack of the large build from +2,288 to
++2,280 ps, u_sum of the large build from +107 to +83 ps, and in the small
+build u_lrj from +182 to +78 ps and u_eg from +161 to +110 ps. The large
+build has 1,295 cells more and the small build 580 more, 175 and 160 of
+them registers. Every other slack and estimate of the table rose.
 
 The table code adds the check bits, an encoder and decoders per table,
 the registers that keep each RAM's last user read beside the scrubbers,
@@ -240,19 +249,24 @@ the RTL of this tree:
 | Unit | Build | Cells (registers) | Area (um²) | Worst setup slack | Layout estimate |
 |---|---|---|---|---|---|
 | amu_cal | large | 66,305 (10,922) | 13,825.8 | +325.0 ps | 72 ps to spare |
-| amu_pus | large | 57,648 (9,766) | 13,135.9 | +26.2 ps | 45 ps to spare |
+| amu_pus | large | 57,589 (9,721) | 13,142.7 | +24.4 ps | 32 ps to spare |
 | amu_eg | large | 208,484 (52,640) | 31,594.0 | +269.0 ps | 161 ps to spare |
 | amu_tau | large | 69,398 (18,653) | 10,320.1 | +59.1 ps | 72 ps to spare |
 | amu_cfg | small | 10,710 (2,657) | 1,752.0 | +559.8 ps | 534 ps to spare |
 | amu_dbg | small | 20,087 (6,368) | 47,408.2 | +607.4 ps | 869 ps to spare |
-| amu_lnk | small | 146,724 (35,269) | 21,692.1 | +394.1 ps | 287 ps to spare |
+| amu_lnk | small | 147,490 (35,485) | 21,828.0 | +468.1 ps | 428 ps to spare |
 
-amu_pus's worst path is its input-port path. amu_lnk's latest path by the
-layout estimate runs from the slot phase to the good-frame counts of the
-links, 27 ps closer to the clock than on the tree before (314 ps to spare),
-while its worst slack rose from +336.7 ps. The rows of amu_cal, amu_pus,
-amu_eg and amu_tau were measured on the tree before, whose RTL of those
-units is that of this tree.
+amu_pus's worst path runs from its jet strip inputs into the breakpoint
+compares of a slot, and its latest path by the layout estimate is the bus
+read decode of the table into the response register. Both its figures fell
+against the tree before, the worst slack from +26.2 ps and the estimate
+from 45 ps to spare. amu_lnk's worst path and its latest path by the
+layout estimate both run from the slot phase to the lock position of link
+0, which can now take the held early position. Its worst slack rose from
++394.1 ps and the estimate from 287 ps to spare, and the held early words
+add 216 registers. The rows of amu_cal, amu_eg, amu_tau, amu_cfg and
+amu_dbg were measured on earlier trees, whose RTL of those units is that
+of this tree.
 
 ### Layout
 
@@ -280,10 +294,10 @@ no unrouted net.
 | lrj_srt | amu_srt, 8 slots | small | 7,466 / 11,471 | +1,309.2 | +52.1 | +1,727.0 | +18.9 | 16 of 16 | proved |
 | cfg | amu_cfg | small | 10,667 / 17,035 | +608.9 | +24.5 | +1,197.1 | +19.4 | 2,130 of 2,130 | proved |
 | cal | amu_cal | layout | 18,561 / 24,620 | +680.7 | +38.6 | +994.4 | +16.0 | 147 of 147 | proved |
-| pus | amu_pus | layout | 24,419 / 30,454 | +295.3 | +34.7 | +1,042.7 | +15.5 | 172 of 172 | proved |
+| pus | amu_pus | layout | 25,585 / 31,306 | +239.5 | +35.5 | +1,006.7 | +16.1 | 172 of 172 | proved |
 | jet_srt | amu_srt, 18 slots | small | 14,692 / 22,919 | +1,218.6 | +51.8 | +1,714.2 | +17.4 | 16 of 16 | proved |
 | jet | amu_jet | layout | 17,229 / 26,605 | +612.6 | +33.6 | +1,232.9 | +18.5 | 54 of 54 | proved |
-| lnk | amu_lnk | layout | 17,647 / 24,460 | +826.2 | +41.4 | +1,093.8 | +17.1 | 866 of 866 | proved |
+| lnk | amu_lnk | layout | 17,695 / 24,434 | +814.1 | +32.7 | +1,091.1 | +19.1 | 890 of 890 | proved |
 | dbg | amu_dbg, 19 macros | small | 20,085 / 48,367 | +683.8 | +48.2 | +1,174.7 | +2.9 | 910 of 910 | proved |
 | eg | amu_eg | layout | 39,037 / 59,132 | +393.1 | +29.3 | +1,085.5 | +14.5 | 210 of 210 | proved |
 | tau_srt | amu_srt, 24 slots | small | 20,296 / 29,635 | +1,238.2 | +44.5 | +1,719.6 | +19.4 | 16 of 16 | proved |
@@ -292,7 +306,8 @@ no unrouted net.
 | tau | amu_tau | layout | 24,190 / 33,958 | +976.6 | +21.2 | +1,155.3 | +17.6 | 190 of 190 | proved |
 | sum | amu_sum | layout | 31,830 / 36,005 | +603.3 | +45.2 | +1,424.2 | +17.8 | 254 of 254 | proved |
 
-Every row was measured on this tree by one `make pnr`. The worst recovery
+Every row was measured on this tree by one `make pnr` (`PNR_JOBS=2
+PNR_CORES=3`, 9 minutes). The worst recovery
 slack is +896.6 ps (amu_dbg at WC) and the worst removal slack +22.7 ps
 (amu_dbg_access at BC). The two reset pins of amu_dbg_access that no path
 reaches are those of the TCK reset synchronizer, behind the false path
@@ -301,14 +316,16 @@ pin, and the one a register does not use is tied off and not counted.
 amu_tau has 45,973 cells at the small build, past the 40,000 of the rule,
 so it is laid out at the layout build. amu_dbg meets hold at the fast
 corner with +2.9 ps, the thinnest margin of the table, on a path from the
-staged spy write data into a spy RAM macro (+4.7 ps on the tree before).
-Other figures that fell against the tree before: amu_dbg_access WC hold
-+49.4 to +45.8 ps, where the removal of the synchronizer reset pins now
-timed takes part, amu_cfg WC hold +30.0 to +24.5 and BC setup +1,225.7 to
-+1,197.1, amu_lnk WC setup +866.3 to +826.2 and BC setup +1,113.6 to
-+1,093.8, and amu_ofm, whose RTL is unchanged, WC setup +1,401.5 to
-+1,385.3 and BC setup +1,617.2 to +1,596.9. The twelve other runs give
-the same figures as on the tree before.
+staged spy write data into a spy RAM macro, as on the tree before.
+Against the tree before, amu_pus fell at WC setup from +295.3 to +239.5
+ps, on a path from its jet strip inputs into the breakpoint compares of
+slot 0, and at BC setup from +1,042.7 to +1,006.7, and it has 1,166 cells
+more after synthesis and 852 more after layout. amu_lnk fell at WC setup
+from +826.2 to +814.1, at WC hold from +41.4 to +32.7 and at BC setup from
++1,093.8 to +1,091.1. It has 48 cells more after synthesis and 26 fewer
+after layout, and the reset pins of its 24 added registers are timed. The
+other slacks of both rows rose. The fifteen other runs give the same
+figures as on the tree before.
 The area of the routed cells is 5,838 um² for amu_lrj at the small build.
 
 The paths between units, the clock tree of the whole chip and the shipped
@@ -321,8 +338,8 @@ doc/microarchitecture.rst ("Layout runs").
 - Hold buffers take a large share of some layouts, because the port
   constraints count the whole spread of a unit's clock tree as skew to its
   neighbours. The layouts of amu_dbg, amu_eg and the 36-slot amu_srt pass
-  40,000 cells with them (51,687, 59,132 and 52,353), though their netlists
-  from synthesis have 20,083, 39,037 and 35,951 (amu_lbf 30,046 against
+  40,000 cells with them (48,367, 59,132 and 52,353), though their netlists
+  from synthesis have 20,085, 39,037 and 35,951 (amu_lbf 30,046 against
   5,629). amu_lbf meets hold only with its repair called in rounds, and its
   die ends 89.9 % full (`make pnr RUN=lbf`), so a larger amu_lbf would need
   a larger die.
@@ -334,14 +351,16 @@ doc/microarchitecture.rst ("Layout runs").
   amu_ofm's header word was proved equal for the shipped builds on that word
   alone, not for the whole module (the top-level tests compare whole
   frames).
-- Synthesis margins are thin in both builds, in the worst slack and in the
-  layout estimate, which meets the clock with 1 ps to spare in each build
-  (Synthesis, `make synth`). Unit slacks moved by tens and
+- Synthesis margins are thin in both builds, in the worst slack (+66 ps
+  in the large build and +78 ps in the small one) and in the layout
+  estimate, which meets the clock with 7 and 4 ps to spare (Synthesis,
+  `make synth`). Unit slacks moved by tens and
   at times hundreds of ps between runs whose RTL differed elsewhere: with
   the τ finder added, u_jet went from +85 to −84 ps and u_cfg to −21 and
   then −36 ps, and both met the clock again after changes to amu_jet_seed
-  and amu_cfg_commit. amu_sum's split sums meet the clock only while
-  synthesis honours their keep attributes.
+  and amu_cfg_commit. On this tree u_lrj of the small build fell from +182
+  to +78 ps with its RTL unchanged. amu_sum's split sums meet the clock
+  only while synthesis honours their keep attributes.
 - amu_lrj at the layout build (3 block columns) wraps its reach of two
   onto itself, so S counts two block columns twice. That build is never
   simulated and serves the layout and equivalence runs only.
@@ -552,8 +571,9 @@ doc/microarchitecture.rst ("Layout runs").
   small build, and in amu_pus those of the jet slots in synthesis of the
   large build. The reads are made in the same cycle as before, so amu_cal's
   event bank still comes from its tagged record. The
-  latest path of the layout estimate is now the bus read decode of the
-  JCAL table into amu_pus's response register (`make synth`).
+  latest path of the layout estimate is the bus read decode of the JCAL
+  table into amu_pus's response register in the large build and amu_cal's
+  ring word decode in the small one (`make synth`).
 - With SCRUB_PERIOD below 3 the scrubber makes reads while a corrected word
   is still being decoded, drops them and makes them again after the
   write-back, as the specification states. The sweep bound then holds only
