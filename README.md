@@ -481,7 +481,8 @@ doc/microarchitecture.rst ("Layout runs").
 - top/first_marker_lead_cut drives the closed window with scanning links
   only. A link locked on the phase kept from reset is not exercised there,
   because the reference model has no slots before the first marker, and
-  the link unit bench never moves the phase. That part of the rule (no
+  the link unit bench moves the phase only in lnk/early_lock_closed_window,
+  with its model off and scanning links only. That part of the rule (no
   alignment loss and the recovery count kept) rests on reading amu_lnk.
 - From a random start, a reset synchronizer output drawn at its asserted
   value gives the simulator no edge, so the flops behind it take their reset
