@@ -139,10 +139,10 @@ conventions are described in [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-The targets are those of the requirements. The latency, synthesis,
-layout, routed-netlist and netlist-simulation rows were measured on this
-tree. The other rows were measured on the tree before its changes to
-amu_lnk, amu_lnk_rx and amu_pus_table, and were not run again.
+The targets are those of the requirements. Unless a row says otherwise,
+the figures were measured on this tree. The 500-commit figures come from
+the long runs of `make test-full`, which are the list of `make
+reconfig-long`.
 
 | Figure | Target | Large | Small | Measured by |
 |---|---|---|---|---|
@@ -165,7 +165,7 @@ amu_lnk, amu_lnk_rx and amu_pus_table, and were not run again.
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
 | CI run (`.ci/run`) | at most 100 CPU-minutes | 58.6 CPU-minutes (3,514 CPU-s): lint 55 s, test 1,303 s (272 simulator runs, 2 of them expected failures, 964 s in the runs; planted faults 325 s, 64 killed and 7 proved), elab 7 s, coverage 1,139 s, formal 1,010 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 while the other six cores ran layout runs, on a clean clone of this tree before its last changes to README.md and doc/verification.rst |
 | CI run on two cores | at most 60 minutes | 31 minutes (1,880 s): lint 28 s, test 664 s, elab 7 s, coverage 651 s, formal 530 s | | the same run of `.ci/run` |
-| `make test-full` | passes | not passed as a whole: its lint of the bench tops, its 938 simulator runs (934 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) pass on the tree before, and `make test-verilator` was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
+| `make test-full` | passes | not passed as a whole: its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) pass on this tree, and `make test-verilator` was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
