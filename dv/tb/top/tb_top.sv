@@ -955,6 +955,19 @@ module tb_top;
     start_orbit();
   endtask
 
+  // Reset and sweep, then WINDOW, the first bank and the orbit, with the
+  // links as they stand
+  task automatic bring_up_window(int window, amu_bank image);
+    reset_dut();
+    wait_sweep();
+    write_reg("LNK_WINDOW", window);
+    tx_window = window;
+    fill_shadow(image);
+    commit(tx_base);
+    wait_armed();
+    start_orbit();
+  endtask
+
   task automatic finish_test(int min_frames);
     if (scenario != "") begin
       fail("ends the run, so it cannot run as a scenario");
