@@ -23,8 +23,8 @@ module amu_lnk_chk (
     early_take_i,
     win_restart_i,
     tmg_bcid_i,
+    tmg_phase_i,
     tmg_resync_i,
-    window_i,
     win_early_i,
     early_hold_i,
     early_drop_i,
@@ -42,7 +42,6 @@ module amu_lnk_chk (
   localparam int ROW_GAP = 14;  // empty cycles at least between the rows of two events
   localparam int POS_W = $clog2(LNK_SKEW_MAX + 1);
   localparam int DESKEW_ADDR_W = $clog2(LNK_DESKEW_DEPTH);
-  localparam int WINDOW_W = 7;
 
   input logic clk_i;
   input logic rst_ni;
@@ -67,8 +66,8 @@ module amu_lnk_chk (
   input logic early_take_i;  // the slot start settles the words of its early window
   input logic win_restart_i;  // with the crossing ID a marker in phase gave
   input logic [BCID_W-1:0] tmg_bcid_i;
+  input logic [PHASE_W-1:0] tmg_phase_i;
   input logic tmg_resync_i;
-  input logic [WINDOW_W-1:0] window_i;  // WINDOW register
   input logic win_early_i;  // the input register holds an early word
   input logic early_hold_i;  // no marker since the sweep
   input logic early_drop_i;  // the slot start at that marker drops the early words
@@ -133,31 +132,43 @@ module amu_lnk_chk (
   else $error("amu_lnk: row 0 without a link record %0d cycles before", LNK_REC_LEAD);
 
   // NO RECORD FOR A SLOT THAT BEGAN BY A RESYNC
-  // The link record of a slot leaves in its tag cycle, WINDOW + LNK_DLY
-  // cycles after the slot start, so a record no later than that after a
-  // resync belongs to a slot that began in or before the resync cycle. The
-  // check takes the current WINDOW, and a write shortly before such a record
-  // can therefore mislead it.
-  localparam int AGE_W = 8;
+  // A record leaves WINDOW + LNK_DLY cycles after its slot start, under the
+  // WINDOW in force when its window opened, and a marker that moves the phase
+  // before then stops it. Its slot is therefore the latest slot start no later
+  // than LNK_DLY cycles before the record, whatever WINDOW writes came since.
+  // Under a reserved WINDOW value the record follows the next slot start, so
+  // the check can miss there but never fires on a legal record.
+  logic slot_start;
+  logic [LNK_DLY-1:0] start_history_q;
+  logic [LNK_DLY-1:0] resync_history_q;
+  logic resync_since_q;  // a resync since the record slot's start
+  logic resync_since;
 
-  logic [AGE_W-1:0] resync_age_q;
-  logic [AGE_W-1:0] resync_age;
+  assign slot_start = tmg_phase_i == '0;
 
-  assign resync_age = tmg_resync_i ? '0 : resync_age_q;
+  always_comb begin
+    if (start_history_q[LNK_DLY-1]) begin
+      resync_since = (|resync_history_q) || tmg_resync_i;
+    end else begin
+      resync_since = resync_since_q || tmg_resync_i;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      resync_age_q <= '1;
-    end else if (resync_age != '1) begin
-      resync_age_q <= resync_age + 1'b1;
+      start_history_q  <= '0;
+      resync_history_q <= '0;
+      resync_since_q   <= 1'b0;
+    end else begin
+      start_history_q  <= {start_history_q[LNK_DLY-2:0], slot_start};
+      resync_history_q <= {resync_history_q[LNK_DLY-2:0], tmg_resync_i};
+      resync_since_q   <= resync_since;
     end
   end
 
   a_no_record_before_resync :
-  assert property (@(posedge clk_i) disable iff (in_reset)
-      lnk_evt_valid_o |-> int'(resync_age) > int'(window_i) + LNK_DLY)
-  else $error("amu_lnk: link record %0d cycles after a resync, for a slot that began before it",
-              resync_age);
+  assert property (@(posedge clk_i) disable iff (in_reset) lnk_evt_valid_o |-> !resync_since)
+  else $error("amu_lnk: link record for a slot that began by a resync");
 
   // ROW SEQUENCE
   a_flags_need_valid :
