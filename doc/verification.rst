@@ -1335,6 +1335,10 @@ Links and orbit
      - both
      -
      - WINDOW 38, SLOT_CYCLES − 1 and SLOT_CYCLES − 5, a resync 1, 18 or SLOT_CYCLES − 2 cycles after the start S of slot s, and a restart marker in phase at S + SLOT_CYCLES − 1, so that the tag cycle of slot s follows the marker (WINDOW 38 in the large build tags it inside slot s). Taken at the output ports, no frame may begin between the resync and the frame of slot s + 1, which carries the restart flag and the links' number, and DROPPED and EVENTS must move as the Resync rules give.
+   * - window_write_after_resync
+     - both
+     -
+     - WINDOW 16 with every link silent, so the events run predicted, a resync 3, 4 or 5 cycles before a restart marker in phase, and a write of SLOT_CYCLES − 1 to WINDOW accepted two cycles after the start A of the restart slot, whose window opened in A. The event of slot A keeps WINDOW 16, so its frame is sent at the time of a tag in A + 21 with number 0 and the restart and predicted flags, and every link record of that slot must pass the resync assertion of the link unit's checker. The write is read back before the next slot begins, so no later window is open across it and the frames after it are compared with the reference model as well, together with every counter. The case the specification leaves open, a write that moves a window already open in a later slot, is not driven, and no link sends, so locking at the new position is not checked.
 
 Resets
 ^^^^^^

@@ -366,10 +366,105 @@
     finish_test(40);
   endtask
 
+  // WINDOW 16 with every link silent, so the links stay unlocked and the
+  // events run predicted. A resync 3, 4 or 5 cycles before a restart marker
+  // in phase at m starts events again in slot A = m + 1, whose window opens
+  // in A. WINDOW is raised to SLOT_CYCLES - 1 by a write accepted in A + 2.
+  // The event of slot A keeps the WINDOW under which its window opened, so
+  // it is tagged in A + 21 and its frame carries number 0 and the restart
+  // flag. The write is read back before the next slot begins, so no other
+  // window is open across it.
+  task automatic test_window_write_after_resync();
+    int lead[3] = '{3, 4, 5};
+    int window = 16;
+    int raised = SLOT_CYCLES - 1;
+    longint start;
+    longint marker;
+    longint accepted;
+    longint read_back;
+    bit [31:0] data;
+    bit [31:0] events;
+    bit [31:0] dropped;
+    bit [31:0] resyncs;
+    bit [63:0] header;
+    amu_event restart_event;
+    watchdog_cycles = 1500000;
+    watch_frame_starts();
+
+    foreach (lead[round]) begin
+      // fresh start under WINDOW 16, links silent
+      traffic_enable = 0;
+      tx_anchored = 0;
+      next_orbit = -1;
+      clear_schedule_after(cycle);
+      faults.delete();
+      all_links(0);
+      tx_ahead = 0;
+      bring_up_window(window, identity_bank(15'h0B80 + 15'(round), 1, 0));
+      wait_slots(6);
+
+      start = slot_start_ahead(3);
+      marker = start - 1;
+      $display("round %0d: slot A starts in %0d, resync at A - %0d, marker at A - 1", round, start,
+               lead[round] + 1);
+      resync_at = marker - lead[round];
+      marker_at(marker);
+      axil_write_at(reg_address("LNK_WINDOW"), raised, start + 2, accepted);
+      expect_value("WINDOW write accepted at A +", accepted - start, 2);
+      tx_window = raised;
+      read_reg("LNK_WINDOW", data);
+      read_back = cycle;
+      expect_value("WINDOW read back", data, raised);
+      if (read_back >= start + SLOT_CYCLES) fail("WINDOW read back after the next slot began");
+      $display("round %0d: WINDOW %0d read back at A + %0d", round, data, read_back - start);
+
+      // the model's event of slot A
+      restart_event = null;
+      foreach (model.pending[i])
+        if (model.pending[i].slot_start == start) restart_event = model.pending[i];
+      foreach (model.flight[i])
+        if (model.flight[i].slot_start == start) restart_event = model.flight[i];
+      if (restart_event == null || restart_event.ghost || restart_event.number_only) begin
+        fail("the model starts no event in slot A");
+        continue;
+      end
+      expect_value("tag of slot A at A +", restart_event.tag_cycle - start, window + LNK_DLY);
+
+      // its frame at the ports
+      while (cycle < restart_event.frame_start + OFM_FRAME_WORDS + 2) @(posedge clk);
+      if (!port_header0.exists(restart_event.frame_start)) begin
+        fail($sformatf("no frame begun in cycle A + %0d for slot A",
+                       restart_event.frame_start - start));
+      end else begin
+        header = port_header0[restart_event.frame_start];
+        expect_value("header word 0 of slot A", header, restart_event.frame[0][0]);
+        expect_value("number of slot A", header[31:0], restart_event.number);
+        expect_value("crossing ID of slot A", header[43:32], restart_event.bcid);
+        expect_value("configuration ID of slot A", header[58:44], restart_event.cfg.config_id);
+        expect_value("bank of slot A", header[HDR0_BANK_BIT], restart_event.bank);
+        expect_value("restart flag of slot A", header[HDR0_RESTART_BIT], restart_event.restart);
+        expect_value("predicted flag of slot A", header[HDR0_PREDICTED_BIT],
+                     restart_event.predicted);
+        $display("round %0d: frame of slot A begun at A + %0d, event 0x%08h crossing %0d %s", round,
+                 restart_event.frame_start - start, header[31:0], header[43:32],
+                 $sformatf("restart %0d predicted %0d", header[HDR0_RESTART_BIT],
+                           header[HDR0_PREDICTED_BIT]));
+      end
+
+      // counters, each compared by the monitor
+      read_counter("EVENTS", events);
+      read_counter("DROPPED", dropped);
+      read_counter("RESYNCS", resyncs);
+      $display("round %0d: EVENTS %0d, DROPPED %0d, RESYNCS %0d", round, events, dropped, resyncs);
+      read_registers();
+    end
+    finish_test(12);
+  endtask
+
   function automatic bit link_test(string name);
     case (name)
       "relock_recovery_count", "resync_marker_mask", "early_window_marker",
-          "resync_tag_after_marker":
+          "resync_tag_after_marker", "window_write_after_resync":
         return 1;
       default: return 0;
     endcase
@@ -381,6 +476,7 @@
       "resync_marker_mask": test_resync_marker_mask();
       "early_window_marker": test_early_window_marker();
       "resync_tag_after_marker": test_resync_tag_after_marker();
+      "window_write_after_resync": test_window_write_after_resync();
       default: ;
     endcase
   endtask
