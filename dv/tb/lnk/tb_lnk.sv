@@ -1379,6 +1379,127 @@ module tb_lnk;
           fail($sformatf("only %0d records in the new phase", last_k));
       end
 
+      // Events restart at slot A after a resync 1 to 6 cycles before a marker
+      // in phase, and WINDOW is written in each cycle from A to the tag cycle
+      // of A, one point per write. The write is undone in the cycle after
+      // that tag cycle, before any window opens under the new value, so no
+      // later window moves and the reference stays on. With +keep the new
+      // value stays for two slots, whose events are then unspecified, so the
+      // reference is off and only the record of A is checked, by hand.
+      "window_write_after_resync": begin
+        automatic int window = LNK_WINDOW_RESET;
+        automatic bit locked = $test$plusargs("locked");
+        automatic bit keep = $test$plusargs("keep");
+        automatic int spacing = keep ? 3 : 2;  // slots per point
+        automatic int candidates[4] = '{0, 39, 89, SLOT_CYCLES - 1};
+        automatic int targets[$];
+        automatic longint slot;
+        automatic string failing = "";
+        void'($value$plusargs("window=%d", window));
+        if (window > LNK_SKEW_MAX) fail($sformatf("WINDOW %0d: the undo would come too late", window));
+        if (keep && locked) fail("+keep runs with silent links only");
+        foreach (candidates[index]) begin
+          automatic bit taken = candidates[index] >= SLOT_CYCLES || candidates[index] == window;
+          foreach (targets[target_index]) taken |= targets[target_index] == candidates[index];
+          if (!taken) targets.push_back(candidates[index]);
+        end
+        hand_checked = keep;
+        if (locked) random_skews();
+        else foreach (link_on[index]) link_on[index] = 1'b0;
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
+        gen_window = window;
+        start_traffic(first + 1);
+        wait_slot(first + (locked ? LNK_RECOVER_FRAMES + 4 : 4));
+        if (!keep) check_registers(1'b0);
+        slot = (cycle - phase_base) / SLOT_CYCLES + 3;
+
+        // the link registers at the end take about 60 slots of quiet windows
+        watchdog = cycle + longint'(targets.size() * (window + LNK_DLY + 1) * 6 * spacing + 100)
+            * SLOT_CYCLES;
+
+        foreach (targets[target_index]) begin
+          for (int delay = 0; delay <= window + LNK_DLY; delay++) begin
+            for (int lead = 1; lead <= 6; lead++) begin
+              automatic longint restart = slot_start(slot);
+              automatic longint resync_at = restart - 1 - lead;
+              automatic longint tag = restart + window + LNK_DLY;
+              automatic int errors_before = errors;
+              automatic int index = 0;
+              if ($test$plusargs("verbose"))
+                $display("point WINDOW %0d in cycle %0d, resync in cycle %0d, slot %0d from cycle %0d",
+                         targets[target_index], restart + delay, resync_at, slot, restart);
+
+              // marker in phase before the slot, senders number from 0 there
+              wait_slot(slot - 2);
+              while (orbit_marks.size() > 1) void'(orbit_marks.pop_front());
+              orbit_marks.push_back(slot);
+              num_slot0 = slot;
+              num_base = 0;
+
+              // resync, restart at the slot start
+              wait_cycle(resync_at - 1);
+              resync_request = 1'b1;
+              run_from_slot = slot;
+
+              // WINDOW write, then the undo
+              wait_cycle(restart + delay - 1);
+              bus_write_now(lnk_tb_offset("LNK_WINDOW"), targets[target_index]);
+              wait_cycle(restart + delay);
+              checks++;
+              if (bus_ready !== 1'b1) fail($sformatf("WINDOW write in cycle %0d not taken", cycle));
+              if (!keep) begin
+                wait_cycle(tag);
+                bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
+              end
+
+              // first record at the ports after the resync
+              wait_cycle(tag + 1);
+              checks++;
+              while (index < port_records.size() && port_records[index].at < resync_at) index++;
+              if (index >= port_records.size()) begin
+                fail($sformatf("resync in cycle %0d: no link record after it", resync_at));
+              end else begin
+                automatic port_record_t seen = port_records[index];
+                if (seen.at != tag || seen.bcid !== slot_bcid(slot) || seen.num !== 0
+                    || seen.restart !== 1'b1 || seen.predicted !== !locked
+                    || (!locked && seen.masked !== '1))
+                  fail($sformatf(
+                       "WINDOW %0d in cycle %0d, resync in cycle %0d: first record in cycle %0d bcid %0d num %0d restart %0d pred %0d mask %h, expected cycle %0d bcid %0d num 0 restart 1 pred %0d",
+                       targets[target_index], restart + delay, resync_at, seen.at, seen.bcid,
+                       seen.num, seen.restart, seen.predicted, seen.masked, tag, slot_bcid(slot),
+                       !locked));
+              end
+              if (!keep) begin
+                checks++;
+                if (!rec_seen.exists(slot) || !rec_seen[slot].restart)
+                  fail($sformatf("reference: slot %0d not started with the restart flag", slot));
+              end
+
+              // With +keep, the new value stays until the last cycle of the
+              // next slot, and no second record of the slot may come.
+              if (keep) begin
+                wait_cycle(slot_start(slot + 2) - 2);
+                bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
+                for (int later = index + 1; later < port_records.size(); later++) begin
+                  checks++;
+                  if (port_records[later].bcid === slot_bcid(slot))
+                    fail($sformatf("second record of slot %0d in cycle %0d", slot,
+                                   port_records[later].at));
+                end
+              end
+              if (errors != errors_before)
+                failing = {failing, $sformatf(" %0d/%0d/%0d", targets[target_index], delay, lead)};
+              slot += spacing;
+            end
+          end
+        end
+        $display("WINDOW writes from %0d, points with a failure (value/delay/lead):%s", window,
+                 failing == "" ? " none" : failing);
+
+        wait_slot(slot + 2);
+        if (!keep) check_registers();
+      end
+
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end
