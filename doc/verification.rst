@@ -29,7 +29,7 @@ Benches
    * - lnk
      - amu_lnk
      - link-state and event-count reference
-     - lock, skew 0 to 16, every link fault, recovery after 16 frames, vote and reload, resync, a resync before a marker in phase, WINDOW changes, registers (the phase moves only in early_lock_closed_window, which checks its links by hand with the reference off, so the cut flag of the error record is only checked clear, and cuts are covered by the top-level orbit tests)
+     - lock, skew 0 to 16, every link fault, recovery after 16 frames, vote and reload, resync, a resync before a marker in phase, WINDOW changes (also in the slot that restarts events after a resync), registers (the phase moves only in early_lock_closed_window, which checks its links by hand with the reference off, so the cut flag of the error record is only checked clear, and cuts are covered by the top-level orbit tests)
    * - cfg
      - amu_cfg
      - register and commit reference with fake units
@@ -602,6 +602,22 @@ configuration bus.
      - both
      -
      - The same under WINDOW 4.
+   * - window_write_after_resync
+     - both
+     -
+     - Links silent, so every link stays unlocked and masked and the events are predicted. A tmg_resync pulse 1 to 6 cycles before a marker in phase, the run raised at the next slot start A, and one WINDOW write from 16 in a cycle from A to the tag cycle of A, raising it to 39, 89 or SLOT_CYCLES − 1 (those below SLOT_CYCLES) or lowering it to 0. Each combination of offset, cycle and value is a separate restart. The record of A must leave in cycle A + 16 + LNK_DLY with crossing ID 0, number 0 and the restart flag, and no bound checker may fire. The write is undone in the cycle after that tag cycle, before a window opens under the new value, so no later window moves and the reference checks every record, row, error record and register.
+   * - window_write_after_resync_low
+     - both
+     -
+     - The same from WINDOW 4, where the window of A opens 12 cycles before A, ahead of the resync, and the record of A leaves in A + 4 + LNK_DLY. Writes between that opening and A are not made, because the reference takes the WINDOW of a slot at its start.
+   * - window_write_after_resync_locked
+     - both
+     -
+     - window_write_after_resync with every link locked and unmasked at random skews, the transmitters numbering from 0 at A, so the number of A is loaded from the vote.
+   * - window_write_after_resync_keep
+     - both
+     -
+     - window_write_after_resync with the new WINDOW left in force until the last cycle of the next slot. Which of those slots lose their event is not specified (Arrival window), so the reference is off. Only the record of A is checked, and no second record of slot A may follow. Rows, error records and registers are not checked.
 
 skew_random_2 and errors_random_2 run in ``make test-full`` only.
 
@@ -2020,7 +2036,7 @@ every random-start line.
      - 8 (16 runs)
      - jet_mixed (small)
    * - lnk
-     - 27 (54 runs)
+     - 31 (62 runs)
      - reset_midtraffic (small)
    * - lrj
      - 7 (14 runs)
