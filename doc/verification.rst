@@ -602,6 +602,10 @@ configuration bus.
      - both
      -
      - The same under WINDOW 4.
+   * - window_write_open
+     - both
+     -
+     - WINDOW 8 raised to 12 after the window of slot s has opened and before s begins. The record of s must leave in phase 13 of s, under the WINDOW its window opened with. The window of s + 1 moves, so its outputs are not checked.
 
 skew_random_2 and errors_random_2 run in ``make test-full`` only.
 

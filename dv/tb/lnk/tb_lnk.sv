@@ -214,6 +214,7 @@ module tb_lnk;
   bit [NUM_LINKS-1:0] last_mask;
   int window_reg;
   int slot_window[HISTORY];
+  longint slot_opened[HISTORY];  // slot whose window has opened, by history entry
   longint run_since = -1;
   bit ran;  // run has been high since reset
   longint first_run_slot;  // slot of the first marker after the sweep
@@ -688,8 +689,21 @@ module tb_lnk;
       automatic bit [NUM_LINKS*LINK_W-1:0] data;
       automatic bit [NUM_LINKS-1:0] ctrl;
 
-      if (phase == 0) begin
+      // WINDOW OF EACH SLOT
+      // A slot keeps the WINDOW in force when its window opens, which under a
+      // WINDOW below LNK_SKEW_MAX is in the slot before it. A slot whose
+      // window is still to open takes the current value at its start.
+      if (phase == 0 && slot_opened[int'(slot % HISTORY)] != slot)
         slot_window[int'(slot % HISTORY)] = window_reg;
+      if (phase == (window_reg + SLOT_CYCLES - LNK_SKEW_MAX) % SLOT_CYCLES) begin
+        automatic longint target = window_reg < LNK_SKEW_MAX ? slot + 1 : slot;
+        if (slot_opened[int'(target % HISTORY)] != target) begin
+          slot_window[int'(target % HISTORY)] = window_reg;
+          slot_opened[int'(target % HISTORY)] = target;
+        end
+      end
+
+      if (phase == 0) begin
         for (int link = 0; link < NUM_LINKS; link++) begin
           if (link_on[link] && slot + 1 >= traffic_from && slot + 1 < traffic_to) begin
             make_frame(slot + 1, link);
@@ -867,6 +881,7 @@ module tb_lnk;
     if (!$value$plusargs("events=%d", events)) events = 60;
     reference_reset();
     foreach (slot_window[index]) slot_window[index] = LNK_WINDOW_RESET;
+    foreach (slot_opened[index]) slot_opened[index] = -1;
     foreach (ring[link_index, at]) ring[link_index][at] = IDLE;
     foreach (skew[index]) skew[index] = 0;
     foreach (link_on[index]) link_on[index] = 1'b1;
@@ -1377,6 +1392,40 @@ module tb_lnk;
         checks++;
         if (last_k < 2 + LNK_RECOVER_FRAMES + 2)
           fail($sformatf("only %0d records in the new phase", last_k));
+      end
+
+      // WINDOW raised from 8 to 12 after the window of slot s has opened and
+      // before s begins. The event of s keeps WINDOW 8, so its record leaves
+      // in phase 13 of s. The window of s + 1 moves, which may cost its
+      // event, so its outputs go unchecked.
+      "window_write_open": begin
+        automatic int old_window = 8;
+        automatic int new_window = 12;
+        automatic longint slot = first + 20;
+        automatic longint record_at = slot_start(slot) + old_window + LNK_DLY;
+        automatic int index = 0;
+        random_skews();
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), old_window);
+        gen_window = old_window;
+        start_traffic(first + 1);
+
+        // taken in phase SLOT_CYCLES - 5 of slot s - 1
+        wait_cycle(slot_start(slot) - 6);
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), new_window);
+        gen_window = new_window;
+        ignore_from = record_at + 2 + NUM_ROWS - 1 + LNK_ERR_LAG + 1;
+        ignore_to = slot_start(slot + 1) + new_window + LNK_DLY + 2 + NUM_ROWS - 1 + LNK_ERR_LAG + 1;
+        wait_slot(slot + 2);
+
+        checks++;
+        while (index < port_records.size() && port_records[index].at < slot_start(slot)) index++;
+        if (index >= port_records.size() || port_records[index].at != record_at
+            || port_records[index].bcid !== slot_bcid(slot))
+          fail($sformatf("slot %0d: no record in cycle %0d under the WINDOW its window opened with",
+                         slot, record_at));
+        expect_record(slot, num_base + 19, 0, 1'b0);
+        wait_slot(slot + 20);
+        check_registers();
       end
 
       default: begin
