@@ -606,6 +606,10 @@ configuration bus.
      - both
      -
      - WINDOW 8 raised to 12 after the window of slot s has opened and before s begins. The record of s must leave in phase 13 of s, under the WINDOW its window opened with. The window of s + 1 moves, so its outputs are not checked.
+   * - window_write_lower
+     - both
+     - Both builds: the event of the moved slot starts with its rows closer than 14 cycles to those of the event before
+     - WINDOW 30 lowered to 20 (small build) or 60 to 35 (large build) in slot s, after the window of s has opened. The window of s + 1 moves ahead, so its event may be lost, but if it starts, its rows must follow those of s after at least 14 empty cycles (a_gap_before_first). The outputs of s + 1 are not checked.
 
 skew_random_2 and errors_random_2 run in ``make test-full`` only.
 

@@ -1428,6 +1428,29 @@ module tb_lnk;
         check_registers();
       end
 
+      // WINDOW lowered by 10 (small build) or 25 (large build) in slot s,
+      // after the window of s has opened. The window of s + 1 moves ahead,
+      // so its event may be lost, but if it starts, its rows must keep the
+      // gap of at least 14 empty cycles after those of s
+      // (a_gap_before_first). The outputs of s + 1 go unchecked.
+      "window_write_lower": begin
+        automatic int old_window = SLOT_CYCLES == 40 ? 30 : 60;
+        automatic int new_window = SLOT_CYCLES == 40 ? 20 : 35;
+        automatic longint slot = first + 20;
+        random_skews();
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), old_window);
+        gen_window = old_window;
+        start_traffic(first + 1);
+
+        wait_cycle(slot_start(slot) + old_window);
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), new_window);
+        gen_window = new_window;
+        ignore_from = slot_start(slot) + old_window + LNK_DLY + 2 + NUM_ROWS - 1 + LNK_ERR_LAG + 1;
+        ignore_to = slot_start(slot + 1) + new_window + LNK_DLY + 2 + NUM_ROWS - 1 + LNK_ERR_LAG + 1;
+        wait_slot(slot + 20);
+        check_registers();
+      end
+
       default: begin
         fail($sformatf("unknown test %s", test_name));
       end

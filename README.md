@@ -425,6 +425,14 @@ doc/microarchitecture.rst ("Layout runs").
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
   window can give two seeds, and the specification says so.
+- lnk/window_write_lower (expected to fail): a WINDOW write that moves the
+  window of the next slot ahead lets amu_lnk start that slot's event,
+  whose rows then follow those of the event before by fewer than 14 empty
+  cycles (a_gap_before_first). The test lowers WINDOW by 10 in the small
+  build and by 25 in the large build after the window of the running slot
+  has opened, and other drops were not run. The specification lets such a
+  slot lose its event. The effect on the frames was not run at the top
+  level.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - The reference model predicts WRITE_PENDING from the cycle after a unit
