@@ -166,7 +166,9 @@
     if (port_check) port_cycle(c);
   endfunction
 
-  // Wire-OR ports against the pins, from lanes 2 and 3 only
+  // Wire-OR ports against the pins, from lanes 2 and 3 only. The routes act
+  // here from the host's acceptance and in the debug block from the cycle
+  // after it takes the write, so routes are written before port_check is set.
   function automatic void port_cycle(longint c);
     int length = model.dbg.stretch + 1;
     for (int p = 0; p < XTRIG_PORTS; p++) begin
@@ -605,8 +607,11 @@
     foreach (burst.resp[b]) expect_value("read after the reset", burst.resp[b], AXI_SLVERR);
   endtask
 
-  // A new pulse length while the ports are idle. The length of a trigger held
-  // across a write is not specified, so the bench never does that.
+  // A new pulse length while the ports are idle. The port model takes the
+  // stretch as the host's write was accepted, and both lengths of a trigger
+  // at the start of its pulse. The port takes each length from the stretch
+  // of the cycle before the pulse or the gap begins, so the bench writes the
+  // stretch only while no port is busy.
   task automatic set_stretch_idle(int stretch);
     accept_per_mille = 0;
     grid[5][9][8:0] = 0;
