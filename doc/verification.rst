@@ -609,7 +609,7 @@ configuration bus.
    * - window_write_after_resync_low
      - both
      -
-     - The same from WINDOW 4, where the window of A opens 12 cycles before A, ahead of the resync, and the record of A leaves in A + 4 + LNK_DLY. Writes between that opening and A are not made, because the reference takes the WINDOW of a slot at its start.
+     - The same from WINDOW 4, where the window of A opens 12 cycles before A, ahead of the resync, and the record of A leaves in A + 4 + LNK_DLY. Writes between that opening and A are not made here; window_write_open covers a write in that span.
    * - window_write_after_resync_locked
      - both
      -
@@ -618,6 +618,14 @@ configuration bus.
      - both
      -
      - window_write_after_resync with the new WINDOW left in force until the last cycle of the next slot. Which of those slots lose their event is not specified (Arrival window), so the reference is off. Only the record of A is checked, and no second record of slot A may follow. Rows, error records and registers are not checked.
+   * - window_write_open
+     - both
+     -
+     - WINDOW 8 raised to 12 after the window of slot s has opened and before s begins. The record of s must leave in phase 13 of s, under the WINDOW its window opened with. The window of s + 1 moves, so its outputs are not checked.
+   * - window_write_lower
+     - both
+     - Both builds: the event of the moved slot starts with its rows closer than 14 cycles to those of the event before
+     - WINDOW 30 lowered to 20 (small build) or 60 to 35 (large build) in slot s, after the window of s has opened. The window of s + 1 moves ahead, so its event may be lost, but if it starts, its rows must follow those of s after at least 14 empty cycles (a_gap_before_first). The outputs of s + 1 are not checked.
 
 skew_random_2 and errors_random_2 run in ``make test-full`` only.
 
@@ -2040,7 +2048,7 @@ every random-start line.
      - 8 (16 runs)
      - jet_mixed (small)
    * - lnk
-     - 31 (62 runs)
+     - 33 (66 runs)
      - reset_midtraffic (small)
    * - lrj
      - 7 (14 runs)

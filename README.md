@@ -425,6 +425,24 @@ doc/microarchitecture.rst ("Layout runs").
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
   window can give two seeds, and the specification says so.
+- lnk/window_write_lower (expected to fail): a WINDOW write that moves the
+  window of the next slot ahead lets amu_lnk start that slot's event,
+  whose rows then follow those of the event before by fewer than 14 empty
+  cycles (a_gap_before_first). The test lowers WINDOW by 10 in the small
+  build and by 25 in the large build after the window of the running slot
+  has opened, and other drops were not run. The specification lets such a
+  slot lose its event. The effect on the frames was not run at the top
+  level.
+- The top-level reference model gives each slot the WINDOW held at the
+  slot start and takes a WINDOW write when the host port accepts it. The
+  link unit keeps for each slot the WINDOW in force when its window opened
+  and takes the write later, from the queue. No top-level test writes
+  WINDOW while events run, and the link bench checks that case
+  (lnk/window_write_open). The wire-OR port model of the top-level bench
+  likewise takes XTRIG_STRETCH and XTRIG_ROUTE at the host's acceptance and
+  both lengths of a trigger at its pulse start, so its tests write the
+  stretch only while the ports are idle and the routes before the port
+  checks begin.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - The reference model predicts WRITE_PENDING from the cycle after a unit
