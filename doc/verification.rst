@@ -937,12 +937,15 @@ which build each line takes there:
 
 * latency, throughput and reconfig in both builds, because they measure a
   target or carry random traffic;
-* the seven scenario suites below, suite_orbit, suite_top_n and
+* the seven scenario suites below, suite_orbit, suite_top_n, suite_link and
   suite_spy_commit in both builds;
 * one build of every directed test that runs alone, of every reset test
   (reset_midtraffic, reset_noclk, spy_reset, jtag_core_reset,
   jtag_tck_reset) and of sum_accuracy, whose directed sum events have no
-  other line;
+  other line, except lrj_frame_spy and the link tests that resync or run
+  under another WINDOW (resync_marker_mask, early_window_marker,
+  resync_tag_after_marker, early_lock_closed_window, begun_slot_marker_lock
+  and window_write_after_resync), which run in both;
 * lrj_first_event from a random start in the small build, the one
   random-start run of the bench;
 * smoke in the small build, because it kills eight planted faults.
@@ -1065,8 +1068,9 @@ of these groups that reset or resync on purpose run alone:
 tau_cleared_bank and lrj_cleared_bank (the first events on the cleared
 bank), lrj_first_event, first_marker_lead, orbit_move_numbering,
 sweep_first_marker, orbit_move_window_early, resync_then_phase_marker and
-cut_then_resync, and resync_marker_mask, early_window_marker and
-resync_tag_after_marker, which resync or run under another WINDOW. So do
+cut_then_resync, and resync_marker_mask, early_window_marker,
+resync_tag_after_marker, early_lock_closed_window, begun_slot_marker_lock and
+window_write_after_resync, which resync or run under another WINDOW. So do
 lrj_frame_spy, ispy_cut_record and marker_in_tag_cycle, which freeze a spy
 or route a cross-trigger lane, and
 the spy and cross-trigger tests, whose spy references start at the reset.
