@@ -1513,6 +1513,8 @@ module tb_lnk;
 
         wait_slot(slot + 2);
         if (!keep) check_registers();
+      end
+
       // WINDOW raised from 8 to 12 after the window of slot s has opened and
       // before s begins. The event of s keeps WINDOW 8, so its record leaves
       // in phase 13 of s. The window of s + 1 moves, which may cost its
