@@ -626,6 +626,14 @@ configuration bus.
      - both
      - Both builds: the event of the moved slot starts with its rows closer than 14 cycles to those of the event before
      - WINDOW 30 lowered to 20 (small build) or 60 to 35 (large build) in slot s, after the window of s has opened. The window of s + 1 moves ahead, so its event may be lost, but if it starts, its rows must follow those of s after at least 14 empty cycles (a_gap_before_first). The outputs of s + 1 are not checked.
+   * - window_write_lower_record
+     - both
+     - Both builds: for a write from the opening of the window of s to three or four cycles before its tag, the rows of s leave without their link record (a_row0_needs_record)
+     - Links silent, so the events are predicted. WINDOW 25 lowered to 5 and 34 to 13 (small build), or 77 to 7 and 84 to 14 (large build), in each cycle from the opening of the window of slot s to the cycle before its tag, one restart per point. Slot s may lose its event, but its record and its rows must leave together, the record in the tag cycle of the old value, and no other record may carry its crossing ID. Slot s + 2 must start its event under the new value. After each point a resync stops the events and the old value is written before the next restart. The reference is off, and every row 0 must follow a link record by LNK_REC_LEAD cycles.
+   * - window_write_raise_bcid
+     - both
+     - Both builds: for a write in the opening cycle of the window of s or the cycle after, the record of s carries the crossing ID that s would have had without the marker
+     - Links silent. WINDOW 13 raised to 27, and to 39 (small build) or 89 (large build), in each cycle from the opening of the window of slot s, three cycles before s, to the cycle before s. A marker in phase begins s, either while events run or as the restart after a resync in s − 5. While events run, the marker comes three slots after the restart and breaks the orbit spacing, which amu_lnk does not see. If the record of s leaves, it must do so in s + 13 + LNK_DLY with crossing ID 0 and the number and flags of the run. Slot s + 1 must start its event under the new value with its own crossing ID. The reference is off, and every row 0 must follow a link record by LNK_REC_LEAD cycles.
 
 skew_random_2 and errors_random_2 run in ``make test-full`` only.
 
@@ -2048,7 +2056,7 @@ every random-start line.
      - 8 (16 runs)
      - jet_mixed (small)
    * - lnk
-     - 33 (66 runs)
+     - 35 (70 runs)
      - reset_midtraffic (small)
    * - lrj
      - 7 (14 runs)

@@ -228,6 +228,7 @@ module tb_lnk;
   bit [NUM_LINKS-1:0] err_exp[longint];
   record_t rec_seen[longint];  // by slot, for the tests' own checks
   port_record_t port_records[$];  // every link record at the ports
+  longint port_first_rows[$];  // cycle of every row 0 at the ports
 
   bus_op_t bus_now[$];  // issued at once
   int unsigned bus_quiet[$];  // reads issued in quiet windows
@@ -569,10 +570,11 @@ module tb_lnk;
     return limit;
   endfunction
 
-  // LINK RECORDS AT THE PORTS
+  // LINK RECORDS AND ROW 0 AT THE PORTS
   always @(posedge clk) begin
     if (rst_n && evt_valid === 1'b1)
       port_records.push_back('{cycle, evt_num, evt_bcid, evt_masked, evt_predicted, evt_restart});
+    if (rst_n && row_valid === 1'b1 && row_first === 1'b1) port_first_rows.push_back(cycle);
   end
 
   // CYCLE LOOP
@@ -870,6 +872,67 @@ module tb_lnk;
       end
     end
   endtask
+
+  // Stops events with a resync in cycle resync_at, writes WINDOW two cycles
+  // later and restarts events at slot with a marker in phase. The write must
+  // come before the window of slot opens, so that no window moves under it.
+  task automatic restart_under(int window, longint resync_at, longint slot);
+    if (resync_at + 2 >= slot_start(slot) + window - LNK_SKEW_MAX)
+      fail($sformatf("WINDOW %0d written in cycle %0d, after the window of slot %0d opened", window,
+                     resync_at + 2, slot));
+    wait_cycle(resync_at - 1);
+    resync_request = 1'b1;
+    wait_cycle(resync_at + 1);
+    bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
+    gen_window = window;
+    while (orbit_marks.size() > 1) void'(orbit_marks.pop_front());
+    orbit_marks.push_back(slot);
+    run_from_slot = slot;
+  endtask
+
+  // WINDOW write on the pins in cycle at, which must be taken there
+  task automatic window_write_at(longint at, int window);
+    wait_cycle(at - 1);
+    bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
+    wait_cycle(at);
+    checks++;
+    if (bus_ready !== 1'b1) fail($sformatf("WINDOW write in cycle %0d not taken", at));
+  endtask
+
+  function automatic bit record_in(longint at, output port_record_t seen);
+    foreach (port_records[index]) begin
+      if (port_records[index].at == at) begin
+        seen = port_records[index];
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Every row 0 in cycles from to to - 1 has its link record LNK_REC_LEAD
+  // cycles before, and every record there its row 0 as many cycles after.
+  function automatic void check_record_rows(longint from, longint to, string point);
+    bit record_at[longint];
+    bit row0_at[longint];
+    foreach (port_records[index]) record_at[port_records[index].at] = 1'b1;
+    foreach (port_first_rows[index]) row0_at[port_first_rows[index]] = 1'b1;
+    foreach (port_first_rows[index]) begin
+      automatic longint at = port_first_rows[index];
+      if (at < from || at >= to) continue;
+      checks++;
+      if (!record_at.exists(at - LNK_REC_LEAD))
+        fail($sformatf("%s: row 0 in cycle %0d without a link record in cycle %0d", point, at,
+                       at - LNK_REC_LEAD));
+    end
+    foreach (port_records[index]) begin
+      automatic longint at = port_records[index].at;
+      if (at < from || at >= to) continue;
+      checks++;
+      if (!row0_at.exists(at + LNK_REC_LEAD))
+        fail($sformatf("%s: link record in cycle %0d without row 0 in cycle %0d", point, at,
+                       at + LNK_REC_LEAD));
+    end
+  endfunction
 
   // TESTS
   initial begin
@@ -1570,6 +1633,188 @@ module tb_lnk;
         ignore_to = slot_start(slot + 1) + new_window + LNK_DLY + 2 + NUM_ROWS - 1 + LNK_ERR_LAG + 1;
         wait_slot(slot + 20);
         check_registers();
+      end
+
+      // Links silent, so the events run predicted. WINDOW is lowered in a
+      // cycle from the opening of the window of slot s to the cycle before
+      // its tag, one write per point. Slot s may lose its event, but then
+      // its rows go too, and a record of s keeps the tag cycle of the WINDOW
+      // its window opened with. Slot s + 2 opens its window under the new
+      // value and must start its event. Between points a resync stops the
+      // events and the old value is written back before the next restart.
+      "window_write_lower_record": begin
+        automatic int pairs[$] = SLOT_CYCLES == 40 ? '{25, 5, 34, 13} : '{77, 7, 84, 14};
+        automatic int old_windows[$];
+        automatic int new_windows[$];
+        automatic int delays[$];
+        automatic longint restart = first + 2;
+        automatic longint resync_at = cycle + 2;
+        automatic string failing = "";
+        for (int pair = 0; pair + 1 < pairs.size(); pair += 2) begin
+          for (int delay = pairs[pair] - LNK_SKEW_MAX; delay <= pairs[pair] + LNK_DLY - 1; delay++) begin
+            old_windows.push_back(pairs[pair]);
+            new_windows.push_back(pairs[pair+1]);
+            delays.push_back(delay);
+          end
+        end
+        hand_checked = 1'b1;
+        foreach (link_on[index]) link_on[index] = 1'b0;
+        watchdog = cycle + longint'(delays.size() + 4) * 7 * SLOT_CYCLES;
+        restart_under(old_windows[0], resync_at, restart);
+
+        foreach (delays[point]) begin
+          automatic int old_window = old_windows[point];
+          automatic int new_window = new_windows[point];
+          automatic longint slot = restart + 2;
+          automatic longint write_at = slot_start(slot) + delays[point];
+          automatic longint tag = slot_start(slot) + old_window + LNK_DLY;
+          automatic longint later_tag = slot_start(slot + 2) + new_window + LNK_DLY;
+          automatic longint next_restart = slot + 4;
+          automatic bit [BCID_W-1:0] restart_bcid = slot_bcid(restart);
+          automatic bit [BCID_W-1:0] slot_id = slot_bcid(slot);
+          automatic bit [BCID_W-1:0] later_id = slot_bcid(slot + 2);
+          automatic int errors_before = errors;
+          automatic string point_name = $sformatf("WINDOW %0d to %0d in phase %0d of slot %0d",
+                                                  old_window, new_window, delays[point], slot);
+          automatic port_record_t seen;
+
+          window_write_at(write_at, new_window);
+          gen_window = new_window;
+
+          // resync after the tag of slot + 2, then the next point's value
+          resync_at = later_tag + 1;
+          restart_under(point + 1 < delays.size() ? old_windows[point+1] : old_window, resync_at,
+                        next_restart);
+          wait_slot(next_restart);
+
+          check_record_rows(slot_start(restart), slot_start(next_restart), point_name);
+          checks++;
+          if (!record_in(slot_start(restart) + old_window + LNK_DLY, seen) || seen.num !== 0
+              || seen.restart !== 1'b1 || seen.bcid !== restart_bcid)
+            fail($sformatf("%s: no restart record of slot %0d in cycle %0d", point_name, restart,
+                           slot_start(restart) + old_window + LNK_DLY));
+          checks++;
+          if (record_in(tag, seen)) begin
+            if (seen.bcid !== slot_id || seen.num !== 2 || seen.restart !== 1'b0
+                || seen.predicted !== 1'b1 || seen.masked !== '1)
+              fail($sformatf(
+                   "%s: record in its tag cycle %0d bcid %0d num %0d restart %0d pred %0d mask %h, expected bcid %0d num 2 restart 0 pred 1",
+                   point_name, tag, seen.bcid, seen.num, seen.restart, seen.predicted, seen.masked,
+                   slot_id));
+          end
+          foreach (port_records[index]) begin
+            if (port_records[index].at < write_at || port_records[index].at >= slot_start(next_restart)
+                || port_records[index].at == tag || port_records[index].bcid !== slot_id)
+              continue;
+            fail($sformatf("%s: record with the crossing ID of slot %0d in cycle %0d, its tag cycle is %0d",
+                           point_name, slot, port_records[index].at, tag));
+          end
+          checks++;
+          if (!record_in(later_tag, seen) || seen.bcid !== later_id || seen.num < 2
+              || seen.num > 4 || seen.restart !== 1'b0 || seen.predicted !== 1'b1)
+            fail($sformatf("%s: no record of slot %0d in cycle %0d with bcid %0d and num 2 to 4",
+                           point_name, slot + 2, later_tag, later_id));
+
+          if (errors != errors_before)
+            failing = {failing, $sformatf(" %0d/%0d/%0d", old_window, new_window, delays[point])};
+          restart = next_restart;
+        end
+        $display("WINDOW lowered after a window opened, points with a failure (old/new/phase):%s",
+                 failing == "" ? " none" : failing);
+        wait_slot(restart + 4);
+      end
+
+      // Links silent. A marker in phase starts slot s with crossing ID 0
+      // while events run, or restarts events at s after a resync in cycle
+      // s - 5. WINDOW below 16 is raised in a cycle from the opening of the
+      // window of s, in the slot before, to the last cycle before s, one
+      // write per point. The record of s may be lost, but if it leaves, it
+      // does so in its tag cycle under the old value with crossing ID 0.
+      // Slot s + 1 opens its window under the new value and must start its
+      // event with its own crossing ID.
+      "window_write_raise_bcid": begin
+        automatic int old_window = 13;
+        automatic int targets[$] = SLOT_CYCLES == 40 ? '{27, 39} : '{27, 89};
+        automatic bit after_resync[$];
+        automatic int new_windows[$];
+        automatic int delays[$];
+        automatic longint restart = first + 2;
+        automatic longint resync_at = cycle + 2;
+        automatic string failing = "";
+        for (int mode = 0; mode < 2; mode++) begin
+          foreach (targets[target]) begin
+            for (int delay = old_window - LNK_SKEW_MAX; delay < 0; delay++) begin
+              after_resync.push_back(mode);
+              new_windows.push_back(targets[target]);
+              delays.push_back(delay);
+            end
+          end
+        end
+        hand_checked = 1'b1;
+        foreach (link_on[index]) link_on[index] = 1'b0;
+        watchdog = cycle + longint'(delays.size() + 4) * 8 * SLOT_CYCLES;
+        restart_under(old_window, resync_at, restart);
+
+        foreach (delays[point]) begin
+          automatic int new_window = new_windows[point];
+          automatic longint slot = restart + 3;
+          automatic longint write_at = slot_start(slot) + delays[point];
+          automatic longint tag = slot_start(slot) + old_window + LNK_DLY;
+          automatic longint next_tag = slot_start(slot + 1) + new_window + LNK_DLY;
+          automatic longint next_restart;
+          automatic bit [BCID_W-1:0] restart_bcid = slot_bcid(restart);
+          automatic bit [BCID_W-1:0] next_id;
+          automatic int errors_before = errors;
+          automatic string point_name = $sformatf("WINDOW %0d to %0d in cycle %0d of slot %0d%s",
+                                                  old_window, new_window, delays[point], slot,
+                                                  after_resync[point] ? " after a resync" : "");
+          automatic port_record_t seen;
+
+          // marker in phase at s, with a resync before it or while running
+          wait_slot(slot - 1);
+          orbit_marks.push_back(slot);
+          next_id = slot_bcid(slot + 1);
+          if (after_resync[point]) begin
+            wait_cycle(slot_start(slot) - 6);
+            resync_request = 1'b1;
+            run_from_slot = slot;
+          end
+          window_write_at(write_at, new_window);
+          gen_window = new_window;
+
+          // resync after the tag of slot + 1, then WINDOW back to the old value
+          resync_at = next_tag + 1;
+          next_restart = (resync_at + 2 - phase_base) / SLOT_CYCLES + 2;
+          restart_under(old_window, resync_at, next_restart);
+          wait_slot(next_restart);
+
+          check_record_rows(slot_start(restart), slot_start(next_restart), point_name);
+          checks++;
+          if (!record_in(slot_start(restart) + old_window + LNK_DLY, seen) || seen.num !== 0
+              || seen.restart !== 1'b1 || seen.bcid !== restart_bcid)
+            fail($sformatf("%s: no restart record of slot %0d in cycle %0d", point_name, restart,
+                           slot_start(restart) + old_window + LNK_DLY));
+          checks++;
+          if (record_in(tag, seen)) begin
+            if (seen.bcid !== 0 || seen.num !== (after_resync[point] ? 0 : 3)
+                || seen.restart !== after_resync[point] || seen.predicted !== 1'b1)
+              fail($sformatf(
+                   "%s: record in its tag cycle %0d bcid %0d num %0d restart %0d pred %0d, expected bcid 0 num %0d restart %0d pred 1",
+                   point_name, tag, seen.bcid, seen.num, seen.restart, seen.predicted,
+                   after_resync[point] ? 0 : 3, after_resync[point]));
+          end
+          checks++;
+          if (!record_in(next_tag, seen) || seen.bcid !== next_id || seen.predicted !== 1'b1)
+            fail($sformatf("%s: no record of slot %0d in cycle %0d with bcid %0d", point_name,
+                           slot + 1, next_tag, next_id));
+
+          if (errors != errors_before)
+            failing = {failing, $sformatf(" %0d/%0d/%0d", after_resync[point], new_window, delays[point])};
+          restart = next_restart;
+        end
+        $display("WINDOW raised before a marker slot, points with a failure (resync/new/cycle):%s",
+                 failing == "" ? " none" : failing);
+        wait_slot(restart + 4);
       end
 
       default: begin
