@@ -617,6 +617,7 @@ package amu_model_pkg;
     longint frame_start;
     longint last_word_cycle;    // latest trailer actually received, -1 if none
     int window;
+    bit window_taken;              // WINDOW fixed at the opening of the window
     bit [11:0] bcid;
     bit [31:0] number;
     bit predicted;
@@ -875,6 +876,8 @@ package amu_model_pkg;
     longint number_only_slot;      // start of a slot that uses up a number and starts no event
     longint window_limit_slot;     // start of the slot whose window opens at its marker
     int window;
+    longint opened_slot;           // start of a slot whose window opened before it
+    int opened_window;             // WINDOW in force at that opening
 
     // Link history, one entry per cycle
     bit [31:0] hist_data[HIST_DEPTH][NUM_LINKS];
@@ -946,6 +949,7 @@ package amu_model_pkg;
       window_limit_slot = -1;
       strobes_since_marker = 0;
       window = LNK_WINDOW_RESET;
+      opened_slot = -1;
       foreach (hist_cycle[i]) hist_cycle[i] = -1;
       locked = '0;
       masked = '1;
@@ -1034,6 +1038,11 @@ package amu_model_pkg;
         // the marker as after a move.
         if (anchored && (cycle + 1 - anchor) % SLOT_CYCLES != 0) phase_move(cycle, resync);
         else if (!anchored) window_limit_slot = cycle + 1;
+        // window of slot 0 opening at the marker
+        if (window_limit_slot == cycle + 1 && window < LNK_SKEW_MAX) begin
+          opened_slot = cycle + 1;
+          opened_window = window;
+        end
         anchor = cycle + 1;
         anchored = 1;
         running = 1;
@@ -1134,6 +1143,14 @@ package amu_model_pkg;
 
     // CYCLE STEP
 
+    function void set_window(amu_event ev, int value);
+      ev.window = value;
+      ev.tag_cycle = ev.slot_start + value + LNK_DLY;
+      ev.trailer_cycle = ev.slot_start + value + NUM_ROWS + 2;
+      ev.crc_cycle = ev.trailer_cycle + LATENCY_FIXED;
+      ev.frame_start = ev.crc_cycle - (OFM_FRAME_WORDS - 1);
+    endfunction
+
     function void tick(longint cycle);
       amu_event ev;
       amu_event keep[$];
@@ -1148,23 +1165,43 @@ package amu_model_pkg;
         refusal_due.delete(cycle);
       end
 
+      // window of the next slot opening in this one
+      if (anchored && window < LNK_SKEW_MAX &&
+          (cycle + LNK_SKEW_MAX - window - anchor) % SLOT_CYCLES == 0 &&
+          opened_slot != cycle + LNK_SKEW_MAX - window) begin
+        opened_slot = cycle + LNK_SKEW_MAX - window;
+        opened_window = window;
+      end
+
       // slot start; while not running the links are still checked
       if (anchored && cycle >= anchor && (cycle - anchor) % SLOT_CYCLES == 0) begin
         ev = new();
         ev.ghost = !running;
         ev.number_only = running && cycle == number_only_slot;
         ev.slot_start = cycle;
-        ev.window = window;
+        // A window that opened before the slot keeps the WINDOW of that
+        // cycle. One still to open takes the value at its opening below.
+        if (cycle == opened_slot) begin
+          set_window(ev, opened_window);
+          ev.window_taken = 1;
+        end else begin
+          set_window(ev, window);
+          ev.window_taken = window < LNK_SKEW_MAX;
+        end
         // the window of the slot that begins at a marker opens no earlier
         // than the marker
         ev.window_open = (cycle == window_limit_slot) ? cycle - 1 : -1;
         ev.bcid = ((cycle - anchor) / SLOT_CYCLES * SLOT_CROSSINGS) % ORBIT_CROSSINGS;
-        ev.tag_cycle = cycle + window + LNK_DLY;
-        ev.trailer_cycle = cycle + window + NUM_ROWS + 2;
-        ev.crc_cycle = ev.trailer_cycle + LATENCY_FIXED;
-        ev.frame_start = ev.crc_cycle - (OFM_FRAME_WORDS - 1);
         pending.push_back(ev);
       end
+
+      // window opening within its own slot
+      foreach (pending[i])
+        if (!pending[i].window_taken && cycle == pending[i].slot_start + window - LNK_SKEW_MAX)
+        begin
+          set_window(pending[i], window);
+          pending[i].window_taken = 1;
+        end
 
       // tag
       while (pending.size() > 0 && pending[0].tag_cycle == cycle) begin
@@ -1498,6 +1535,9 @@ package amu_model_pkg;
           ecc_host_write_addr(data);
           return RESP_OKAY;
         end
+        // The link unit takes this posted write some cycles after the port
+        // accepts it, so the model is exact only for writes accepted clear of
+        // the cycle in which a window opens.
         'h400: begin
           window = data[6:0];
           return RESP_OKAY;
