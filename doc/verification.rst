@@ -1363,6 +1363,10 @@ Links and orbit
      - both
      -
      - WINDOW 16 with every link silent, so the events run predicted, a resync 3, 4 or 5 cycles before a restart marker in phase, and a write of SLOT_CYCLES − 1 to WINDOW accepted two cycles after the start A of the restart slot, whose window opened in A. The event of slot A keeps WINDOW 16, so its frame is sent at the time of a tag in A + 21 with number 0 and the restart and predicted flags, and every link record of that slot must pass the resync assertion of the link unit's checker. The write is read back before the next slot begins, so no later window is open across it and the frames after it are compared with the reference model as well, together with every counter. The case the specification leaves open, a write that moves a window already open in a later slot, is not driven, and no link sends, so locking at the new position is not checked.
+   * - window_write_open
+     - both
+     -
+     - WINDOW 8 with link l at skew l mod 17, and a write of 12 to WINDOW accepted six cycles before the start S of slot s, two cycles after the window of s opened. The write is posted, so it cannot reach the link unit before that opening. The event of s keeps WINDOW 8, and its frame must be sent clean at the time of a tag in S + 8 + LNK_DLY and match the reference model. The window of s + 1 opens under WINDOW 12 long after the write, so its frame and every later one are compared with the model at the new times, and every link must stay locked and unmasked.
 
 Resets
 ^^^^^^

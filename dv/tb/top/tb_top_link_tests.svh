@@ -461,10 +461,84 @@
     finish_test(12);
   endtask
 
+  // WINDOW 8 with link l at skew l mod 17. WINDOW is raised to 12 by a write
+  // accepted 6 cycles before slot start S, after the window of S opened in
+  // S - 8. The write is posted, so it is accepted 2 cycles after the opening
+  // to keep it from reaching the link unit before it. The event of S keeps
+  // WINDOW 8 and is tagged in S + 13. The window of S + 1 opens under WINDOW
+  // 12 long after the write, so its frame and every later one are compared
+  // with the model at the new times.
+  task automatic test_window_write_open();
+    int window = 8;
+    int raised = 12;
+    longint start;
+    longint accepted;
+    longint expected_start;
+    bit [31:0] data;
+    bit [31:0] number;
+    amu_event opened_event;
+    watchdog_cycles = 1500000;
+    watch_frame_starts();
+    all_links(1);
+    foreach (link_skew[l]) link_skew[l] = l % (LNK_SKEW_MAX + 1);
+    tx_ahead = LNK_SKEW_MAX - window;
+    bring_up_window(window, identity_bank(15'h0BC0, 1, 0));
+    tx_finish_frames = 1;
+    wait_slots(LNK_RECOVER_FRAMES + 6);
+    expect_all_locked();
+    expect_unmasked();
+
+    // raise WINDOW inside the open window of S
+    start = slot_start_ahead(3);
+    number = number_at(start);
+    axil_write_at(reg_address("LNK_WINDOW"), raised, start - 6, accepted);
+    expect_value("WINDOW write accepted at S -", start - accepted, 6);
+    tx_window = raised;
+    $display("slot S starts in %0d, WINDOW %0d written at S - %0d", start, raised,
+             start - accepted);
+
+    // the model's event of S
+    while (cycle <= start) @(posedge clk);
+    opened_event = null;
+    foreach (model.pending[i])
+      if (model.pending[i].slot_start == start) opened_event = model.pending[i];
+    foreach (model.flight[i])
+      if (model.flight[i].slot_start == start) opened_event = model.flight[i];
+    if (opened_event == null || opened_event.ghost || opened_event.number_only) begin
+      fail("the model starts no event in slot S");
+      finish_test(0);
+    end
+    expect_value("tag of slot S at S +", opened_event.tag_cycle - start, window + LNK_DLY);
+
+    // its frame at the ports, at the time of a tag in S + 13
+    expected_start = start + window + NUM_ROWS + 2 + LATENCY_FIXED - (OFM_FRAME_WORDS - 1);
+    while (cycle < frame_start_of(start + 2 * SLOT_CYCLES) + OFM_FRAME_WORDS + 2) @(posedge clk);
+    if (!port_header0.exists(expected_start)) begin
+      fail($sformatf("no frame begun in cycle S + %0d for slot S", expected_start - start));
+    end else begin
+      expect_value("header word 0 of slot S", port_header0[expected_start],
+                   opened_event.frame[0][0]);
+      expect_value("number of slot S", port_header0[expected_start][31:0], number);
+    end
+    expect_clean(number);
+    expect_clean(number + 1);
+    if (!port_header0.exists(frame_start_of(start + SLOT_CYCLES)))
+      fail("no frame of slot S + 1 under WINDOW 12");
+
+    read_reg("LNK_WINDOW", data);
+    expect_value("WINDOW read back", data, raised);
+    wait_slots(4);
+    expect_all_locked();
+    expect_unmasked();
+    read_registers();
+    finish_test(20);
+  endtask
+
   function automatic bit link_test(string name);
     case (name)
       "relock_recovery_count", "resync_marker_mask", "early_window_marker",
-          "resync_tag_after_marker", "window_write_after_resync":
+          "resync_tag_after_marker", "window_write_after_resync",
+          "window_write_open":
         return 1;
       default: return 0;
     endcase
@@ -477,6 +551,7 @@
       "early_window_marker": test_early_window_marker();
       "resync_tag_after_marker": test_resync_tag_after_marker();
       "window_write_after_resync": test_window_write_after_resync();
+      "window_write_open": test_window_write_open();
       default: ;
     endcase
   endtask

@@ -433,16 +433,15 @@ doc/microarchitecture.rst ("Layout runs").
   has opened, and other drops were not run. The specification lets such a
   slot lose its event. The effect on the frames was not run at the top
   level.
-- The top-level reference model gives each slot the WINDOW held at the
-  slot start and takes a WINDOW write when the host port accepts it. The
-  link unit keeps for each slot the WINDOW in force when its window opened
-  and takes the write later, from the queue. No top-level test writes
-  WINDOW while events run, and the link bench checks that case
-  (lnk/window_write_open). The wire-OR port model of the top-level bench
-  likewise takes XTRIG_STRETCH and XTRIG_ROUTE at the host's acceptance and
-  both lengths of a trigger at its pulse start, so its tests write the
-  stretch only while the ports are idle and the routes before the port
-  checks begin.
+- The top-level reference model takes a WINDOW write when the host port
+  accepts it, while the link unit takes it later from the queue. Both give
+  each slot the WINDOW in force when its window opened, so the model is
+  exact only for writes accepted clear of a window's opening, and the
+  top-level tests keep them there (top/window_write_open). The wire-OR port
+  model of the top-level bench likewise takes XTRIG_STRETCH and XTRIG_ROUTE
+  at the host's acceptance and both lengths of a trigger at its pulse
+  start, so its tests write the stretch only while the ports are idle and
+  the routes before the port checks begin.
 - The host port takes a posted write about every four cycles, not one per
   cycle. The arbiter in front of it adds no delay of its own.
 - The reference model predicts WRITE_PENDING from the cycle after a unit
