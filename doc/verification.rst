@@ -952,8 +952,8 @@ which build each line takes there:
   jtag_tck_reset) and of sum_accuracy, whose directed sum events have no
   other line, except lrj_frame_spy and the link tests that resync or run
   under another WINDOW (resync_marker_mask, early_window_marker,
-  resync_tag_after_marker, early_lock_closed_window, begun_slot_marker_lock
-  and window_write_after_resync), which run in both;
+  resync_tag_after_marker, early_lock_closed_window, begun_slot_marker_lock,
+  window_write_after_resync and window_write_open), which run in both;
 * lrj_first_event from a random start in the small build, the one
   random-start run of the bench;
 * smoke in the small build, because it kills eight planted faults.
@@ -1077,8 +1077,9 @@ tau_cleared_bank and lrj_cleared_bank (the first events on the cleared
 bank), lrj_first_event, first_marker_lead, orbit_move_numbering,
 sweep_first_marker, orbit_move_window_early, resync_then_phase_marker and
 cut_then_resync, and resync_marker_mask, early_window_marker,
-resync_tag_after_marker, early_lock_closed_window, begun_slot_marker_lock and
-window_write_after_resync, which resync or run under another WINDOW. So do
+resync_tag_after_marker, early_lock_closed_window, begun_slot_marker_lock,
+window_write_after_resync and window_write_open, which resync or run under
+another WINDOW. So do
 lrj_frame_spy, ispy_cut_record and marker_in_tag_cycle, which freeze a spy
 or route a cross-trigger lane, and
 the spy and cross-trigger tests, whose spy references start at the reset.

@@ -425,14 +425,34 @@ doc/microarchitecture.rst ("Layout runs").
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
   window can give two seeds, and the specification says so.
-- lnk/window_write_lower (expected to fail): a WINDOW write that moves the
-  window of the next slot ahead lets amu_lnk start that slot's event,
-  whose rows then follow those of the event before by fewer than 14 empty
-  cycles (a_gap_before_first). The test lowers WINDOW by 10 in the small
-  build and by 25 in the large build after the window of the running slot
-  has opened, and other drops were not run. The specification lets such a
-  slot lose its event. The effect on the frames was not run at the top
-  level.
+- A WINDOW write while events run can still upset amu_lnk in three ways,
+  each an expected failure of the link bench with the links silent. The
+  specification lets a slot whose window moves lose its event, but none of
+  these outcomes. The RTL is unchanged, and the effect on the frames was
+  not run at the top level.
+  - lnk/window_write_lower: lowering WINDOW after the window of the
+    running slot has opened lets the next slot start its event with its
+    rows fewer than 14 empty cycles after those of the event before
+    (a_gap_before_first). Run with 30 lowered to 20 (small build) and 60 to
+    35 (large build).
+  - lnk/window_write_lower_record: lowering WINDOW between the opening of
+    the window of slot s and three or four cycles before its tag sends the
+    rows of s without their link record (a_row0_needs_record). Run with 25
+    to 5 and 34 to 13 (small build), 77 to 7 and 84 to 14 (large build).
+  - lnk/window_write_raise_bcid: raising WINDOW from 13 to 16 or more in
+    the opening cycle of the early window of a slot that begins at a marker
+    in phase, or the cycle after, gives the record of that slot the
+    crossing ID it would have had without the marker instead of 0. This
+    also happens after a resync, when the write is made while no event is
+    started. Only the bench's own check sees it.
+- A random run of the link unit with WINDOW writes, resyncs and markers
+  (not kept in the tree) also gave a second link record for one slot after
+  a reserved WINDOW value was written. The specification says only that no
+  link locks under such values.
+- a_no_record_before_resync takes the slot of a link record to be the latest
+  slot start at least LNK_DLY cycles before it. Under a reserved WINDOW
+  value a record can come after the next slot start, and the check then
+  judges that later slot, so it can miss a record there.
 - The top-level reference model takes a WINDOW write when the host port
   accepts it, while the link unit takes it later from the queue. Both give
   each slot the WINDOW in force when its window opened, so the model is
