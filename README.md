@@ -119,7 +119,7 @@ make lint test elab coverage formal
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes (the Verilator read of every bench top runs in `make test-full`) |
 | `make test` | yes | the CI list: the lines of `dv/tb/*/tests` marked `ci` or `ci=<build>`, with assertions on. It holds every unit bench at one seed with one random-start run a bench, latency, throughput and random traffic with commits and link faults in both builds, every reset alone in traffic, the directed top-level tests in one build, most of them as scenarios of six suites (seven runs) that each share one bring-up, and the debug access bench with the JTAG cases; then the planted faults of the units in `dv/mutants/joined`, each on the cheapest CI line of its build that kills it and ending at its first error, except the waived row |
-| `make test-full` | no | every line of every bench in every build it names (the other build of each CI line, the standalone form of every scenario, the random-start twins, second seeds, long unit runs and accuracy), the 500-commit runs of `dv/tb/top/tests_long`, started first, the Verilator read of every bench top, every bench in Verilator (`make test-verilator`), and every planted fault of the joined units with the waived row |
+| `make test-full` | passes | not run as a whole on this tree. On this tree its lint of the lnk and top bench tops, every line of the lnk bench in both builds (128 passed and the 12 expected failures), the new top-level lines and their random-start twins with resync_tag_after_marker, early_lock_closed_window and begun_slot_marker_lock (14 passed), and `make test-verilator BENCH=lnk` (64 passed, 6 expected failures) pass. On the tree before, whose RTL is the same, its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 | `make elab` | yes | the whole design of each build in synthesis, for latches, loops and undriven or multiply driven nets |
 | `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (top-level tests in the small build, top/lrj_top_n in the large build, and the cfg, lnk, common_tb and debug access benches); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
 | `make formal` | yes | every SymbiYosys task of `FORMAL_JOBS`; an undecided or timed-out proof fails it |
@@ -163,9 +163,9 @@ reconfig-long`.
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass on this tree, recovery and removal timed on every driven reset pin but the two of the TCK reset synchronizer; thinnest margin +2.9 ps (amu_dbg, BC hold) (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | 58.6 CPU-minutes (3,514 CPU-s): lint 55 s, test 1,303 s (272 simulator runs, 2 of them expected failures, 964 s in the runs; planted faults 325 s, 64 killed and 7 proved), elab 7 s, coverage 1,139 s, formal 1,010 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 while the other six cores ran layout runs, on a clean clone of this tree before its last changes to README.md and doc/verification.rst |
-| CI run on two cores | at most 60 minutes | 31 minutes (1,880 s): lint 28 s, test 664 s, elab 7 s, coverage 651 s, formal 530 s | | the same run of `.ci/run` |
-| `make test-full` | passes | not passed as a whole: its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) pass on this tree, and `make test-verilator` was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | 82.2 CPU-minutes (4,933 CPU-s): lint 79 s, test 1,842 s (292 simulator runs, 8 of them expected failures, 1,348 s in the runs; planted faults 485 s, 64 killed and 7 proved), elab 7 s, coverage 1,463 s, formal 1,542 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 while other simulator runs and Verilator builds used the other cores in its first 20 minutes, on a clean clone of this tree before its last change to README.md |
+| CI run on two cores | at most 60 minutes | 44 minutes (2,613 s): lint 40 s, test 932 s, elab 8 s, coverage 845 s, formal 788 s | | the same run of `.ci/run` |
+| `make test-full` | passes | not run as a whole on this tree. On this tree its lint of the lnk and top bench tops, every line of the lnk bench in both builds (128 passed and the 12 expected failures), the new top-level lines and their random-start twins with resync_tag_after_marker, early_lock_closed_window and begun_slot_marker_lock (14 passed), and `make test-verilator BENCH=lnk` (64 passed, 6 expected failures) pass. On the tree before, whose RTL is the same, its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
@@ -548,9 +548,12 @@ doc/microarchitecture.rst ("Layout runs").
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
 - CI holds its budget with a margin that depends on the load. The run
-  pinned to two cores took 58.6 CPU-minutes and 31 minutes (`.ci/run`)
-  while the other six cores ran layout runs. An earlier run of a tree with fewer tests took 80.3
-  CPU-minutes idle and 94.1 beside other work, because the simulator, the
+  pinned to two cores took 82.2 CPU-minutes and 44 minutes (`.ci/run`),
+  while other runs used the other cores in its first 20 minutes. The run
+  before, of a tree with 20 fewer runs, took 58.6 CPU-minutes beside layout
+  runs, and its proofs took 1,010 CPU-s against 1,542 s here. An earlier run
+  of a tree with fewer tests took 80.3 CPU-minutes idle and 94.1 beside
+  other work, because the simulator, the
   C++ builds of Verilator and the proofs slow down on a shared machine, and
   the proofs alone have moved by half between idle runs. A machine loaded
   from elsewhere can therefore take CI well past the figure above. The
