@@ -909,6 +909,17 @@ module tb_lnk;
     return 1'b0;
   endfunction
 
+  // The record that restarts events at slot, number 0 with the restart flag
+  function automatic void check_restart_record(longint slot, int window, bit [BCID_W-1:0] bcid,
+                                               string point);
+    port_record_t seen;
+    checks++;
+    if (!record_in(slot_start(slot) + window + LNK_DLY, seen) || seen.num !== 0
+        || seen.restart !== 1'b1 || seen.bcid !== bcid)
+      fail($sformatf("%s: no restart record of slot %0d in cycle %0d", point, slot,
+                     slot_start(slot) + window + LNK_DLY));
+  endfunction
+
   // Every row 0 in cycles from to to - 1 has its link record LNK_REC_LEAD
   // cycles before, and every record there its row 0 as many cycles after.
   function automatic void check_record_rows(longint from, longint to, string point);
@@ -1688,11 +1699,7 @@ module tb_lnk;
           wait_slot(next_restart);
 
           check_record_rows(slot_start(restart), slot_start(next_restart), point_name);
-          checks++;
-          if (!record_in(slot_start(restart) + old_window + LNK_DLY, seen) || seen.num !== 0
-              || seen.restart !== 1'b1 || seen.bcid !== restart_bcid)
-            fail($sformatf("%s: no restart record of slot %0d in cycle %0d", point_name, restart,
-                           slot_start(restart) + old_window + LNK_DLY));
+          check_restart_record(restart, old_window, restart_bcid, point_name);
           checks++;
           if (record_in(tag, seen)) begin
             if (seen.bcid !== slot_id || seen.num !== 2 || seen.restart !== 1'b0
@@ -1789,11 +1796,7 @@ module tb_lnk;
           wait_slot(next_restart);
 
           check_record_rows(slot_start(restart), slot_start(next_restart), point_name);
-          checks++;
-          if (!record_in(slot_start(restart) + old_window + LNK_DLY, seen) || seen.num !== 0
-              || seen.restart !== 1'b1 || seen.bcid !== restart_bcid)
-            fail($sformatf("%s: no restart record of slot %0d in cycle %0d", point_name, restart,
-                           slot_start(restart) + old_window + LNK_DLY));
+          check_restart_record(restart, old_window, restart_bcid, point_name);
           checks++;
           if (record_in(tag, seen)) begin
             if (seen.bcid !== 0 || seen.num !== (after_resync[point] ? 0 : 3)
