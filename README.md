@@ -163,8 +163,8 @@ reconfig-long`.
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass on this tree, recovery and removal timed on every driven reset pin but the two of the TCK reset synchronizer; thinnest margin +2.9 ps (amu_dbg, BC hold) (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | 82.2 CPU-minutes (4,933 CPU-s): lint 79 s, test 1,842 s (292 simulator runs, 8 of them expected failures, 1,348 s in the runs; planted faults 485 s, 64 killed and 7 proved), elab 7 s, coverage 1,463 s, formal 1,542 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 while other simulator runs and Verilator builds used the other cores in its first 20 minutes, on a clean clone of this tree before its last change to README.md |
-| CI run on two cores | at most 60 minutes | 44 minutes (2,613 s): lint 40 s, test 932 s, elab 8 s, coverage 845 s, formal 788 s | | the same run of `.ci/run` |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | 89.7 CPU-minutes (5,379 CPU-s): lint 80 s, test 2,307 s (292 simulator runs, 8 of them expected failures, 1,721 s in the runs; planted faults 576 s, 64 killed and 7 proved), elab 10 s, coverage 1,692 s, formal 1,290 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 with the rest of the machine idle, on a clean clone of this tree before its last change to README.md |
+| CI run on two cores | at most 60 minutes | 47 minutes (2,837 s): lint 40 s, test 1,164 s, elab 9 s, coverage 954 s, formal 670 s | | the same run of `.ci/run` |
 | `make test-full` | passes | not run as a whole on this tree. On this tree its lint of the lnk and top bench tops, every line of the lnk bench in both builds (128 passed and the 12 expected failures), the new top-level lines and their random-start twins with resync_tag_after_marker, early_lock_closed_window and begun_slot_marker_lock (14 passed), and `make test-verilator BENCH=lnk` (64 passed, 6 expected failures) pass. On the tree before, whose RTL is the same, its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
@@ -548,10 +548,12 @@ doc/microarchitecture.rst ("Layout runs").
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
 - CI holds its budget with a margin that depends on the load. The run
-  pinned to two cores took 82.2 CPU-minutes and 44 minutes (`.ci/run`),
-  while other runs used the other cores in its first 20 minutes. The run
-  before, of a tree with 20 fewer runs, took 58.6 CPU-minutes beside layout
-  runs, and its proofs took 1,010 CPU-s against 1,542 s here. An earlier run
+  pinned to two cores took 89.7 CPU-minutes and 47 minutes (`.ci/run`)
+  with the rest of the machine idle. A run of the same tests on the same
+  machine an hour before took 82.2 CPU-minutes while other runs used the
+  other cores, and the run before, of a tree with 20 fewer runs, took 58.6
+  CPU-minutes beside layout runs, so the speed of the machine itself moved
+  by up to half between runs. An earlier run
   of a tree with fewer tests took 80.3 CPU-minutes idle and 94.1 beside
   other work, because the simulator, the
   C++ builds of Verilator and the proofs slow down on a shared machine, and
