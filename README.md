@@ -547,7 +547,7 @@ doc/microarchitecture.rst ("Layout runs").
   level. The bound checkers do not run on the netlist, and
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
-- CI holds its budget with a margin that depends on the load. The run
+- CI holds its budget with a thin margin that depends on the machine. The run
   pinned to two cores took 89.7 CPU-minutes and 47 minutes (`.ci/run`)
   with the rest of the machine idle. A run of the same tests on the same
   machine an hour before took 82.2 CPU-minutes while other runs used the
