@@ -253,6 +253,11 @@ module tb_lnk;
     return slot_start(slot) + window_of(slot) + LNK_DLY;
   endfunction
 
+  // first cycle after the error record of an event tagged in cycle tag
+  function automatic longint event_end(longint tag);
+    return tag + LNK_REC_LEAD + NUM_ROWS + LNK_ERR_LAG;
+  endfunction
+
   function automatic bit [32:0] word_at(int link, longint at);
     return ring[link][int'(at % RING)];
   endfunction
@@ -1531,11 +1536,7 @@ module tb_lnk;
               run_from_slot = slot;
 
               // WINDOW write, then the undo
-              wait_cycle(restart + delay - 1);
-              bus_write_now(lnk_tb_offset("LNK_WINDOW"), targets[target_index]);
-              wait_cycle(restart + delay);
-              checks++;
-              if (bus_ready !== 1'b1) fail($sformatf("WINDOW write in cycle %0d not taken", cycle));
+              window_write_at(restart + delay, targets[target_index]);
               if (!keep) begin
                 wait_cycle(tag);
                 bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
@@ -1608,8 +1609,8 @@ module tb_lnk;
         wait_cycle(slot_start(slot) - 6);
         bus_write_now(lnk_tb_offset("LNK_WINDOW"), new_window);
         gen_window = new_window;
-        ignore_from = record_at + 2 + NUM_ROWS - 1 + LNK_ERR_LAG + 1;
-        ignore_to = slot_start(slot + 1) + new_window + LNK_DLY + 2 + NUM_ROWS - 1 + LNK_ERR_LAG + 1;
+        ignore_from = event_end(record_at);
+        ignore_to = event_end(slot_start(slot + 1) + new_window + LNK_DLY);
         wait_slot(slot + 2);
 
         checks++;
@@ -1640,8 +1641,8 @@ module tb_lnk;
         wait_cycle(slot_start(slot) + old_window);
         bus_write_now(lnk_tb_offset("LNK_WINDOW"), new_window);
         gen_window = new_window;
-        ignore_from = slot_start(slot) + old_window + LNK_DLY + 2 + NUM_ROWS - 1 + LNK_ERR_LAG + 1;
-        ignore_to = slot_start(slot + 1) + new_window + LNK_DLY + 2 + NUM_ROWS - 1 + LNK_ERR_LAG + 1;
+        ignore_from = event_end(slot_start(slot) + old_window + LNK_DLY);
+        ignore_to = event_end(slot_start(slot + 1) + new_window + LNK_DLY);
         wait_slot(slot + 20);
         check_registers();
       end

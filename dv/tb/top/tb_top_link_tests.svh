@@ -366,6 +366,14 @@
     finish_test(40);
   endtask
 
+  // The model's event of the slot that starts in cycle start, null if none
+  function automatic amu_event model_event_at(longint start);
+    amu_event found = null;
+    foreach (model.pending[i]) if (model.pending[i].slot_start == start) found = model.pending[i];
+    foreach (model.flight[i]) if (model.flight[i].slot_start == start) found = model.flight[i];
+    return found;
+  endfunction
+
   // WINDOW 16 with every link silent, so the links stay unlocked and the
   // events run predicted. A resync 3, 4 or 5 cycles before a restart marker
   // in phase at m starts events again in slot A = m + 1, whose window opens
@@ -419,11 +427,7 @@
       $display("round %0d: WINDOW %0d read back at A + %0d", round, data, read_back - start);
 
       // the model's event of slot A
-      restart_event = null;
-      foreach (model.pending[i])
-        if (model.pending[i].slot_start == start) restart_event = model.pending[i];
-      foreach (model.flight[i])
-        if (model.flight[i].slot_start == start) restart_event = model.flight[i];
+      restart_event = model_event_at(start);
       if (restart_event == null || restart_event.ghost || restart_event.number_only) begin
         fail("the model starts no event in slot A");
         continue;
@@ -499,11 +503,7 @@
 
     // the model's event of S
     while (cycle <= start) @(posedge clk);
-    opened_event = null;
-    foreach (model.pending[i])
-      if (model.pending[i].slot_start == start) opened_event = model.pending[i];
-    foreach (model.flight[i])
-      if (model.flight[i].slot_start == start) opened_event = model.flight[i];
+    opened_event = model_event_at(start);
     if (opened_event == null || opened_event.ghost || opened_event.number_only) begin
       fail("the model starts no event in slot S");
       finish_test(0);
