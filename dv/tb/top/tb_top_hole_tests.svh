@@ -209,7 +209,7 @@
     for (bit [31:0] skipped = number + 1; skipped != next; skipped++)
       expect_no_frame(skipped, "slot 0 of either marker");
     header = header0_for(next);
-    expect_value("crossing ID after the second marker", header[43:32], SLOT_CROSSINGS);
+    expect_value("crossing ID after the second marker", header[43:32], SPEC_SLOT_CROSSINGS);
     expect_cut(next, 0);
     expect_clean(number);
     for (int i = 0; i < 3; i++) expect_clean(next + i);

@@ -43,9 +43,9 @@
       start = cycle + SLOT_CYCLES - phase;
       if (start < cycle + 40) begin
         start += SLOT_CYCLES;
-        bcid = (bcid + SLOT_CROSSINGS) % ORBIT_CROSSINGS;
+        bcid = (bcid + SPEC_SLOT_CROSSINGS) % ORBIT_CROSSINGS;
       end
-      bcid = (bcid + SLOT_CROSSINGS) % ORBIT_CROSSINGS;
+      bcid = (bcid + SPEC_SLOT_CROSSINGS) % ORBIT_CROSSINGS;
       marker = start - 2 - round;
 
       // held words, in the part of the window before the slot start
@@ -150,7 +150,7 @@
       read_link_counters(losses, crc_errors);
       start  = slot_start_ahead(6);
       marker = start - lead;
-      bcid   = 12'((((start - tx_anchor) / SLOT_CYCLES) * SLOT_CROSSINGS) % ORBIT_CROSSINGS);
+      bcid   = 12'((((start - tx_anchor) / SLOT_CYCLES) * SPEC_SLOT_CROSSINGS) % ORBIT_CROSSINGS);
       early  = '0;
       for (int l = window + lead; l <= LNK_SKEW_MAX; l++) early[l] = 1;
 

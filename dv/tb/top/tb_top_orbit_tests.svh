@@ -202,7 +202,7 @@
       end
       expect_cut(next, 0);
       header = header0_for(next);
-      expect_value("crossing ID after the marker", header[43:32], SLOT_CROSSINGS);
+      expect_value("crossing ID after the marker", header[43:32], SPEC_SLOT_CROSSINGS);
       expect_clean(number - 1, recovering);
       expect_clean(number, recovering);
       for (int i = 0; i < 3; i++) expect_clean(next + i, recovering);
@@ -291,7 +291,7 @@
       expect_no_frame(number + 1, "slot 0 of the new phase");
       header = header0_for(number + 2);
       expect_value("number after slot 0", header[31:0], number + 2);
-      expect_value("crossing ID of slot 1", header[43:32], SLOT_CROSSINGS);
+      expect_value("crossing ID of slot 1", header[43:32], SPEC_SLOT_CROSSINGS);
       expect_value("predicted flag after slot 0", header[HDR0_PREDICTED_BIT], 0);
       expect_cut(number + 2, 0);
       for (int i = 0; i <= 4; i++) if (i != 1) expect_clean(number + i);
@@ -373,7 +373,7 @@
       expect_value("restart flag of the first event", header[HDR0_RESTART_BIT], 1);
       expected_start = frame_start_of(marker + 1);
       expect_value("first frame in the slot of the marker", first_start, expected_start);
-      expect_value("crossing ID of the second event", first_header0[1][43:32], SLOT_CROSSINGS);
+      expect_value("crossing ID of the second event", first_header0[1][43:32], SPEC_SLOT_CROSSINGS);
       expect_value("restart flag of the second event", first_header0[1][HDR0_RESTART_BIT], 0);
     end
     finish_test(20);
@@ -435,7 +435,7 @@
     expect_no_frame(number_at(marker + 1), "slot 0 after the restart marker");
     header = header0_for(restart_number);
     expect_value("restart flag in slot 1", header[HDR0_RESTART_BIT], 1);
-    expect_value("crossing ID of the restart event", header[43:32], SLOT_CROSSINGS);
+    expect_value("crossing ID of the restart event", header[43:32], SPEC_SLOT_CROSSINGS);
     expect_cut(restart_number, 0);
     expect_value("jets of the restart event", jets_of(restart_number), 1);
     expect_jet_at(restart_number, 0, 2, 5);
@@ -705,7 +705,7 @@
       expect_cut(next, 0);
       header = header0_for(next);
       expect_value("number after the second marker", header[31:0], next);
-      expect_value("crossing ID after the second marker", header[43:32], SLOT_CROSSINGS);
+      expect_value("crossing ID after the second marker", header[43:32], SPEC_SLOT_CROSSINGS);
       expect_clean(number);
       for (int i = 0; i < 3; i++) expect_clean(next + i);
       read_rows_cut(rows_cut);
