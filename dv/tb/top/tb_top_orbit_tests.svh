@@ -5,6 +5,7 @@
   localparam integer HDR1_CUT_BIT = 45;
   localparam integer RECORD_CUT_BIT = 36;
   localparam bit [15:0] LINK0_STATUS = 16'h080C;
+  localparam integer ORBIT_STROBES = 3564;  // crossing strobes from one marker to the next
 
   // The marker is sampled in cycle at, and the transmitters restart their slots at it
   task automatic marker_at(longint at);
@@ -806,12 +807,113 @@
     finish_test(40);
   endtask
 
+  // Frames of count slots from slot0 on, each checked when its CRC word has
+  // passed. The crossing ID is the slot's place in its orbit, counted from
+  // slot0 and wrapped after SPEC_SLOTS_PER_ORBIT slots.
+  task automatic check_orbit_slots(longint slot0, int count);
+    longint start;
+    longint expected_start;
+    bit [31:0] number;
+    int orbit_slot;
+    int crossing;
+    for (int s = 0; s < count; s++) begin
+      start = slot0 + longint'(s) * SLOT_CYCLES;
+      expected_start = frame_start_of(start);
+      number = number_at(start);
+      orbit_slot = s % SPEC_SLOTS_PER_ORBIT;
+      crossing = orbit_slot * SPEC_SLOT_CROSSINGS;
+      while (cycle <= expected_start + OFM_FRAME_WORDS) @(posedge clk);
+
+      if (last_number != number || frame_start != expected_start || !frame_of.exists(number)) begin
+        fail($sformatf("slot %0d: no frame of event 0x%08h from cycle %0d (last 0x%08h from %0d)",
+                       s, number, expected_start, last_number, frame_start));
+        continue;
+      end
+      for (int k = 0; k < OFM_LINKS; k++) begin
+        expect_value($sformatf("crossing ID of slot %0d on link %0d", s, k),
+                     frame_of[number][k][0][43:32], crossing);
+        expect_value($sformatf("rows cut flag of slot %0d on link %0d", s, k),
+                     frame_of[number][k][1][HDR1_CUT_BIT], 0);
+        expect_value($sformatf("errored links of slot %0d on link %0d", s, k),
+                     frame_of[number][k][1][44:36], 0);
+        expect_value($sformatf("masked links of slot %0d on link %0d", s, k),
+                     frame_of[number][k][1][35:0],
+                     (s < LNK_RECOVER_FRAMES) ? {NUM_LINKS{1'b1}} : '0);
+      end
+      expect_value($sformatf("link error flag of slot %0d", s),
+                   frame_of[number][0][0][HDR0_LNKERR_BIT], 0);
+      if (orbit_slot == SPEC_SLOTS_PER_ORBIT - 1)
+        expect_value($sformatf("crossing ID of the last slot, slot %0d", s),
+                     frame_of[number][0][0][43:32], ORBIT_STROBES - SPEC_SLOT_CROSSINGS);
+    end
+  endtask
+
+  // Two whole orbits of frames from the first marker. The second marker
+  // comes exactly one orbit after the first and lands on a slot start. The
+  // third is left out, so the crossing ID wraps on its own. Every link
+  // locks in slot 0 and is unmasked from slot 16 on. The towers are held at
+  // zero to keep the run short, as only the headers matter here.
+  task automatic test_orbit_crossing_ids();
+    localparam integer TAIL_SLOTS = 4;
+    longint first;
+    longint second;
+    longint slot0;
+    bit [31:0] orbit_errors;
+    bit [31:0] rows_cut;
+    bit [31:0] data;
+    int losses[NUM_LINKS];
+    int crc_errors[NUM_LINKS];
+    expect_value("slots times crossings per slot", SPEC_SLOTS_PER_ORBIT * SPEC_SLOT_CROSSINGS,
+                 ORBIT_STROBES);
+    clear_grid();
+    bring_up(identity_bank(15'h0F10, 1, 0));
+    slot0  = tx_anchor;
+    first  = slot0 - 1;
+    second = first + longint'(ORBIT_STROBES) * CYCLES_PER_CROSSING;
+    $display("markers in cycles %0d and %0d, none in %0d", first, second,
+             second + longint'(ORBIT_STROBES) * CYCLES_PER_CROSSING);
+
+    fork
+      check_orbit_slots(slot0, 2 * SPEC_SLOTS_PER_ORBIT + TAIL_SLOTS);
+      begin
+        wait_slots(LNK_RECOVER_FRAMES + 2);
+        read_counter("ORBIT_ERRORS", orbit_errors);
+        read_rows_cut(rows_cut);
+        read_link_counters(losses, crc_errors);
+        expect_all_locked();
+        expect_unmasked();
+
+        // marker on the slot start, then no marker at the end of the next orbit
+        marker_at(second);
+        next_orbit = -1;
+        wait_slots(6);
+        read_counter("ORBIT_ERRORS", data);
+        expect_value("ORBIT_ERRORS after the marker one orbit on", data, orbit_errors);
+        read_rows_cut(data);
+        expect_value("ROWS_CUT after the marker one orbit on", data, rows_cut);
+        expect_link_counters(losses, crc_errors);
+        expect_all_locked();
+        expect_unmasked();
+      end
+    join
+
+    read_counter("ORBIT_ERRORS", data);
+    expect_value("ORBIT_ERRORS after the missing marker", data, orbit_errors);
+    read_rows_cut(data);
+    expect_value("ROWS_CUT at the end", data, rows_cut);
+    expect_link_counters(losses, crc_errors);
+    expect_all_locked();
+    expect_unmasked();
+    read_registers();
+    finish_test(2 * SPEC_SLOTS_PER_ORBIT + TAIL_SLOTS);
+  endtask
+
   function automatic bit orbit_test(string name);
     case (name)
       "orbit_cut", "orbit_move_numbering", "sweep_first_marker", "resync_then_phase_marker",
           "ispy_cut_record", "cut_then_resync", "marker_in_tag_cycle", "orbit_two_markers",
           "orbit_two_markers_after_tag",
-          "orbit_move_window_early":
+          "orbit_move_window_early", "orbit_crossing_ids":
       return 1;
       default: return 0;
     endcase
@@ -837,6 +939,7 @@
       "orbit_two_markers": test_orbit_two_markers();
       "orbit_two_markers_after_tag": test_orbit_two_markers_after_tag();
       "orbit_move_window_early": test_orbit_move_window_early();
+      "orbit_crossing_ids": test_orbit_crossing_ids();
       default: ;
     endcase
   endtask
