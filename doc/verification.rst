@@ -12,6 +12,12 @@ units also have benches of their own with simpler references. Every bench
 binds the units' checkers from ``dv/checkers/``, so their concurrent
 assertions run in every test.
 
+The model holds the build table's crossings per slot and slots per orbit as
+figures of its own, and the top-level bench sends and expects crossing IDs
+from them. The design's build file is therefore checked against the table,
+not against itself. The other figures are still read from the design's
+include files by the model and the benches (README, Known issues).
+
 Benches
 -------
 
@@ -1276,6 +1282,10 @@ Links and orbit
      - both
      -
      - orbit_move_numbering under WINDOW 14, with the marker on a crossing strobe.
+   * - orbit_crossing_ids
+     - both
+     -
+     - Two orbits from the first marker with zero towers, the second marker exactly one orbit on and the third left out. Every frame's crossing ID against the build table (s × crossings per slot, 3,564 less that in the last slot, 0 after the marker and after the wrap without one), no cut, no moved frame, ORBIT_ERRORS and link counters unchanged.
    * - sweep_first_marker
      - both
      -
@@ -2086,7 +2096,7 @@ every random-start line.
      - 6 (12 runs)
      - sum_banks_gap14 (small)
    * - top
-     - 119 (238 runs)
+     - 127 (254 runs)
      - lrj_first_event (small)
 
 Every reset pin (``rst_ni``, ``jtag_trst_ni`` and the reset of each unit
