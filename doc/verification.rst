@@ -951,6 +951,9 @@ which build each line takes there:
 
 * latency, throughput and reconfig in both builds, because they measure a
   target or carry random traffic;
+* orbit_crossing_ids in both builds, because it holds the slot length and
+  the orbit length to the build table, where the other tests take them from
+  the design's include files;
 * the seven scenario suites below, suite_orbit, suite_top_n, suite_link and
   suite_spy_commit in both builds;
 * one build of every directed test that runs alone, of every reset test
