@@ -64,15 +64,15 @@ package amu_model_pkg;
   localparam integer EG_CLUSTER_HALF = 1;
   localparam integer EG_ISO_HALF = 3;
 
-  // CROSSINGS PER SLOT
-  // Taken from the specification's build table, not from the design's build
-  // file, so that a wrong figure there shows at the ports.
-`ifdef AMU_BUILD_LARGE
-  localparam integer SPEC_SLOT_CROSSINGS = 9;
-  localparam integer SPEC_SLOTS_PER_ORBIT = 396;
-`elsif AMU_BUILD_SMALL
+  // SLOT AND ORBIT LENGTHS
+  // Kept apart from the design's build file, so that a wrong figure there
+  // shows at the ports.
+`ifdef AMU_BUILD_SMALL
   localparam integer SPEC_SLOT_CROSSINGS = 4;
   localparam integer SPEC_SLOTS_PER_ORBIT = 891;
+`elsif AMU_BUILD_LARGE
+  localparam integer SPEC_SLOT_CROSSINGS = 9;
+  localparam integer SPEC_SLOTS_PER_ORBIT = 396;
 `else
 `error "the model runs in the large and small builds only"
 `endif
@@ -1204,7 +1204,7 @@ package amu_model_pkg;
         // the window of the slot that begins at a marker opens no earlier
         // than the marker
         ev.window_open = (cycle == window_limit_slot) ? cycle - 1 : -1;
-        ev.bcid = ((cycle - anchor) / SLOT_CYCLES * SPEC_SLOT_CROSSINGS) % ORBIT_CROSSINGS;
+        ev.bcid = ((cycle - anchor) / SLOT_CYCLES % SPEC_SLOTS_PER_ORBIT) * SPEC_SLOT_CROSSINGS;
         pending.push_back(ev);
       end
 

@@ -6,6 +6,8 @@
   localparam integer RECORD_CUT_BIT = 36;
   localparam bit [15:0] LINK0_STATUS = 16'h080C;
   localparam integer ORBIT_STROBES = 3564;  // crossing strobes from one marker to the next
+  localparam integer MASKED_FRAMES = 16;    // frames of a link that locks in slot 0 sent masked
+  localparam integer HDR0_LINK_ERROR_BIT = 62;
 
   // The marker is sampled in cycle at, and the transmitters restart their slots at it
   task automatic marker_at(longint at);
@@ -807,9 +809,7 @@
     finish_test(40);
   endtask
 
-  // Frames of count slots from slot0 on, each checked when its CRC word has
-  // passed. The crossing ID is the slot's place in its orbit, counted from
-  // slot0 and wrapped after SPEC_SLOTS_PER_ORBIT slots.
+  // Frames of count slots from slot0, each after its CRC word
   task automatic check_orbit_slots(longint slot0, int count);
     longint start;
     longint expected_start;
@@ -838,21 +838,18 @@
                      frame_of[number][k][1][44:36], 0);
         expect_value($sformatf("masked links of slot %0d on link %0d", s, k),
                      frame_of[number][k][1][35:0],
-                     (s < LNK_RECOVER_FRAMES) ? {NUM_LINKS{1'b1}} : '0);
+                     (s < MASKED_FRAMES) ? {NUM_LINKS{1'b1}} : '0);
       end
       expect_value($sformatf("link error flag of slot %0d", s),
-                   frame_of[number][0][0][HDR0_LNKERR_BIT], 0);
+                   frame_of[number][0][0][HDR0_LINK_ERROR_BIT], 0);
       if (orbit_slot == SPEC_SLOTS_PER_ORBIT - 1)
         expect_value($sformatf("crossing ID of the last slot, slot %0d", s),
                      frame_of[number][0][0][43:32], ORBIT_STROBES - SPEC_SLOT_CROSSINGS);
     end
   endtask
 
-  // Two whole orbits of frames from the first marker. The second marker
-  // comes exactly one orbit after the first and lands on a slot start. The
-  // third is left out, so the crossing ID wraps on its own. Every link
-  // locks in slot 0 and is unmasked from slot 16 on. The towers are held at
-  // zero to keep the run short, as only the headers matter here.
+  // Two orbits from the first marker, the third marker left out. The towers
+  // are held at zero to keep the run short, as only the headers matter.
   task automatic test_orbit_crossing_ids();
     localparam integer TAIL_SLOTS = 4;
     longint first;
@@ -883,7 +880,7 @@
         expect_all_locked();
         expect_unmasked();
 
-        // marker on the slot start, then no marker at the end of the next orbit
+        // in-place marker, then none
         marker_at(second);
         next_orbit = -1;
         wait_slots(6);
