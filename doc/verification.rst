@@ -14,9 +14,9 @@ assertions run in every test.
 
 The model holds the build table's crossings per slot and slots per orbit as
 figures of its own, and the top-level bench sends and expects crossing IDs
-from them. The design's build file is therefore checked against the table,
-not against itself. The other figures are still read from the design's
-include files by the model and the benches (README, Known issues).
+from them. top/orbit_crossing_ids also ties the slot length to the orbit of
+3,564 crossings. The model and the benches read every other figure from
+the design's include files (README, Known issues).
 
 Benches
 -------
@@ -951,9 +951,8 @@ which build each line takes there:
 
 * latency, throughput and reconfig in both builds, because they measure a
   target or carry random traffic;
-* orbit_crossing_ids in both builds, because it holds the slot length and
-  the orbit length to the build table, where the other tests take them from
-  the design's include files;
+* orbit_crossing_ids in both builds, because it is the test that ties the
+  crossing IDs, the slot length and the orbit length to the build table;
 * the seven scenario suites below, suite_orbit, suite_top_n, suite_link and
   suite_spy_commit in both builds;
 * one build of every directed test that runs alone, of every reset test

@@ -119,7 +119,7 @@ make lint test elab coverage formal
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes (the Verilator read of every bench top runs in `make test-full`) |
 | `make test` | yes | the CI list: the lines of `dv/tb/*/tests` marked `ci` or `ci=<build>`, with assertions on. It holds every unit bench at one seed with one random-start run a bench, latency, throughput, the orbit's crossing IDs and random traffic with commits and link faults in both builds, every reset alone in traffic, the directed top-level tests in one build, most of them as scenarios of six suites (seven runs) that each share one bring-up, and the debug access bench with the JTAG cases; then the planted faults of the units in `dv/mutants/joined`, each on the cheapest CI line of its build that kills it and ending at its first error, except the waived row |
-| `make test-full` | passes | not run as a whole on this tree. On this tree its lint of the top, model and sum bench tops, 21 orbit and marker tests of the top-level bench, orbit_crossing_ids among them, in both builds (40 passed) and the random-start twin of orbit_crossing_ids pass. On the tree before, with the same RTL and link bench, every line of the lnk bench in both builds (128 passed and the 12 expected failures) and `make test-verilator BENCH=lnk` (64 passed, 6 expected failures) passed. On an earlier tree with the same RTL, its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
+| `make test-full` | passes | not run as a whole on this tree. On this tree its lint of the top, model and sum bench tops, 20 orbit and marker tests of the top-level bench, orbit_crossing_ids among them, in the builds of their lines (40 runs passed) and the random-start line of orbit_crossing_ids in both builds pass. On earlier trees with the same RTL, every line of the lnk bench in both builds (128 passed and the 12 expected failures), `make test-verilator BENCH=lnk` (64 passed, 6 expected failures), its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 | `make elab` | yes | the whole design of each build in synthesis, for latches, loops and undriven or multiply driven nets |
 | `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (top-level tests in the small build, top/lrj_top_n in the large build, and the cfg, lnk, common_tb and debug access benches); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
 | `make formal` | yes | every SymbiYosys task of `FORMAL_JOBS`; an undecided or timed-out proof fails it |
@@ -165,7 +165,7 @@ reconfig-long`.
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
 | CI run (`.ci/run`) | at most 100 CPU-minutes | 63.6 CPU-minutes (3,813 CPU-s): lint 59 s, test 1,480 s (294 simulator runs, 8 of them expected failures, 1,143 s in the runs; planted faults 324 s, 64 killed and 7 proved), elab 5 s, coverage 1,201 s, formal 1,068 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 while other simulations ran on the other cores, on a clean clone of this tree before its last change to README.md |
 | CI run on two cores | at most 60 minutes | 48 minutes (2,883 s): lint 50 s, test 1,114 s, elab 5 s, coverage 912 s, formal 802 s | | the same run of `.ci/run` |
-| `make test-full` | passes | not run as a whole on this tree. On this tree its lint of the top, model and sum bench tops, 21 orbit and marker tests of the top-level bench, orbit_crossing_ids among them, in both builds (40 passed) and the random-start twin of orbit_crossing_ids pass. On the tree before, with the same RTL and link bench, every line of the lnk bench in both builds (128 passed and the 12 expected failures) and `make test-verilator BENCH=lnk` (64 passed, 6 expected failures) passed. On an earlier tree with the same RTL, its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
+| `make test-full` | passes | not run as a whole on this tree. On this tree its lint of the top, model and sum bench tops, 20 orbit and marker tests of the top-level bench, orbit_crossing_ids among them, in the builds of their lines (40 runs passed) and the random-start line of orbit_crossing_ids in both builds pass. On earlier trees with the same RTL, every line of the lnk bench in both builds (128 passed and the 12 expected failures), `make test-verilator BENCH=lnk` (64 passed, 6 expected failures), its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
@@ -547,13 +547,12 @@ doc/microarchitecture.rst ("Layout runs").
   level. The bound checkers do not run on the netlist, and
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
-- CI holds its budget with a margin that depends on the machine. The run
-  of this tree pinned to two cores took 63.6 CPU-minutes and 48 minutes
-  (`.ci/run`) beside other simulations. The run of the tree before, with
-  two runs fewer, took 89.7 CPU-minutes with the rest of the machine idle,
-  and a run of the same tests an hour before it 82.2, while a tree with 20
-  runs fewer took 58.6 CPU-minutes beside layout runs, so the speed of the
-  machine itself moved by up to half between runs. An earlier run
+- CI holds its budget with a thin margin that depends on the machine. The
+  run of this tree pinned to two cores took 63.6 CPU-minutes and 48
+  minutes (`.ci/run`) beside other simulations. Runs of nearly the same
+  tests on this machine have taken from 58.6 to 89.7 CPU-minutes, the
+  latter with the rest of the machine idle, so the speed of the machine
+  itself moves by up to half between runs. An earlier run
   of a tree with fewer tests took 80.3 CPU-minutes idle and 94.1 beside
   other work, because the simulator, the
   C++ builds of Verilator and the proofs slow down on a shared machine, and
@@ -647,23 +646,25 @@ doc/microarchitecture.rst ("Layout runs").
   (`dv/formal/README.rst`).
 - The model and the benches read most build, timing and link figures from
   the design's own include files, so a wrong figure there that leaves the
-  design consistent with itself can pass the tests. The model holds the
-  build table's crossings per slot and slots per orbit itself, and
-  top/orbit_crossing_ids (CI, both builds) holds the slot length and the
-  orbit length to the table. One-line changes of the include files were
-  run on copies against the CI list of one build (deliberate test faults,
-  not kept in the tree). The rest of the CI list passes with the large
-  build's slot length at 88, 89 or 91 and with an orbit of 3,563 or 3,565
-  crossings in the small build, and orbit_crossing_ids fails on each of
-  them and on slot lengths 39 and 41 in the small build. These are left:
-  TOP_N 7, NUM_ROWS 23, a WINDOW reset value of 15 or a start-of-frame
-  code of 0xFC in the small build passes every top-level line and fails
-  only the model bench's or the configuration bench's check of the figure
-  (model/model, cfg/registers), and TOP_N 13 in the large build fails only
-  model/model, where its stimulus happens to wrap. The configuration-error
-  flag moved from bit 46 to bit 47 of header word 1 passes the whole
-  small-build CI list. By reading only, the benches and the model also
-  follow the include files for the reset value of XTRIG_STRETCH, the TAP's
+  design consistent with itself can pass the tests. The model holds
+  crossings per slot and slots per orbit itself, and
+  top/orbit_crossing_ids (CI, both builds) ties the slot length and the
+  orbit length to them. One-line changes of the include files were applied
+  to copies of rtl/ and run by hand against the CI list of one build with
+  the test runner's --rtl-dir (deliberate test faults, no make target, not
+  kept in the tree). The CI list without orbit_crossing_ids passes with
+  the large build's slot length at 88, 89 or 91 and with an orbit of 3,563
+  or 3,565 crossings in either build, and orbit_crossing_ids fails on each
+  of them and on slot lengths 39, 41 and 50 in the small build. The top-
+  level tests pass with TOP_N 7, NUM_ROWS 23, a WINDOW reset value of 15
+  or a start-of-frame code of 0xFC in the small build and with TOP_N 13 in
+  the large build, where only checks of the figures in the model bench or
+  the configuration bench fail (model/model, cfg/registers). With TOP_N 13
+  the model bench fails only because its stimulus wraps round φ. The
+  configuration-error flag moved from bit 46 to bit 47 of header word 1
+  passes the whole small-build CI list. By a reading of the benches, they
+  and the model also take the reset value of XTRIG_STRETCH, the TAP's
   IDCODE, instruction codes and register lengths and the input spy's
-  address offsets. The idle word (0x07070707) and the core cycles per
-  crossing are read by no RTL unit, so no port can show a change of them.
+  address offsets from the include files, with no check of their own. The
+  idle word (0x07070707) and the core cycles per crossing are read by no
+  RTL unit, so no port can show a change of them.
