@@ -77,6 +77,11 @@ package amu_model_pkg;
 `error "the model runs in the large and small builds only"
 `endif
 
+  // crossing ID of the first crossing of slot s after a marker
+  function automatic bit [11:0] slot_crossing_id(longint slot);
+    return 12'((slot % SPEC_SLOTS_PER_ORBIT) * SPEC_SLOT_CROSSINGS);
+  endfunction
+
   // Large-radius blocks of 3 x 3 towers, seeds dominating 5 x 5 blocks
   localparam integer LRJ_SIDE = 3;
   localparam integer LRJ_COLUMNS = NUM_PHI / LRJ_SIDE;
@@ -1204,7 +1209,7 @@ package amu_model_pkg;
         // the window of the slot that begins at a marker opens no earlier
         // than the marker
         ev.window_open = (cycle == window_limit_slot) ? cycle - 1 : -1;
-        ev.bcid = ((cycle - anchor) / SLOT_CYCLES % SPEC_SLOTS_PER_ORBIT) * SPEC_SLOT_CROSSINGS;
+        ev.bcid = slot_crossing_id((cycle - anchor) / SLOT_CYCLES);
         pending.push_back(ev);
       end
 

@@ -282,7 +282,7 @@ module tb_top;
     int arg;
     longint sof;
 
-    bcid = (tx_orbit_slot * SPEC_SLOT_CROSSINGS) % ORBIT_CROSSINGS;
+    bcid = slot_crossing_id(tx_orbit_slot);
     number = tx_base + 32'(tx_slot);
     if (accuracy_grid) accuracy_event_grid();
     else if (!fixed_grid) random_grid();

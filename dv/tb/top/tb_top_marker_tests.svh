@@ -150,7 +150,7 @@
       read_link_counters(losses, crc_errors);
       start  = slot_start_ahead(6);
       marker = start - lead;
-      bcid   = 12'((((start - tx_anchor) / SLOT_CYCLES) * SPEC_SLOT_CROSSINGS) % ORBIT_CROSSINGS);
+      bcid   = slot_crossing_id((start - tx_anchor) / SLOT_CYCLES);
       early  = '0;
       for (int l = window + lead; l <= LNK_SKEW_MAX; l++) early[l] = 1;
 

@@ -848,6 +848,19 @@
     end
   endtask
 
+  // Counters, locks and masks as read before the in-place marker
+  task automatic expect_orbit_steady(string when, bit [31:0] orbit_errors, bit [31:0] rows_cut,
+                                     int losses[NUM_LINKS], int crc_errors[NUM_LINKS]);
+    bit [31:0] data;
+    read_counter("ORBIT_ERRORS", data);
+    expect_value($sformatf("ORBIT_ERRORS %s", when), data, orbit_errors);
+    read_rows_cut(data);
+    expect_value($sformatf("ROWS_CUT %s", when), data, rows_cut);
+    expect_link_counters(losses, crc_errors);
+    expect_all_locked();
+    expect_unmasked();
+  endtask
+
   // Two orbits from the first marker, the third marker left out. The towers
   // are held at zero to keep the run short, as only the headers matter.
   task automatic test_orbit_crossing_ids();
@@ -857,7 +870,6 @@
     longint slot0;
     bit [31:0] orbit_errors;
     bit [31:0] rows_cut;
-    bit [31:0] data;
     int losses[NUM_LINKS];
     int crc_errors[NUM_LINKS];
     expect_value("slots times crossings per slot", SPEC_SLOTS_PER_ORBIT * SPEC_SLOT_CROSSINGS,
@@ -884,23 +896,12 @@
         marker_at(second);
         next_orbit = -1;
         wait_slots(6);
-        read_counter("ORBIT_ERRORS", data);
-        expect_value("ORBIT_ERRORS after the marker one orbit on", data, orbit_errors);
-        read_rows_cut(data);
-        expect_value("ROWS_CUT after the marker one orbit on", data, rows_cut);
-        expect_link_counters(losses, crc_errors);
-        expect_all_locked();
-        expect_unmasked();
+        expect_orbit_steady("after the marker one orbit on", orbit_errors, rows_cut, losses,
+                            crc_errors);
       end
     join
 
-    read_counter("ORBIT_ERRORS", data);
-    expect_value("ORBIT_ERRORS after the missing marker", data, orbit_errors);
-    read_rows_cut(data);
-    expect_value("ROWS_CUT at the end", data, rows_cut);
-    expect_link_counters(losses, crc_errors);
-    expect_all_locked();
-    expect_unmasked();
+    expect_orbit_steady("after the missing marker", orbit_errors, rows_cut, losses, crc_errors);
     read_registers();
     finish_test(2 * SPEC_SLOTS_PER_ORBIT + TAIL_SLOTS);
   endtask
