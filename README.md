@@ -163,8 +163,8 @@ reconfig-long`.
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass on this tree, recovery and removal timed on every driven reset pin but the two of the TCK reset synchronizer; thinnest margin +2.9 ps (amu_dbg, BC hold) (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | 65.4 CPU-minutes (3,925 CPU-s): lint 61 s, test 1,555 s (294 simulator runs, 8 of them expected failures, 1,144 s in the runs; planted faults 389 s, 64 killed and 7 proved), elab 6 s, coverage 1,190 s, formal 1,112 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 with the rest of the machine idle, on a clean clone of this tree before its last change to README.md |
-| CI run on two cores | at most 60 minutes | 35 minutes (2,093 s): lint 31 s, test 789 s, elab 6 s, coverage 684 s, formal 583 s | | the same run of `.ci/run` |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | 67.0 CPU-minutes (4,022 CPU-s): lint 57 s, test 1,611 s (294 simulator runs, 8 of them expected failures, 1,254 s in the runs; planted faults 341 s, 64 killed and 7 proved), elab 5 s, coverage 1,231 s, formal 1,118 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 with the rest of the machine idle, on a clean clone of this tree before its last change to README.md |
+| CI run on two cores | at most 60 minutes | 36 minutes (2,136 s): lint 28 s, test 815 s, elab 5 s, coverage 701 s, formal 587 s | | the same run of `.ci/run` |
 | `make test-full` | passes | not run as a whole on this tree. On this tree its lint of the top, model and sum bench tops, 20 orbit and marker tests of the top-level bench, orbit_crossing_ids among them, in the builds of their lines (40 runs passed) and the random-start line of orbit_crossing_ids in both builds pass. On earlier trees with the same RTL, every line of the lnk bench in both builds (128 passed and the 12 expected failures), `make test-verilator BENCH=lnk` (64 passed, 6 expected failures), its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
@@ -548,7 +548,7 @@ doc/microarchitecture.rst ("Layout runs").
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
 - CI holds its budget with a thin margin that depends on the machine. The
-  run of this tree pinned to two cores took 65.4 CPU-minutes and 35
+  run of this tree pinned to two cores took 67.0 CPU-minutes and 36
   minutes (`.ci/run`) with the rest of the machine idle. Runs of nearly
   the same tests on this machine have taken from 58.6 to 89.7
   CPU-minutes, the latter also on an idle machine, so the speed of the
