@@ -79,6 +79,10 @@ module amu_lnk (
   localparam [BCID_W-1:0] LAST_SLOT_BCID = LAST_SLOT_START[BCID_W-1:0];
   localparam integer PHASE_LAST_VALUE = SLOT_CYCLES - 1;
   localparam [PHASE_W-1:0] PHASE_LAST = PHASE_LAST_VALUE[PHASE_W-1:0];
+  localparam integer EVT_SPACING = NUM_ROWS + 14;  // record to record, for 14 empty cycles
+  localparam integer EVT_AGE_LAST = EVT_SPACING - 2;  // age seen at the frame start
+  localparam integer EVT_AGE_W = $clog2(EVT_AGE_LAST + 1);
+  localparam [EVT_AGE_W-1:0] EVT_AGE_MAX = EVT_AGE_LAST[EVT_AGE_W-1:0];
 
   input wire clk_i;
   input wire rst_ni;
@@ -137,6 +141,9 @@ module amu_lnk (
   // SLOT OF EACH WINDOW
   // Every window belongs to one slot, and a slot takes at most one window,
   // so a WINDOW write in mid-slot cannot open a second frame for the slot.
+  // A window opens only after the record cycle of the window before it,
+  // because both share one window position. After a WINDOW write that moves
+  // the next window ahead of that cycle, its slot has no window.
   // The run state at each slot start is kept so that an event starts only
   // when run was high at the start of its own slot. A resync clears it for
   // every slot, because the tag cycle of a slot that began before the
@@ -160,7 +167,9 @@ module amu_lnk (
   wire [SLOT_ID_W-1:0] slot_id_now = slot_start ? slot_id_next : slot_id_q;
   wire [SLOT_ID_W-1:0] win_target = win_in_slot_q ? slot_id_now : slot_id_now + 1'b1;
   wire win_phase_hit = tmg_phase_i == win_open_phase_q;
-  wire win_open_slot = win_phase_hit & ~(win_slot_valid_q & (win_target == win_slot_q));
+  wire win_record_due = (raw_pos_q <= RECORD_POS[RAW_POS_W-1:0]) & ~phase_jump;
+  wire win_open_slot = win_phase_hit & ~(win_slot_valid_q & (win_target == win_slot_q))
+      & ~win_record_due;
 
   // With WINDOW below LNK_SKEW_MAX the window of slot 0 would open before a
   // marker that moves the phase, so it opens late, at the marker, and takes
@@ -218,8 +227,11 @@ module amu_lnk (
 
   // A window opened in the previous slot takes the crossing ID again when
   // its slot starts, because a marker that keeps the phase still resets the
-  // ID. The late window and this one scan with the new ID at once.
-  wire win_rebase = slot_start & ~win_in_slot_q & ~win_late & win_slot_valid_q
+  // ID. The late window and this one scan with the new ID at once. Whether
+  // the window opened early is kept from its opening, since WINDOW may have
+  // been written since.
+  reg win_early_q;
+  wire win_rebase = slot_start & win_early_q & ~win_late & win_slot_valid_q
       & (win_slot_q == slot_id_now) & (raw_pos_q <= WIN_LAST_POS);
   wire exp_bcid_take = win_late | win_rebase;
   wire [BCID_W-1:0] exp_bcid_now = exp_bcid_take ? tmg_bcid_i : exp_bcid_q;
@@ -242,8 +254,6 @@ module amu_lnk (
   // Until the first marker after the sweep the early words are only held,
   // because that marker may start the slot, and its window opens at the
   // marker. The slot start at that marker drops them.
-  reg win_early_q;
-
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_early_q <= 1'b0;
@@ -292,6 +302,31 @@ module amu_lnk (
   wire cut_close = cut_pipe_q[CUT_LEAD-1];  // first cycle of the tail
   wire frame_busy = evt_live_q & (frm_pos_q < END_POS) & ~(|cut_pipe_q[CUT_LEAD-2:0]);
   wire frame_start = (raw_pos_q == FRAME_START_POS[RAW_POS_W-1:0]) & ~frame_busy & ~win_kill;
+
+  // EVENT SPACING
+  // Rows of two events need 14 empty cycles between them, so their records
+  // must be EVT_SPACING cycles apart. Only a WINDOW write that moves a
+  // window ahead brings them closer. Such a window takes its number only.
+  reg [EVT_AGE_W-1:0] evt_age_q;  // cycles since the latest link record
+  reg win_short_q;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      evt_age_q   <= EVT_AGE_MAX;
+      win_short_q <= 1'b0;
+    end else begin
+      if (lnk_evt_valid_o) begin
+        evt_age_q <= {{(EVT_AGE_W - 1) {1'b0}}, 1'b1};
+      end else if (evt_age_q != EVT_AGE_MAX) begin
+        evt_age_q <= evt_age_q + 1'b1;
+      end
+      if (win_open_pin) begin
+        win_short_q <= 1'b0;
+      end else if (frame_start) begin
+        win_short_q <= evt_age_q != EVT_AGE_MAX;
+      end
+    end
+  end
 
   always @(*) begin
     if (frame_kill) begin
@@ -510,10 +545,10 @@ module amu_lnk (
   wire [EVT_NUM_W-1:0] last_event;
   wire [NUM_LINKS-1:0] last_masked;
 
-  // A window takes a number only while events run, and starts an event only
-  // once its frame has started
-  wire record_run = tmg_run_i & slot_run & vote_live_q & ~win_kill
-      & (win_framed_q | slot_number_only);
+  // A window takes a number while events run. It starts an event only when
+  // its frame has started and keeps the spacing to the event before.
+  wire record_run = tmg_run_i & slot_run & vote_live_q & ~win_kill;
+  wire record_number_only = slot_number_only | ~win_framed_q | win_short_q;
 
   amu_lnk_count u_count (
       .clk_i          (clk_i),
@@ -527,7 +562,7 @@ module amu_lnk (
       .exp_bcid_i     (exp_bcid_q),
       .tmg_run_i      (record_run),
       .tmg_resync_i   (tmg_resync_i),
-      .number_only_i  (slot_number_only),
+      .number_only_i  (record_number_only),
       .evt_valid_o    (lnk_evt_valid_o),
       .evt_num_o      (lnk_evt_num_o),
       .evt_bcid_o     (lnk_evt_bcid_o),
