@@ -324,11 +324,31 @@ expected crossing ID is always that of slot s. The skew of a link is
 constant while it is locked. The block delays each locked link by its own skew, so
 that every link is processed as if it had arrived at the latest allowed
 time. WINDOW values of SLOT_CYCLES and above are reserved. They are stored as
-written, and no link can lock under them. Every slot takes at most one frame,
-so a slot whose window moves when WINDOW is written can lose its event, and
-the links then lock again at the new position. Which event is lost, and
-whether its number is used up, is not specified, so WINDOW is best written
-while no event is started.
+written, and no link can lock under them.
+
+Every slot takes at most one window, and a window keeps the WINDOW value in
+force when it opened, for its positions, its crossing ID and its tag cycle
+(Tag decision). A WINDOW write while events run can therefore cost events,
+and the links then lock again at the new position, so WINDOW is best written
+while no event is started. A write that raises WINDOW costs no event,
+because a slot whose window has opened does not open it again. A write that
+lowers it acts on the next window as follows.
+
+* A window that would open at or before the tag cycle of the window before
+  it is not opened, unless a marker that moves the phase has closed that
+  window. Its slot has no window, takes no vote and uses up no number, and
+  no link is checked in it. While the count is loaded, the links then
+  differ from the count as under Event number.
+* An event is started only when its tag cycle comes at least NUM_ROWS + 14
+  cycles after that of the event before, also when a resync has dropped
+  that event, so that at least 14 empty cycles separate the rows of two
+  events. A slot whose tag cycle comes sooner uses up its number and starts
+  no event, as slot 0 does after a marker that moves the phase, and its
+  number check masks and errors no link. Its frame is checked as usual
+  when its tag cycle comes at least NUM_ROWS + 4 cycles after that of the
+  event before. Otherwise only its start-of-frame words are checked, so a
+  link may lock or lose alignment on them, and the frame neither restarts
+  nor advances a recovery count.
 
 Link states
 ~~~~~~~~~~~

@@ -1612,9 +1612,27 @@ event cut by the first one.
   for its error record. The cut only closes the checks of the slot 0 frame.
 * A tail that carries no event is taken over by the next cut.
 
-A window that finds the frame position still busy with an event that was
-not cut starts no frame and no event. This happens when WINDOW is written
-while events run.
+WINDOW writes
+-------------
+
+amu_lnk takes WINDOW from its register in every cycle, but only to place
+the next opening. A window keeps what held at its opening: its target slot,
+its positions, whether it opened early (``win_early_q``, which also gates
+the crossing ID retaken at the slot start) and its expected crossing ID. A
+write that moves the next opening ahead is handled where the windows share
+state.
+
+* The window position is shared, so a window opens only after the record
+  cycle of the window before it (``win_record_due``). A phase hit before
+  then is refused, and its slot has no window. The marker that moves the
+  phase is exempt, because it closes the older window in the same cycle.
+* ``evt_age_q`` counts the cycles since the latest link record. A window
+  whose frame starts fewer than NUM_ROWS + 12 cycles after that record
+  (``win_short_q``) takes its number only, like slot 0 after a marker. Its
+  frame is still checked, and its rows are not sent.
+* A window that finds the frame position still busy with an event that was
+  not cut starts no frame. It takes its number only too, and only its
+  start-of-frame words are checked.
 
 Markers in phase
 ----------------
