@@ -123,13 +123,16 @@ module amu_lnk (
   wire [WINDOW_W-1:0] window;
   reg [PHASE_W-1:0] win_open_phase_q;
   reg win_in_slot_q;  // the whole window lies in the slot of its frame
+  reg [RAW_POS_W-1:0] win_late_pos_q;  // position at a late opening
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_open_phase_q <= {PHASE_W{1'b0}};
       win_in_slot_q    <= 1'b1;
+      win_late_pos_q   <= {RAW_POS_W{1'b0}};
     end else begin
-      win_in_slot_q <= window >= WIN_SPAN;
+      win_in_slot_q  <= window >= WIN_SPAN;
+      win_late_pos_q <= WIN_LAST_POS - window[RAW_POS_W-1:0] - 1'b1;
       if (window >= WIN_SPAN) begin
         win_open_phase_q <= window - WIN_SPAN;
       end else begin
@@ -176,7 +179,7 @@ module amu_lnk (
   // the words from the marker's own cycle on.
   wire win_late = phase_jump & ~win_in_slot_q;
   wire win_open_pin = win_open_slot | win_late;
-  wire [RAW_POS_W-1:0] win_late_pos = WIN_LAST_POS - window[RAW_POS_W-1:0] - 1'b1;
+  wire [RAW_POS_W-1:0] win_late_pos = win_late_pos_q;
   wire [SLOT_ID_W-1:0] win_open_target = win_late ? slot_id_now : win_target;
 
   // Slot 0 after a marker that moves the phase takes a number and starts no
