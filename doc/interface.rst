@@ -330,9 +330,9 @@ Every slot takes at most one window, and a window keeps the WINDOW value in
 force when it opened, for its positions, its crossing ID and its tag cycle
 (Tag decision). A WINDOW write while events run can therefore cost events,
 and the links then lock again at the new position, so WINDOW is best written
-while no event is started. A write that raises WINDOW costs no event,
-because a slot whose window has opened does not open it again. A write that
-lowers it acts on the next window as follows.
+while no event is started. A write that raises WINDOW to a value below
+SLOT_CYCLES costs no event, because a slot whose window has opened does not
+open it again. A write that lowers it acts on the next window as follows.
 
 * A window that would open at or before the tag cycle of the window before
   it is not opened, unless a marker that moves the phase has closed that

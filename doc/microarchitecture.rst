@@ -1615,7 +1615,8 @@ event cut by the first one.
 WINDOW writes
 -------------
 
-amu_lnk takes WINDOW from its register in every cycle, but only to place
+amu_lnk samples WINDOW from its register in every cycle into the opening
+phase, the in-slot flag and the late position, and uses them only to place
 the next opening. A window keeps what held at its opening: its target slot,
 its positions, whether it opened early (``win_early_q``, which also gates
 the crossing ID retaken at the slot start) and its expected crossing ID. A
