@@ -335,10 +335,11 @@ SLOT_CYCLES costs no event, because a slot whose window has opened does not
 open it again. A write that lowers it acts on the next window as follows.
 
 * A window that would open at or before the tag cycle of the window before
-  it is not opened, unless a marker that moves the phase has closed that
-  window. Its slot has no window, takes no vote and uses up no number, and
-  no link is checked in it. While the count is loaded, the links then
-  differ from the count as under Event number.
+  it is not opened. The window of the slot that begins at a marker that
+  moves the phase is exempt (Window of slot 0). A slot whose window is not
+  opened takes no vote and uses up no number, and no link is checked in it.
+  While the count is loaded, the links then differ from the count as under
+  Event number.
 * An event is started only when its tag cycle comes at least NUM_ROWS + 14
   cycles after that of the event before, also when a resync has dropped
   that event, so that at least 14 empty cycles separate the rows of two
@@ -346,7 +347,8 @@ open it again. A write that lowers it acts on the next window as follows.
   no event, as slot 0 does after a marker that moves the phase, and its
   number check masks and errors no link. Its frame is checked as usual
   when its tag cycle comes at least NUM_ROWS + 4 cycles after that of the
-  event before. Otherwise only its start-of-frame words are checked, so a
+  event before, or when a marker that moves the phase has cut the frame of
+  that event. Otherwise only its start-of-frame words are checked, so a
   link may lock or lose alignment on them, and the frame neither restarts
   nor advances a recovery count.
 
