@@ -339,7 +339,8 @@ open it again. A write that lowers it acts on the next window as follows.
   moves the phase is exempt (Window of slot 0). A slot whose window is not
   opened takes no vote and uses up no number, and no link is checked in it.
   While the count is loaded, the links then differ from the count as under
-  Event number.
+  Event number. The same holds for a slot whose window has not opened when
+  the write takes effect and whose opening under the new value has passed.
 * An event is started only when its tag cycle comes at least NUM_ROWS + 14
   cycles after that of the event before, also when a resync has dropped
   that event, so that at least 14 empty cycles separate the rows of two
