@@ -276,6 +276,29 @@ module amu_lnk_chk (
       lnk_row_valid_o && lnk_row_first_o |-> row_history_q == '0)
   else $error("amu_lnk: a row in the %0d cycles before row 0", ROW_GAP);
 
+  // RECORD SPACING
+  // The tag cycles of two events are NUM_ROWS + ROW_GAP cycles apart at
+  // least, also when a resync dropped the first one.
+  localparam int RECORD_GAP = NUM_ROWS + ROW_GAP;
+  localparam int AGE_W = $clog2(RECORD_GAP + 1);
+
+  logic [AGE_W-1:0] record_age_q;  // cycles since the latest link record, held at RECORD_GAP
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_age_q <= AGE_W'(RECORD_GAP);
+    end else if (lnk_evt_valid_o) begin
+      record_age_q <= AGE_W'(1);
+    end else if (record_age_q != AGE_W'(RECORD_GAP)) begin
+      record_age_q <= record_age_q + 1'b1;
+    end
+  end
+
+  a_record_spacing :
+  assert property (@(posedge clk_i) disable iff (in_reset)
+      lnk_evt_valid_o |-> record_age_q == AGE_W'(RECORD_GAP))
+  else $error("amu_lnk: link record %0d cycles after the one before", $sampled(record_age_q));
+
   // CUT BY A MARKER THAT MOVES THE PHASE
   // The event runs from its link record to its error record, and only a
   // marker seen in that span may cut it.

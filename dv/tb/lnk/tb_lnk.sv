@@ -215,6 +215,9 @@ module tb_lnk;
   int window_reg;
   int slot_window[HISTORY];
   longint slot_opened[HISTORY];  // slot whose window has opened, by history entry
+  bit slot_refused[HISTORY];  // its opening came by the tag cycle of the window before
+  longint window_tag;  // tag cycle of the latest window opened
+  longint event_tag;  // tag cycle of the latest started event
   longint run_since = -1;
   bit ran;  // run has been high since reset
   longint first_run_slot;  // slot of the first marker after the sweep
@@ -334,6 +337,8 @@ module tb_lnk;
     last_event = 0;
     last_mask = '1;
     window_reg = LNK_WINDOW_RESET;
+    window_tag = -(longint'(1) << 40);
+    event_tag = -(longint'(1) << 40);
     ran = 1'b0;
     first_run_slot = -1;
     rec_exp.delete();
@@ -341,8 +346,10 @@ module tb_lnk;
     err_exp.delete();
   endfunction
 
-  // One slot of every link, decided at its record cycle from the whole frame
-  function automatic void reference_slot(longint slot, bit started);
+  // One slot of every link, decided at its record cycle from the whole frame.
+  // A numbered slot uses up a number, and only a started one sends its event.
+  // Without framed only the start-of-frame words are checked.
+  function automatic void reference_slot(longint slot, bit started, bit numbered, bit framed);
     int window = window_of(slot);
     longint latest = slot_start(slot) + window;
     bit [BCID_W-1:0] bcid = slot_bcid(slot);
@@ -400,9 +407,12 @@ module tb_lnk;
     end
     for (int bit_index = 0; bit_index < 32; bit_index++) vote[bit_index] = 2 * ones[bit_index] > voters;
 
+    // Word 1 of a frame that is not taken in full casts no vote.
+    if (!framed) voters = 0;
+
     // EVENT NUMBER
     number = 0;
-    if (started) begin
+    if (numbered) begin
       if (!count_loaded) begin
         if (voters > 0) begin
           count_loaded = 1'b1;
@@ -463,7 +473,7 @@ module tb_lnk;
       bit crc_bad = 1'b0;
       bit [31:0] crc = 0;
       bit [32:0] trailer;
-      if (!checked[link]) continue;
+      if (!checked[link] || !framed) continue;
       for (int index = 2; index < FRAME_WORDS; index++) begin
         missing |= word_at(link, position[link] + index)[32];
       end
@@ -593,13 +603,30 @@ module tb_lnk;
 
     // OUTPUTS OF THE CYCLE THAT ENDS
     if (rst_n) begin
-      while (!hand_checked && next_slot >= 0 && record_cycle(next_slot) <= now) begin
-        automatic bit started = tmg_run && run_since >= 0 && run_since <= slot_start(next_slot)
+      while (!hand_checked && next_slot >= 0) begin
+        automatic int entry = int'(next_slot % HISTORY);
+        automatic bit opened = slot_opened[entry] == next_slot;
+        automatic bit running;
+        automatic bit started;
+        automatic longint since;
+
+        // slot without a window
+        if (opened ? slot_refused[entry] : now >= slot_start(next_slot) + SLOT_CYCLES - LNK_SKEW_MAX) begin
+          if ($test$plusargs("verbose")) $display("cycle %0d: slot %0d has no window", now, next_slot);
+          next_slot++;
+          continue;
+        end
+        if (!opened || record_cycle(next_slot) > now) break;
+
+        running = tmg_run && run_since >= 0 && run_since <= slot_start(next_slot)
             && record_cycle(next_slot) == now;
-        reference_slot(next_slot, started);
+        since = now - event_tag;
+        started = running && since >= NUM_ROWS + 14;
+        reference_slot(next_slot, started, running, since >= NUM_ROWS + 4);
+        if (started) event_tag = now;
         if ($test$plusargs("verbose"))
-          $display("cycle %0d: slot %0d started %0d quiet %0d..%0d", now, next_slot, started, quiet_lo,
-                   quiet_end(next_slot + 1));
+          $display("cycle %0d: slot %0d running %0d started %0d quiet %0d..%0d", now, next_slot,
+                   running, started, quiet_lo, quiet_end(next_slot + 1));
         quiet_hi = quiet_end(next_slot + 1);
         next_slot++;
       end
@@ -698,15 +725,17 @@ module tb_lnk;
 
       // WINDOW OF EACH SLOT
       // A slot keeps the WINDOW in force when its window opens, which under a
-      // WINDOW below LNK_SKEW_MAX is in the slot before it. A slot whose
-      // window is still to open takes the current value at its start.
-      if (phase == 0 && slot_opened[int'(slot % HISTORY)] != slot)
-        slot_window[int'(slot % HISTORY)] = window_reg;
+      // WINDOW below LNK_SKEW_MAX is in the slot before it. An opening at or
+      // before the tag cycle of the window before it is refused, and a slot
+      // that has not opened by phase SLOT_CYCLES - LNK_SKEW_MAX has no window.
       if (phase == (window_reg + SLOT_CYCLES - LNK_SKEW_MAX) % SLOT_CYCLES) begin
         automatic longint target = window_reg < LNK_SKEW_MAX ? slot + 1 : slot;
-        if (slot_opened[int'(target % HISTORY)] != target) begin
-          slot_window[int'(target % HISTORY)] = window_reg;
-          slot_opened[int'(target % HISTORY)] = target;
+        automatic int entry = int'(target % HISTORY);
+        if (slot_opened[entry] != target) begin
+          slot_window[entry] = window_reg;
+          slot_opened[entry] = target;
+          slot_refused[entry] = next <= window_tag;
+          if (!slot_refused[entry]) window_tag = slot_start(target) + window_reg + LNK_DLY;
         end
       end
 
@@ -1181,8 +1210,6 @@ module tb_lnk;
         traffic_to = first + 22;
         wait_slot(first + 23);
         wait_cycle(slot_start(first + 23) + 2);
-        ignore_from = cycle;
-        ignore_to = slot_start(first + 24) + SLOT_CYCLES;
         bus_write_now(lnk_tb_offset("LNK_WINDOW"), new_window);
         gen_window = new_window;
         traffic_from = first + 25;
@@ -1591,9 +1618,9 @@ module tb_lnk;
       end
 
       // WINDOW raised from 8 to 12 after the window of slot s has opened and
-      // before s begins. The event of s keeps WINDOW 8, so its record leaves
-      // in phase 13 of s. The window of s + 1 moves, which may cost its
-      // event, so its outputs go unchecked.
+      // before s begins, with the senders on the new positions from s + 1.
+      // The event of s keeps WINDOW 8, so its record leaves in phase 13 of s,
+      // and s + 1 starts its event under WINDOW 12.
       "window_write_open": begin
         automatic int old_window = 8;
         automatic int new_window = 12;
@@ -1609,8 +1636,6 @@ module tb_lnk;
         wait_cycle(slot_start(slot) - 6);
         bus_write_now(lnk_tb_offset("LNK_WINDOW"), new_window);
         gen_window = new_window;
-        ignore_from = event_end(record_at);
-        ignore_to = event_end(slot_start(slot + 1) + new_window + LNK_DLY);
         wait_slot(slot + 2);
 
         checks++;
@@ -1620,15 +1645,17 @@ module tb_lnk;
           fail($sformatf("slot %0d: no record in cycle %0d under the WINDOW its window opened with",
                          slot, record_at));
         expect_record(slot, num_base + 19, 0, 1'b0);
+        expect_record(slot + 1, num_base + 20, 0, 1'b0);
         wait_slot(slot + 20);
         check_registers();
       end
 
       // WINDOW lowered by 10 (small build) or 25 (large build) in slot s,
-      // after the window of s has opened. The window of s + 1 moves ahead,
-      // so its event may be lost, but if it starts, its rows must keep the
-      // gap of at least 14 empty cycles after those of s
-      // (a_gap_before_first). The outputs of s + 1 go unchecked.
+      // after the window of s has opened, with the senders on the new
+      // positions from s + 1. The tag cycle of s + 1 comes NUM_ROWS + 6
+      // (small) or NUM_ROWS + 9 (large) cycles after that of s, so s + 1
+      // uses up its number and starts no event, and its frame is checked in
+      // full. Link 9 sends a bad CRC in s + 1 and is masked from s + 2.
       "window_write_lower": begin
         automatic int old_window = SLOT_CYCLES == 40 ? 30 : 60;
         automatic int new_window = SLOT_CYCLES == 40 ? 20 : 35;
@@ -1637,22 +1664,32 @@ module tb_lnk;
         bus_write_now(lnk_tb_offset("LNK_WINDOW"), old_window);
         gen_window = old_window;
         start_traffic(first + 1);
+        add_fault(slot + 1, 9, F_CRC);
 
+        wait_cycle(slot_start(slot) - 1);
+        gen_window = new_window;
         wait_cycle(slot_start(slot) + old_window);
         bus_write_now(lnk_tb_offset("LNK_WINDOW"), new_window);
-        gen_window = new_window;
-        ignore_from = event_end(slot_start(slot) + old_window + LNK_DLY);
-        ignore_to = event_end(slot_start(slot + 1) + new_window + LNK_DLY);
+        wait_slot(slot + 3);
+        check_registers(1'b0);
         wait_slot(slot + 20);
         check_registers();
+
+        checks++;
+        if (rec_seen.exists(slot + 1)) fail($sformatf("reference started slot %0d", slot + 1));
+        expect_record(slot, num_base + 19, 9, 1'b0);
+        expect_record(slot + 2, num_base + 21, 9, 1'b1);
+        expect_record(slot + 2, num_base + 21, 10, 1'b0);
+        expect_record(slot + 17, num_base + 36, 9, 1'b1);
+        expect_record(slot + 18, num_base + 37, 9, 1'b0);
       end
 
       // Links silent, so the events run predicted. WINDOW is lowered in a
       // cycle from the opening of the window of slot s to the cycle before
-      // its tag, one write per point. Slot s may lose its event, but then
-      // its rows go too, and a record of s keeps the tag cycle of the WINDOW
-      // its window opened with. Slot s + 2 opens its window under the new
-      // value and must start its event. Between points a resync stops the
+      // its tag, one write per point. Slot s keeps the old value and sends
+      // number 2 in its tag cycle. The window of s + 1 would open by that
+      // tag cycle, so s + 1 has no window and no number, and s + 2 sends
+      // number 3 under the new value. Between points a resync stops the
       // events and the old value is written back before the next restart.
       "window_write_lower_record": begin
         automatic int pairs[$] = SLOT_CYCLES == 40 ? '{25, 5, 34, 13} : '{77, 7, 84, 14};
@@ -1702,26 +1739,22 @@ module tb_lnk;
           check_record_rows(slot_start(restart), slot_start(next_restart), point_name);
           check_restart_record(restart, old_window, restart_bcid, point_name);
           checks++;
-          if (record_in(tag, seen)) begin
-            if (seen.bcid !== slot_id || seen.num !== 2 || seen.restart !== 1'b0
-                || seen.predicted !== 1'b1 || seen.masked !== '1)
-              fail($sformatf(
-                   "%s: record in its tag cycle %0d bcid %0d num %0d restart %0d pred %0d mask %h, expected bcid %0d num 2 restart 0 pred 1",
-                   point_name, tag, seen.bcid, seen.num, seen.restart, seen.predicted, seen.masked,
-                   slot_id));
-          end
-          foreach (port_records[index]) begin
-            if (port_records[index].at < write_at || port_records[index].at >= slot_start(next_restart)
-                || port_records[index].at == tag || port_records[index].bcid !== slot_id)
-              continue;
-            fail($sformatf("%s: record with the crossing ID of slot %0d in cycle %0d, its tag cycle is %0d",
-                           point_name, slot, port_records[index].at, tag));
-          end
+          if (!record_in(tag, seen) || seen.bcid !== slot_id || seen.num !== 2
+              || seen.restart !== 1'b0 || seen.predicted !== 1'b1 || seen.masked !== '1)
+            fail($sformatf("%s: no record of slot %0d in cycle %0d with bcid %0d num 2 pred 1", point_name,
+                           slot, tag, slot_id));
           checks++;
-          if (!record_in(later_tag, seen) || seen.bcid !== later_id || seen.num < 2
-              || seen.num > 4 || seen.restart !== 1'b0 || seen.predicted !== 1'b1)
-            fail($sformatf("%s: no record of slot %0d in cycle %0d with bcid %0d and num 2 to 4",
+          if (!record_in(later_tag, seen) || seen.bcid !== later_id || seen.num !== 3
+              || seen.restart !== 1'b0 || seen.predicted !== 1'b1 || seen.masked !== '1)
+            fail($sformatf("%s: no record of slot %0d in cycle %0d with bcid %0d num 3 pred 1",
                            point_name, slot + 2, later_tag, later_id));
+          foreach (port_records[index]) begin
+            automatic longint at = port_records[index].at;
+            if (at <= tag || at >= later_tag) continue;
+            fail($sformatf("%s: record in cycle %0d bcid %0d num %0d between those of slots %0d and %0d",
+                           point_name, at, port_records[index].bcid, port_records[index].num, slot,
+                           slot + 2));
+          end
 
           if (errors != errors_before)
             failing = {failing, $sformatf(" %0d/%0d/%0d", old_window, new_window, delays[point])};
@@ -1734,12 +1767,11 @@ module tb_lnk;
 
       // Links silent. A marker in phase starts slot s with crossing ID 0
       // while events run, or restarts events at s after a resync in cycle
-      // s - 5. WINDOW below 16 is raised in a cycle from the opening of the
-      // window of s, in the slot before, to the last cycle before s, one
-      // write per point. The record of s may be lost, but if it leaves, it
-      // does so in its tag cycle under the old value with crossing ID 0.
-      // Slot s + 1 opens its window under the new value and must start its
-      // event with its own crossing ID.
+      // s - 5. WINDOW 13 is raised in a cycle from the opening of the window
+      // of s, in the slot before, to the last cycle before s, one write per
+      // point. Slot s keeps WINDOW 13 and sends its record in s + 13 +
+      // LNK_DLY with crossing ID 0. Slot s + 1 starts its event under the
+      // new value with its own crossing ID and the next number.
       "window_write_raise_bcid": begin
         automatic int old_window = 13;
         automatic int targets[$] = SLOT_CYCLES == 40 ? '{27, 39} : '{27, 89};
@@ -1799,18 +1831,29 @@ module tb_lnk;
           check_record_rows(slot_start(restart), slot_start(next_restart), point_name);
           check_restart_record(restart, old_window, restart_bcid, point_name);
           checks++;
-          if (record_in(tag, seen)) begin
-            if (seen.bcid !== 0 || seen.num !== (after_resync[point] ? 0 : 3)
-                || seen.restart !== after_resync[point] || seen.predicted !== 1'b1)
-              fail($sformatf(
-                   "%s: record in its tag cycle %0d bcid %0d num %0d restart %0d pred %0d, expected bcid 0 num %0d restart %0d pred 1",
-                   point_name, tag, seen.bcid, seen.num, seen.restart, seen.predicted,
-                   after_resync[point] ? 0 : 3, after_resync[point]));
+          if (!record_in(tag, seen)) begin
+            fail($sformatf("%s: no record of slot %0d in cycle %0d", point_name, slot, tag));
+          end else if (seen.bcid !== 0 || seen.num !== (after_resync[point] ? 0 : 3)
+                       || seen.restart !== after_resync[point] || seen.predicted !== 1'b1
+                       || seen.masked !== '1) begin
+            fail($sformatf(
+                 "%s: record of slot %0d bcid %0d num %0d restart %0d pred %0d, expected bcid 0 num %0d restart %0d pred 1",
+                 point_name, slot, seen.bcid, seen.num, seen.restart, seen.predicted,
+                 after_resync[point] ? 0 : 3, after_resync[point]));
           end
           checks++;
-          if (!record_in(next_tag, seen) || seen.bcid !== next_id || seen.predicted !== 1'b1)
-            fail($sformatf("%s: no record of slot %0d in cycle %0d with bcid %0d", point_name,
-                           slot + 1, next_tag, next_id));
+          if (!record_in(next_tag, seen) || seen.bcid !== next_id
+              || seen.num !== (after_resync[point] ? 1 : 4) || seen.restart !== 1'b0
+              || seen.predicted !== 1'b1 || seen.masked !== '1)
+            fail($sformatf("%s: no record of slot %0d in cycle %0d with bcid %0d num %0d pred 1",
+                           point_name, slot + 1, next_tag, next_id, after_resync[point] ? 1 : 4));
+          foreach (port_records[index]) begin
+            automatic longint at = port_records[index].at;
+            if (at <= tag || at >= next_tag) continue;
+            fail($sformatf("%s: record in cycle %0d bcid %0d num %0d between those of slots %0d and %0d",
+                           point_name, at, port_records[index].bcid, port_records[index].num, slot,
+                           slot + 1));
+          end
 
           if (errors != errors_before)
             failing = {failing, $sformatf(" %0d/%0d/%0d", after_resync[point], new_window, delays[point])};
@@ -1819,6 +1862,179 @@ module tb_lnk;
         $display("WINDOW raised before a marker slot, points with a failure (resync/new/cycle):%s",
                  failing == "" ? " none" : failing);
         wait_slot(restart + 4);
+      end
+
+      // WINDOW lowered in slot s after its window has opened, with the
+      // senders on the new positions from s + 1, so that the tag cycle of
+      // s + 1 comes NUM_ROWS + spacing cycles after that of s. Below 14 that
+      // slot uses up its number and starts no event, and below 4 only its
+      // start-of-frame words are checked. In s + 1 one link sends a bad CRC,
+      // one a wrong number and one no start-of-frame word, one link locks
+      // there after a silent slot s, and one is in recovery from a CRC error
+      // in s - 6.
+      "window_write_spacing": begin
+        automatic int old_window = -5;
+        automatic int spacing = 3;
+        automatic int new_window;
+        automatic longint slot = first + 30;
+        automatic longint opened;
+        automatic longint write_at;
+        automatic int ids[NUM_LINKS];
+        automatic int crc_link;
+        automatic int number_link;
+        automatic int lost_link;
+        automatic int locking_link;
+        automatic int recovering_link;
+        automatic bit framed;
+        automatic bit started;
+        void'($value$plusargs("window=%d", old_window));
+        void'($value$plusargs("spacing=%d", spacing));
+        if (old_window < 0) old_window += SLOT_CYCLES;
+        new_window = old_window + NUM_ROWS + spacing - SLOT_CYCLES;
+        if (new_window < LNK_SKEW_MAX || new_window >= old_window)
+          fail($sformatf("WINDOW %0d and spacing %0d give WINDOW %0d", old_window, spacing, new_window));
+        framed = spacing >= 4;
+        started = spacing >= 14;
+        foreach (ids[index]) ids[index] = index;
+        ids.shuffle();
+        crc_link = ids[0];
+        number_link = ids[1];
+        lost_link = ids[2];
+        locking_link = ids[3];
+        recovering_link = ids[4];
+        random_skews();
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), old_window);
+        gen_window = old_window;
+        start_traffic(first + 1);
+        add_fault(slot - 6, recovering_link, F_CRC);
+        add_fault(slot, locking_link, F_SILENT);
+        add_fault(slot + 1, crc_link, F_CRC);
+        add_fault(slot + 1, number_link, F_NUMBER, 'h100);
+        add_fault(slot + 1, lost_link, F_NO_SOF);
+
+        // any cycle from the opening of s to the cycle before that of s + 1
+        opened = slot_start(slot) + old_window - LNK_SKEW_MAX;
+        write_at = opened + $urandom_range(SLOT_CYCLES + new_window - old_window - 1, 0);
+        $display("WINDOW %0d to %0d in phase %0d of slot %0d", old_window, new_window,
+                 write_at - slot_start(slot), slot);
+        wait_cycle(slot_start(slot) - 1);
+        gen_window = new_window;
+        window_write_at(write_at, new_window);
+        wait_slot(slot + 3);
+        check_registers(1'b0);
+        wait_slot(slot + 24);
+        check_registers();
+
+        checks++;
+        if (rec_seen.exists(slot + 1) != started)
+          fail($sformatf("reference: slot %0d started %0d", slot + 1, rec_seen.exists(slot + 1)));
+        if (started) begin
+          expect_record(slot + 1, num_base + 32'(slot - first), number_link, 1'b1);
+          expect_record(slot + 1, num_base + 32'(slot - first), lost_link, 1'b1);
+          expect_record(slot + 1, num_base + 32'(slot - first), crc_link, 1'b0);
+        end
+        expect_record(slot + 2, num_base + 32'(slot + 1 - first), crc_link, framed);
+        expect_record(slot + 2, num_base + 32'(slot + 1 - first), number_link, 1'b0);
+        expect_record(slot + 2, num_base + 32'(slot + 1 - first), lost_link, 1'b1);
+        expect_record(slot + 17, num_base + 32'(slot + 16 - first), crc_link, framed);
+        expect_record(slot + 18, num_base + 32'(slot + 17 - first), crc_link, 1'b0);
+        expect_record(slot + 17, num_base + 32'(slot + 16 - first), lost_link, 1'b1);
+        expect_record(slot + 18, num_base + 32'(slot + 17 - first), lost_link, 1'b0);
+        expect_record(slot + 11 - framed, num_base + 32'(slot + 10 - framed - first),
+                      recovering_link, 1'b1);
+        expect_record(slot + 12 - framed, num_base + 32'(slot + 11 - framed - first),
+                      recovering_link, 1'b0);
+        expect_record(slot + 17 - framed, num_base + 32'(slot + 16 - framed - first), locking_link,
+                      1'b1);
+        expect_record(slot + 18 - framed, num_base + 32'(slot + 17 - framed - first), locking_link,
+                      1'b0);
+      end
+
+      // WINDOW lowered after the window of slot s has opened and before the
+      // opening of s + 1 under the new value, which comes by the tag cycle
+      // of s. Slot s + 1 then has no window and no number, and the senders
+      // skip it. The links send the number of s + 2 where the count gives
+      // that of s + 1, so every link is masked and errored in s + 2 and
+      // counts an alignment loss, and the count reloads in s + 3.
+      "window_write_refused": begin
+        automatic int old_window = -10;
+        automatic int new_window = 5;
+        automatic longint slot = first + 30;
+        automatic longint opened;
+        automatic longint refused_at;
+        automatic longint write_at;
+        void'($value$plusargs("window=%d", old_window));
+        void'($value$plusargs("to=%d", new_window));
+        if (old_window < 0) old_window += SLOT_CYCLES;
+        opened = slot_start(slot) + old_window - LNK_SKEW_MAX;
+        refused_at = slot_start(slot + 1) + new_window - LNK_SKEW_MAX;
+        if (old_window < LNK_SKEW_MAX || refused_at <= opened
+            || refused_at > slot_start(slot) + old_window + LNK_DLY)
+          fail($sformatf("WINDOW %0d to %0d refuses no opening", old_window, new_window));
+        random_skews();
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), old_window);
+        gen_window = old_window;
+        start_traffic(first + 1);
+        foreach (skew[index]) add_fault(slot + 1, index, F_SILENT);
+
+        write_at = opened + $urandom_range(refused_at - opened - 1, 0);
+        $display("WINDOW %0d to %0d in phase %0d of slot %0d", old_window, new_window,
+                 write_at - slot_start(slot), slot);
+        wait_cycle(slot_start(slot) - 1);
+        gen_window = new_window;
+        window_write_at(write_at, new_window);
+        wait_slot(slot + 4);
+        check_registers(1'b0);
+        wait_slot(slot + 20);
+        check_registers();
+
+        link = $urandom_range(NUM_LINKS - 1, 0);
+        checks++;
+        if (rec_seen.exists(slot + 1)) fail($sformatf("reference started slot %0d", slot + 1));
+        else if (!rec_seen.exists(slot + 2) || rec_seen[slot+2].masked !== '1)
+          fail($sformatf("reference: slot %0d not started with every link masked", slot + 2));
+        expect_record(slot, num_base + 32'(slot - first - 1), link, 1'b0);
+        expect_record(slot + 2, num_base + 32'(slot - first), link, 1'b1);
+        expect_record(slot + 3, num_base + 32'(slot + 2 - first), link, 1'b0);
+      end
+
+      // WINDOW raised in steps of 1 to 5 from 0 to the end of the slot, one
+      // step in every second slot, each in a random cycle of the SLOT_CYCLES
+      // cycles from the opening of the window in force, with the senders on
+      // the new positions from the next slot. No event is lost.
+      "window_write_raise": begin
+        automatic int window = 0;
+        automatic longint from = first + 20;
+        automatic longint slot = from;
+        automatic int steps = 0;
+        random_skews();
+        bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
+        gen_window = window;
+        start_traffic(first + 1);
+
+        while (window + 1 < SLOT_CYCLES) begin
+          automatic int new_window = window + $urandom_range(5, 1);
+          automatic longint start = slot_start(slot);
+          automatic longint write_at = start + window - LNK_SKEW_MAX + $urandom_range(SLOT_CYCLES - 1, 0);
+          if (new_window >= SLOT_CYCLES) new_window = SLOT_CYCLES - 1;
+          if ($test$plusargs("verbose"))
+            $display("WINDOW %0d to %0d in cycle %0d, slot %0d from cycle %0d", window, new_window,
+                     write_at, slot, start);
+          if (write_at < start) window_write_at(write_at, new_window);
+          wait_cycle(start - 1);
+          gen_window = new_window;
+          if (write_at >= start) window_write_at(write_at, new_window);
+          window = new_window;
+          slot += 2;
+          steps++;
+        end
+        $display("%0d raises up to WINDOW %0d", steps, window);
+        wait_slot(slot + 2);
+        check_registers();
+
+        link = $urandom_range(NUM_LINKS - 1, 0);
+        for (longint started = from; started <= slot; started++)
+          expect_record(started, num_base + 32'(started - first - 1), link, 1'b0);
       end
 
       default: begin
