@@ -654,8 +654,11 @@ package amu_model_pkg;
     bit cut;                       // rows cut by a marker that moved the phase
     bit link_cut;                  // link checks end at cut_cycle
     longint cut_cycle;
-    bit number_only;               // slot 0 after a phase move: a number, no event
+    bit number_only;               // a number and no event, slot 0 after a phase move or too_soon
     longint window_open;           // first cycle a start-of-frame word can be seen
+    bit no_window;                 // no window opened: no vote, no number, no link checked
+    bit too_soon;                  // tag under NUM_ROWS + 14 cycles after the event before
+    bit sof_only;                  // tag under NUM_ROWS + 4 after it: start-of-frame words only
     bit [31:0] raw_rows[NUM_ROWS][NUM_LINKS];
     bit [63:0] frame[OFM_LINKS][OFM_FRAME_WORDS];
     bit [31:0] jet_words[TOP_N];
@@ -896,6 +899,9 @@ package amu_model_pkg;
     int window;
     longint opened_slot;           // start of a slot whose window opened before it
     int opened_window;             // WINDOW in force at that opening
+    bit opened_refused;            // that window was not opened
+    longint last_window_tag;       // tag cycle of the latest window, -1 once a marker closed it
+    longint last_event_tag;        // tag cycle of the latest event, dropped ones included
 
     // Link history, one entry per cycle
     bit [31:0] hist_data[HIST_DEPTH][NUM_LINKS];
@@ -947,6 +953,7 @@ package amu_model_pkg;
     amu_event flight[$];
     amu_event frames[$];
     amu_event ghosts[$];
+    amu_event windowless[$];       // latest slots without a window
     amu_dbg_regs dbg = new();
     bit verbose;
 
@@ -968,6 +975,9 @@ package amu_model_pkg;
       strobes_since_marker = 0;
       window = LNK_WINDOW_RESET;
       opened_slot = -1;
+      opened_refused = 0;
+      last_window_tag = -1;
+      last_event_tag = -1;
       foreach (hist_cycle[i]) hist_cycle[i] = -1;
       locked = '0;
       masked = '1;
@@ -1008,6 +1018,7 @@ package amu_model_pkg;
       flight.delete();
       frames.delete();
       ghosts.delete();
+      windowless.delete();
     endfunction
 
     function void bump(int index);
@@ -1060,6 +1071,7 @@ package amu_model_pkg;
         if (window_limit_slot == cycle + 1 && window < LNK_SKEW_MAX) begin
           opened_slot = cycle + 1;
           opened_window = window;
+          opened_refused = !window_opens(cycle, cycle + 1 + window + LNK_DLY);
         end
         anchor = cycle + 1;
         anchored = 1;
@@ -1078,6 +1090,11 @@ package amu_model_pkg;
       foreach (ghosts[i]) cut(ghosts[i], m, resync);
       number_only_slot = m + 1;
       window_limit_slot = m + 1;
+      // The latest window, when still to be tagged, is closed and holds back
+      // no later one. Every earlier frame's link checks end by the marker, so
+      // slot 0 of the new phase is not measured against the event before.
+      if (last_window_tag > m) last_window_tag = -1;
+      last_event_tag = -1;
       if (verbose) $display("model: cycle %0d marker moves the phase", m);
     endfunction
 
@@ -1169,9 +1186,54 @@ package amu_model_pkg;
       ev.frame_start = ev.crc_cycle - (OFM_FRAME_WORDS - 1);
     endfunction
 
+    // WINDOW RULES
+    // Openings and tag cycles are those of the slots as the model places them.
+
+    // A window in cycle opening, tagged in cycle tag, opens unless the window
+    // before it is tagged in that cycle or later
+    function bit window_opens(longint opening, longint tag);
+      if (opening <= last_window_tag) return 0;
+      last_window_tag = tag;
+      return 1;
+    endfunction
+
+    // An opened window keeps its WINDOW, and its tag cycle is measured
+    // against that of the event before
+    function void take_window(amu_event ev, int value);
+      longint gap;
+      set_window(ev, value);
+      ev.window_taken = 1;
+      if (last_event_tag < 0) return;
+      gap = ev.tag_cycle - last_event_tag;
+      ev.too_soon = gap < NUM_ROWS + 14;
+      ev.sof_only = gap < NUM_ROWS + 4;
+      if (verbose && ev.too_soon)
+        $display("model: slot of cycle %0d tagged %0d cycles after the event before%s",
+                 ev.slot_start, gap, ev.sof_only ? ", start-of-frame words only" : "");
+    endfunction
+
+    // A slot without a window takes no vote and no number, and checks no link
+    function void drop_window(amu_event ev);
+      ev.no_window = 1;
+      ev.window_taken = 1;
+      windowless.push_back(ev);
+      if (windowless.size() > 16) void'(windowless.pop_front());
+      if (verbose) $display("model: slot of cycle %0d has no window", ev.slot_start);
+    endfunction
+
+    // The model's record of the slot that starts in cycle start, null when gone
+    function amu_event slot_record(longint start);
+      foreach (pending[i]) if (pending[i].slot_start == start) return pending[i];
+      foreach (ghosts[i]) if (ghosts[i].slot_start == start) return ghosts[i];
+      foreach (flight[i]) if (flight[i].slot_start == start) return flight[i];
+      foreach (windowless[i]) if (windowless[i].slot_start == start) return windowless[i];
+      return null;
+    endfunction
+
     function void tick(longint cycle);
       amu_event ev;
       amu_event keep[$];
+      longint opening;
 
       ecc_tick(cycle);
 
@@ -1189,6 +1251,7 @@ package amu_model_pkg;
           opened_slot != cycle + LNK_SKEW_MAX - window) begin
         opened_slot = cycle + LNK_SKEW_MAX - window;
         opened_window = window;
+        opened_refused = !window_opens(cycle, cycle + LNK_SKEW_MAX + LNK_DLY);
       end
 
       // slot start; while not running the links are still checked
@@ -1197,33 +1260,40 @@ package amu_model_pkg;
         ev.ghost = !running;
         ev.number_only = running && cycle == number_only_slot;
         ev.slot_start = cycle;
-        // A window that opened before the slot keeps the WINDOW of that
-        // cycle. One still to open takes the value at its opening below.
-        if (cycle == opened_slot) begin
-          set_window(ev, opened_window);
-          ev.window_taken = 1;
-        end else begin
-          set_window(ev, window);
-          ev.window_taken = window < LNK_SKEW_MAX;
-        end
         // the window of the slot that begins at a marker opens no earlier
         // than the marker
         ev.window_open = (cycle == window_limit_slot) ? cycle - 1 : -1;
         ev.bcid = slot_crossing_id((cycle - anchor) / SLOT_CYCLES);
-        pending.push_back(ev);
+        // A window that opened before the slot keeps the WINDOW of that
+        // cycle. One still to open takes the value at its opening below.
+        if (cycle == opened_slot) begin
+          set_window(ev, opened_window);
+          if (opened_refused) drop_window(ev);
+          else take_window(ev, opened_window);
+        end else begin
+          set_window(ev, window);
+        end
+        if (!ev.no_window) pending.push_back(ev);
       end
 
-      // window opening within its own slot
+      // Window opening within its own slot. A slot whose opening cycle has
+      // gone by without one, because WINDOW was lowered, has no window.
       foreach (pending[i])
-        if (!pending[i].window_taken && cycle == pending[i].slot_start + window - LNK_SKEW_MAX)
-        begin
-          set_window(pending[i], window);
-          pending[i].window_taken = 1;
+        if (!pending[i].window_taken) begin
+          opening = pending[i].slot_start + window - LNK_SKEW_MAX;
+          if (cycle == opening && window_opens(cycle, cycle + LNK_SKEW_MAX + LNK_DLY))
+            take_window(pending[i], window);
+          else if (cycle >= opening) drop_window(pending[i]);
         end
+      foreach (pending[i]) if (!pending[i].no_window) keep.push_back(pending[i]);
+      pending = keep;
+      keep.delete();
 
-      // tag
-      while (pending.size() > 0 && pending[0].tag_cycle == cycle) begin
+      // Tag. A slot too soon after the event before uses up a number and
+      // starts no event.
+      while (pending.size() > 0 && pending[0].window_taken && pending[0].tag_cycle == cycle) begin
         ev = pending.pop_front();
+        if (ev.too_soon && !ev.ghost) ev.number_only = 1;
         header(ev);
         if (ev.ghost || ev.number_only) begin
           ghosts.push_back(ev);
@@ -1234,7 +1304,7 @@ package amu_model_pkg;
       end
       while (ghosts.size() > 0 && cycle == ghosts[0].trailer_cycle + 1) begin
         ev = ghosts.pop_front();
-        trailer(ev);
+        if (!ev.sof_only) trailer(ev);
       end
 
       // check end
@@ -1439,6 +1509,7 @@ package amu_model_pkg;
                  ev.number, ev.predicted ? " predicted" : "", active, ev.mask);
       inflight[active]++;
       bump(CNT_EVENTS);
+      last_event_tag = ev.tag_cycle;
     endfunction
 
     // ROWS AND TRAILER
@@ -1555,7 +1626,7 @@ package amu_model_pkg;
         end
         // The link unit takes this posted write some cycles after the port
         // accepts it, so the model is exact only for writes accepted clear of
-        // the cycle in which a window opens.
+        // a window's opening and of the cycles that the window rules compare.
         'h400: begin
           window = data[6:0];
           return RESP_OKAY;

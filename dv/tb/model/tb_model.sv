@@ -445,9 +445,10 @@ module tb_model;
     foreach (tx_word[c]) if (c > m) tx_word.delete(c);
   endfunction
 
-  // Runs the model from cycle first to last with markers and a resync at the given cycles
+  // Runs the model from cycle first to last with markers and a resync at the given cycles, and
+  // a WINDOW write accepted in cycle write_cycle
   task automatic run_cycles(amu_model model, longint first, longint last, longint markers[$],
-                            longint resync = -1);
+                            longint resync = -1, longint write_cycle = -1, int write_value = 0);
     bit [NUM_LINKS*LINK_W-1:0] data;
     bit [NUM_LINKS-1:0] ctrl;
     for (longint c = first; c <= last; c++) begin
@@ -459,6 +460,7 @@ module tb_model;
       end
       model.sample_links(c, data, ctrl);
       model.tick(c);
+      if (c == write_cycle) void'(model.host_write(c, 'h400, write_value, 4'hF));
       model.timing(c, 1, c inside {markers}, 0, c == resync);
       while (model.frames.size() > 0) sent.push_back(model.frames.pop_front());
     end
@@ -691,6 +693,178 @@ module tb_model;
       expect_equal("restart in phase, restart flag", sent[0].restart, 1);
       expect_equal("restart in phase, number", sent[0].number, 303);
       expect_equal("restart in phase, links seen", sent[0].checked, {NUM_LINKS{1'b1}});
+    end
+  endtask
+
+  // WINDOW WRITES WHILE EVENTS RUN
+
+  // Word w of the frame that send_slot placed on link l, with its CRC made again
+  function automatic void replace_word(longint start, int window, int link, int w,
+                                       bit [31:0] value);
+    longint sof = start + window - skew_of(link);
+    bit [31:0] crc = 0;
+    tx_word[sof+w][link][31:0] = value;
+    for (int i = 0; i < NUM_ROWS + 2; i++)
+      crc = amu_dpi_crc32_word(crc, {32'h0, tx_word[sof+i][link][31:0]}, 4);
+    tx_word[sof+NUM_ROWS+2][link] = {1'b0, crc};
+  endfunction
+
+  task automatic expect_slot_flags(string what, amu_event ev, bit no_window, bit number_only,
+                                   bit sof_only);
+    if (ev == null) begin
+      $error("%s: no record of the slot", what);
+      errors++;
+      return;
+    end
+    expect_equal({what, ", no window"}, ev.no_window, no_window);
+    expect_equal({what, ", number only"}, ev.number_only, number_only);
+    expect_equal({what, ", start-of-frame words only"}, ev.sof_only, sof_only);
+  endtask
+
+  // Links silent, WINDOW lowered while the window of slot s is open. The
+  // window of s + 1 would open at or before the tag of s, so s + 1 has none.
+  task automatic test_window_lower_refused();
+    int high = (NUM_ROWS == 56) ? 75 : 21;
+    int low = (NUM_ROWS == 56) ? 5 : 1;
+    int s = 4;
+    amu_model model = new();
+    amu_event ev;
+    longint markers[$];
+    longint start = 1 + s * SLOT_CYCLES;
+    sent.delete();
+    tx_word.delete();
+    model.sweep_done = 1;
+    void'(model.host_write(0, 'h400, high, 4'hF));
+    markers.push_back(0);
+
+    // small: s opens in S + 5, tag S + 26, write in S + 14, s + 1 would open in S + 25
+    run_cycles(model, 0, start + 2 * SLOT_CYCLES, markers, -1, start + high - 7, low);
+    expect_slot_flags("lowered before the tag, slot s + 1", model.slot_record(start + SLOT_CYCLES),
+                      1, 0, 0);
+    expect_equal("lowered before the tag, EVENTS up to slot s + 1", model.counter[CNT_EVENTS],
+                 s + 1);
+    run_cycles(model, start + 2 * SLOT_CYCLES + 1, start + 5 * SLOT_CYCLES, markers);
+    ev = sent_event(s);
+    if (ev == null) begin
+      $error("no frame of slot s under a lowered WINDOW");
+      errors++;
+      return;
+    end
+    expect_equal("slot s keeps its tag", ev.tag_cycle - start, high + LNK_DLY);
+    ev = sent_event(s + 1);
+    if (ev == null) begin
+      $error("no frame of slot s + 2 under a lowered WINDOW");
+      errors++;
+      return;
+    end
+    // s + 2 opens in S + 65, well after the tag of s, and takes the number after that of s
+    expect_equal("next number in slot s + 2", ev.slot_start - start, 2 * SLOT_CYCLES);
+    expect_equal("tag of slot s + 2", ev.tag_cycle - ev.slot_start, low + LNK_DLY);
+    expect_equal("slot s + 2 predicted", ev.predicted, 1);
+    expect_equal("number after s + 2", sent_event(s + 2).slot_start - start, 3 * SLOT_CYCLES);
+  endtask
+
+  // Links at skew l mod 17, WINDOW lowered after the tag of slot s. Link 5
+  // sends a bad CRC and link 9 a wrong crossing ID in slot s + 1, which then
+  // only uses up a number.
+  task automatic lower_after_tag(string what, int high, int low, bit sof_only);
+    int s = WARM_SLOTS;
+    amu_model model = new();
+    amu_event ev;
+    longint markers[$];
+    longint start = 1 + s * SLOT_CYCLES;
+    longint next = start + SLOT_CYCLES;
+    bit [NUM_LINKS-1:0] mask = '0;
+    bit [31:0] data;
+    bit [31:0] care;
+    bit [31:0] crc;
+    sent.delete();
+    tx_word.delete();
+    model.sweep_done = 1;
+    void'(model.host_write(0, 'h400, high, 4'hF));
+    send_slots(0, 0, s + 1, 100, high);
+    for (int k = s + 1; k < s + 5; k++) send_slot(1 + k * SLOT_CYCLES, 100 + k, k, low);
+    crc = tx_word[next + low - skew_of(5) + NUM_ROWS + 2][5][31:0];
+    tx_word[next + low - skew_of(5) + NUM_ROWS + 2][5][31:0] = ~crc;
+    replace_word(next, low, 9, 0, {LNK_SOF_CODE, 12'h0, 12'h123});
+    markers.push_back(0);
+
+    run_cycles(model, 0, next + low + LNK_DLY, markers, -1, start + high + LNK_DLY + 3, low);
+    expect_slot_flags({what, ", slot s + 1"}, model.slot_record(next), 0, 1, sof_only);
+    expect_equal({what, ", EVENTS up to slot s + 1"}, model.counter[CNT_EVENTS], s + 1);
+    run_cycles(model, next + low + LNK_DLY + 1, start + 5 * SLOT_CYCLES, markers);
+    expect_equal({what, ", slot s + 1 sends no frame"}, sent_event(101 + s) == null, 1);
+    ev = sent_event(102 + s);
+    if (ev == null) begin
+      $error("%s: no frame of slot s + 2", what);
+      errors++;
+      return;
+    end
+    expect_equal({what, ", slot s + 2 start"}, ev.slot_start - start, 2 * SLOT_CYCLES);
+    expect_equal({what, ", slot s + 2 errored"}, ev.errored, 0);
+    // an alignment loss masks link 9 in either case, the CRC error only when checked
+    mask[9] = 1;
+    mask[5] = !sof_only;
+    expect_equal({what, ", slot s + 2 mask"}, ev.mask, mask);
+    void'(model.host_read('h800 + 16 * 5, data, care));
+    expect_equal({what, ", link 5 CRC errors"}, data, !sof_only);
+    void'(model.host_read('h804 + 16 * 9, data, care));
+    expect_equal({what, ", link 9 alignment losses"}, data, 1);
+  endtask
+
+  // small: tag of s in S + 27, of s + 1 in S + 64 (37 apart) or S + 54 (27 apart)
+  task automatic test_window_lower_after_tag();
+    if (NUM_ROWS == 56) begin
+      lower_after_tag("WINDOW 59 lowered to 37", 59, 37, 0);
+      lower_after_tag("WINDOW 59 lowered to 28", 59, 28, 1);
+    end else begin
+      lower_after_tag("WINDOW 22 lowered to 19", 22, 19, 0);
+      lower_after_tag("WINDOW 22 lowered to 9", 22, 9, 1);
+    end
+  endtask
+
+  // Links silent, WINDOW raised from below 16 after the early window of slot A
+  // at an in-phase marker opened, also with a resync that restarts events there
+  task automatic test_window_raise_at_marker();
+    int low = (NUM_ROWS == 56) ? 12 : 1;
+    int high = (NUM_ROWS == 56) ? 45 : 23;
+    int k = 6;
+    longint m = k * SLOT_CYCLES;
+    for (int restart = 0; restart <= 1; restart++) begin
+      amu_model model = new();
+      amu_event ev;
+      longint markers[$];
+      string what = restart ? "WINDOW raised at a restart marker" : "WINDOW raised at a marker";
+      sent.delete();
+      tx_word.delete();
+      model.sweep_done = 1;
+      void'(model.host_write(0, 'h400, low, 4'hF));
+      markers.push_back(0);
+      markers.push_back(m);
+      // small: window of A opens in m - 14, write in m - 13
+      run_cycles(model, 0, m + 4 * SLOT_CYCLES, markers, restart ? m - 3 : -1,
+                 m + low - LNK_SKEW_MAX + 2, high);
+      ev = null;
+      foreach (sent[i]) if (sent[i].slot_start == m + 1) ev = sent[i];
+      if (ev == null) begin
+        $error("%s: no frame of slot A", what);
+        errors++;
+        continue;
+      end
+      expect_equal({what, ", crossing ID of A"}, ev.bcid, 0);
+      expect_equal({what, ", header crossing ID of A"}, ev.frame[0][0][43:32], 0);
+      expect_equal({what, ", tag of A"}, ev.tag_cycle - (m + 1), low + LNK_DLY);
+      expect_equal({what, ", number of A"}, ev.number, restart ? 0 : k);
+      expect_equal({what, ", restart flag of A"}, ev.restart, restart);
+      ev = null;
+      foreach (sent[i]) if (sent[i].slot_start == m + 1 + SLOT_CYCLES) ev = sent[i];
+      if (ev == null) begin
+        $error("%s: no frame of slot A + 1", what);
+        errors++;
+        continue;
+      end
+      expect_equal({what, ", crossing ID of A + 1"}, ev.bcid, SLOT_CROSSINGS);
+      expect_equal({what, ", tag of A + 1"}, ev.tag_cycle - ev.slot_start, high + LNK_DLY);
     end
   endtask
 
@@ -1244,6 +1418,9 @@ module tb_model;
     test_eg();
     test_tau();
     test_first_window();
+    test_window_lower_refused();
+    test_window_lower_after_tag();
+    test_window_raise_at_marker();
     test_lrj();
     test_slots();
     test_bank_space();
