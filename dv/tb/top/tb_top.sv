@@ -1010,6 +1010,7 @@ module tb_top;
 `include "tb_top_ecc_tests.svh"
 `include "tb_top_upsets.svh"
 `include "tb_top_link_tests.svh"
+`include "tb_top_window_tests.svh"
 
   // SCENARIOS
 
@@ -1096,6 +1097,7 @@ module tb_top;
     else if (topn_test(name)) run_topn_test(name);
     else if (ecc_test(name)) run_ecc_test(name);
     else if (link_test(name)) run_link_test(name);
+    else if (window_test(name)) run_window_test(name);
     else if (spy_commit_test(name)) run_spy_commit_test(name);
     else if (marker_test(name)) run_marker_test(name);
     else run_test(name);
