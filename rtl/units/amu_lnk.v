@@ -155,6 +155,9 @@ module amu_lnk (
   // A marker that moves the phase starts its slot two IDs on and clears the
   // run state of the ID skipped, because a window opened on the old phase
   // may already hold that ID and must not start an event.
+  // The IDs wrap every four slots, so a window is forgotten once its slot
+  // has gone. Otherwise slots left without a window, by a marker and a
+  // WINDOW write, could bring the ID round to that of an old window.
   reg [RAW_POS_W-1:0] raw_pos_q;  // window position, from the sequencers below
   reg [SLOT_ID_W-1:0] slot_id_q;
   reg [SLOT_ID_W-1:0] win_slot_q;
@@ -215,6 +218,8 @@ module amu_lnk (
       if (win_open_pin) begin
         win_slot_q       <= win_open_target;
         win_slot_valid_q <= 1'b1;
+      end else if (slot_start & (win_slot_q != slot_id_now)) begin
+        win_slot_valid_q <= 1'b0;
       end
     end
   end
@@ -298,9 +303,10 @@ module amu_lnk (
   // WINDOWS AT A MARKER THAT MOVES THE PHASE
   // A window whose record has not left yet is closed, and its frame is not
   // started or is stopped. A window finding the frame position still busy
-  // with a started event that was not cut starts no frame and no event.
+  // with a started event that was not cut starts no frame and no event, and
+  // closing it leaves that event's frame alone.
   wire win_kill = phase_jump & (raw_pos_q <= RECORD_POS[RAW_POS_W-1:0]);
-  wire frame_kill = win_kill & (raw_pos_q > FRAME_START_POS[RAW_POS_W-1:0]);
+  wire frame_kill = win_kill & win_framed_q;
   wire cut_handover = cut_pipe_q[CUT_LEAD-2];  // the cut event's checks end after this cycle
   wire cut_close = cut_pipe_q[CUT_LEAD-1];  // first cycle of the tail
   wire frame_busy = evt_live_q & (frm_pos_q < END_POS) & ~(|cut_pipe_q[CUT_LEAD-2:0]);
