@@ -950,6 +950,8 @@ module tb_lnk;
     end
   endfunction
 
+  `include "dv/tb/lnk/tb_lnk_window_random.svh"
+
   // TESTS
   initial begin
     longint first;
@@ -1820,6 +1822,8 @@ module tb_lnk;
                  failing == "" ? " none" : failing);
         wait_slot(restart + 4);
       end
+
+      "window_write_random": window_write_random();
 
       default: begin
         fail($sformatf("unknown test %s", test_name));
