@@ -979,6 +979,8 @@ module tb_lnk;
     end
   endfunction
 
+  `include "dv/tb/lnk/tb_lnk_window_random.svh"
+
   // TESTS
   initial begin
     longint first;
@@ -2036,6 +2038,8 @@ module tb_lnk;
         for (longint started = from; started <= slot; started++)
           expect_record(started, num_base + 32'(started - first - 1), link, 1'b0);
       end
+
+      "window_write_random": window_write_random();
 
       default: begin
         fail($sformatf("unknown test %s", test_name));
