@@ -340,7 +340,8 @@ open it again. A write that lowers it acts on the next window as follows.
   opened takes no vote and uses up no number, and no link is checked in it.
   While the count is loaded, the links then differ from the count as under
   Event number. The same holds for a slot whose window has not opened when
-  the write takes effect and whose opening under the new value has passed.
+  the write takes effect and whose opening under the new value has passed,
+  also for slot 0 after a marker that moves the phase.
 * An event is started only when its tag cycle comes at least NUM_ROWS + 14
   cycles after that of the event before, also when a resync has dropped
   that event, so that at least 14 empty cycles separate the rows of two
