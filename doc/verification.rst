@@ -571,7 +571,7 @@ configuration bus.
    * - window_change
      - both
      -
-     - WINDOW raised by 20 while the links pause, then relock under it.
+     - WINDOW raised by 20 while the links pause, then relock under it. Every record, row, error record and register is checked, also across the write.
    * - window_zero
      - both
      -
@@ -623,23 +623,55 @@ configuration bus.
    * - window_write_after_resync_keep
      - both
      -
-     - window_write_after_resync with the new WINDOW left in force until the last cycle of the next slot. Which of those slots lose their event is not specified (Arrival window), so the reference is off. Only the record of A is checked, and no second record of slot A may follow. Rows, error records and registers are not checked.
+     - window_write_after_resync with the new WINDOW left in force until the last cycle of the next slot. The reference is off. Only the record of A is checked, and no second record of slot A may follow. Rows, error records and registers are not checked.
    * - window_write_open
      - both
      -
-     - WINDOW 8 raised to 12 after the window of slot s has opened and before s begins. The record of s must leave in phase 13 of s, under the WINDOW its window opened with. The window of s + 1 moves, so its outputs are not checked.
+     - WINDOW 8 raised to 12 after the window of slot s has opened and before s begins, with the senders on the new positions from s + 1. The record of s must leave in phase 13 of s, under the WINDOW its window opened with, and s + 1 must start its event under WINDOW 12 with the next number. Every record, row, error record and register is checked across the write.
    * - window_write_lower
      - both
-     - Both builds: the event of the moved slot starts with its rows closer than 14 cycles to those of the event before
-     - WINDOW 30 lowered to 20 (small build) or 60 to 35 (large build) in slot s, after the window of s has opened. The window of s + 1 moves ahead, so its event may be lost, but if it starts, its rows must follow those of s after at least 14 empty cycles (a_gap_before_first). The outputs of s + 1 are not checked.
+     -
+     - WINDOW 30 lowered to 20 (small build) or 60 to 35 (large build) in slot s, after the window of s has opened, with the senders on the new positions from s + 1. The tag cycle of s + 1 comes NUM_ROWS + 6 or NUM_ROWS + 9 cycles after that of s, so s + 1 uses up its number and starts no event, and its frame is checked in full. Link 9 sends a bad CRC in s + 1 and must be masked from s + 2 to s + 17. Every record, row, error record and register is checked.
    * - window_write_lower_record
      - both
-     - Both builds: for a write from the opening of the window of s to three or four cycles before its tag, the rows of s leave without their link record (a_row0_needs_record)
-     - Links silent, so the events are predicted. WINDOW 25 lowered to 5 and 34 to 13 (small build), or 77 to 7 and 84 to 14 (large build), in each cycle from the opening of the window of slot s to the cycle before its tag, one restart per point. Slot s may lose its event, but its record and its rows must leave together, the record in the tag cycle of the old value, and no other record may carry its crossing ID. Slot s + 2 must start its event under the new value. After each point a resync stops the events and the old value is written before the next restart. The reference is off, and every row 0 must follow a link record by LNK_REC_LEAD cycles.
+     -
+     - Links silent, so the events are predicted. WINDOW 25 lowered to 5 and 34 to 13 (small build), or 77 to 7 and 84 to 14 (large build), in each cycle from the opening of the window of slot s to the cycle before its tag, one restart per point. The record of s must leave in the tag cycle of the old value with number 2. The window of s + 1 would open by that tag cycle, so no record may follow until s + 2, which must leave under the new value with number 3. After each point a resync stops the events and the old value is written before the next restart. The reference is off, and every row 0 must follow a link record by LNK_REC_LEAD cycles.
    * - window_write_raise_bcid
      - both
-     - Both builds: for a write in the opening cycle of the window of s or the cycle after, the record of s carries the crossing ID that s would have had without the marker
-     - Links silent. WINDOW 13 raised to 27, and to 39 (small build) or 89 (large build), in each cycle from the opening of the window of slot s, three cycles before s, to the cycle before s. A marker in phase begins s, either while events run or as the restart after a resync in s − 5. While events run, the marker comes three slots after the restart and breaks the orbit spacing, which amu_lnk does not see. If the record of s leaves, it must do so in s + 13 + LNK_DLY with crossing ID 0 and the number and flags of the run. Slot s + 1 must start its event under the new value with its own crossing ID. The reference is off, and every row 0 must follow a link record by LNK_REC_LEAD cycles.
+     -
+     - Links silent. WINDOW 13 raised to 27, and to 39 (small build) or 89 (large build), in each cycle from the opening of the window of slot s, three cycles before s, to the cycle before s. A marker in phase begins s, either while events run or as the restart after a resync in s − 5. While events run, the marker comes three slots after the restart and breaks the orbit spacing, which amu_lnk does not see. The record of s must leave in s + 13 + LNK_DLY with crossing ID 0 and number 3, or number 0 with the restart flag after the resync. Slot s + 1 must leave next under the new value with its own crossing ID and number 4 or 1. The reference is off, and every row 0 must follow a link record by LNK_REC_LEAD cycles.
+   * - window_write_spacing_sof
+     - both
+     -
+     - WINDOW 35 (small build) or 85 (large build) lowered in a random cycle from the opening of the window of slot s to the cycle before the new opening of s + 1, with the senders on the new positions from s + 1, so that the tag cycle of s + 1 comes NUM_ROWS + 3 cycles after that of s. The slot uses up its number and starts no event, and only its start-of-frame words are checked. In s + 1 one link sends a bad CRC, one a wrong number and one no start-of-frame word, one link locks there after a silent slot s, and one is in recovery from a CRC error in s − 6. Only the link without its start-of-frame word is masked in s + 2, and the recovering and relocking links count no frame in s + 1.
+   * - window_write_spacing_framed
+     - both
+     -
+     - The same at NUM_ROWS + 4, where the frame of s + 1 is checked in full. The CRC link is masked from s + 2 to s + 17, and the recovering and relocking links count s + 1 as a good frame.
+   * - window_write_spacing_short
+     - both
+     -
+     - The same at NUM_ROWS + 13, the last spacing without an event.
+   * - window_write_spacing_event
+     - both
+     -
+     - The same at NUM_ROWS + 14, where s + 1 starts its event. The wrong number and the missing start-of-frame word mask their links in s + 1.
+   * - window_write_refused
+     - both
+     -
+     - Every link locked and unmasked. WINDOW SLOT_CYCLES − 10 lowered to 5 in a random cycle after the window of slot s has opened and before the new opening of s + 1, which comes by the tag cycle of s. The senders skip s + 1. Slot s + 1 has no window and no number, so the event of s + 2 takes the count of s + 1 while the links send the number of s + 2. Every link is masked and errored there and counts one alignment loss, and the count reloads in s + 3 with no link masked.
+   * - window_write_refused_high
+     - both
+     -
+     - The same from WINDOW SLOT_CYCLES − 1 to 18, where the refused opening falls in slot s + 1.
+   * - window_write_raise
+     - both
+     -
+     - Every link locked. WINDOW raised from 0 to SLOT_CYCLES − 1 in steps of 1 to 5, one step in every second slot, each in a random cycle of the SLOT_CYCLES cycles from the opening of the window in force, with the senders on the new positions from the next slot. No event may be lost, and every slot from the first write on must send its own number with no link masked.
+   * - window_write_random
+     - both
+     -
+     - 300 points of one WINDOW write each, to a random value from 0 to SLOT_CYCLES − 1 at a random cycle while events run, biased to lowerings, to crossings of 16 and to the old value's opening and tag phases, with a marker in phase at about a third of the points, a marker that moves the phase at another third and a resync at half of them. Rounds of silent links alternate with rounds of locked links that follow the window each slot opened. The bench's own reference of the Arrival window rules (openings, refused openings, the NUM_ROWS + 14 spacing, slot 0 at markers, run state, event numbers) must match every link record in cycle, number, crossing ID and flags, and the bound checker stays on. Writes are kept out of the two cycles before any phase that opens a window under either value and out of five cycles either side of a marker that moves the phase, where the bench cannot tell when the unit takes the write. Seed 36 is in CI, and window_write_random_2 to _7 (seeds 37 to 43) run in ``make test-full``.
 
 skew_random_2 and errors_random_2 run in ``make test-full`` only.
 
@@ -708,7 +740,7 @@ slot length and list lengths come from the build.
    * - model
      - both
      -
-     - Every worked example of the specification through the reference model alone.
+     - Every worked example of the specification through the reference model alone, and the Arrival window rules of WINDOW writes while events run: a lowering that refuses an opening, lowerings after a tag that leave the next slot its number only, with its frame checked in full and by its start-of-frame words only, and a raise from below 16 at a marker in phase, with and without a resync.
 
 regs
 ~~~~
@@ -961,7 +993,8 @@ which build each line takes there:
   other line, except lrj_frame_spy and the link tests that resync or run
   under another WINDOW (resync_marker_mask, early_window_marker,
   resync_tag_after_marker, early_lock_closed_window, begun_slot_marker_lock,
-  window_write_after_resync and window_write_open), which run in both;
+  window_write_after_resync, window_write_open, window_write_lower_gap,
+  window_write_lower_record and window_write_raise_bcid), which run in both;
 * lrj_first_event from a random start in the small build, the one
   random-start run of the bench;
 * smoke in the small build, because it kills eight planted faults.
@@ -1086,8 +1119,9 @@ bank), lrj_first_event, first_marker_lead, orbit_move_numbering,
 sweep_first_marker, orbit_move_window_early, resync_then_phase_marker and
 cut_then_resync, and resync_marker_mask, early_window_marker,
 resync_tag_after_marker, early_lock_closed_window, begun_slot_marker_lock,
-window_write_after_resync and window_write_open, which resync or run under
-another WINDOW. So do
+window_write_after_resync, window_write_open and the three window_write
+tests of WINDOW writes while events run, which resync or run under another
+WINDOW. So do
 lrj_frame_spy, ispy_cut_record and marker_in_tag_cycle, which freeze a spy
 or route a cross-trigger lane, and
 the spy and cross-trigger tests, whose spy references start at the reset.
@@ -1392,6 +1426,18 @@ Links and orbit
      - both
      -
      - WINDOW 8 with link l at skew l mod 17, and a write of 12 to WINDOW accepted six cycles before the start S of slot s, two cycles after the window of s opened. The write is posted, so it cannot reach the link unit before that opening. The event of s keeps WINDOW 8, and its frame must be sent clean at the time of a tag in S + 8 + LNK_DLY and match the reference model. The window of s + 1 opens under WINDOW 12 long after the write, so its frame and every later one are compared with the model at the new times, and every link must stay locked and unmasked.
+   * - window_write_lower_gap
+     - both
+     -
+     - Every link locked under WINDOW 22 (small build) or 59 (large build) at skew l mod 17. WINDOW is lowered to 19 or 37 by a write accepted two cycles before the tag of slot s, and from s + 1 the transmitters send at the new positions. The tag cycle of s + 1 then comes fewer than NUM_ROWS + 14 cycles after that of s, so s + 1 uses up its number and sends no frame. The frames of s and s + 2 to s + 5 must carry their numbers and crossing IDs with no link masked or errored, the loss and CRC counters, LOCKED and MASKED stay as they were, the frames and counters match the reference model, and the bound checkers of amu_lnk and amu_cal must not fire.
+   * - window_write_lower_record
+     - both
+     -
+     - Links silent under WINDOW 21 (small build) or 75 (large build), events restarted at a marker in phase. WINDOW is lowered to 1 or 5 by a write accepted in S + 14 or S + 67 inside the window of slot s, the third slot from the restart. Slot s keeps its old timing and number 2, s + 1 has no window, no frame and no number, s + 2 and s + 3 carry numbers 3 and 4 under the new WINDOW, the frames and counters match the reference model, and no row may pass without its record.
+   * - window_write_raise_bcid
+     - both
+     -
+     - Links silent under WINDOW 1 and a marker in phase in cycle m, once after a resync in m − 3 and once while events run. WINDOW is raised to 23 (small build) or 45 (large build) by a write accepted in m − 10, after the window of slot A = m + 1 opened. A is tagged under WINDOW 1 and its frame carries crossing ID 0 with its number and the restart and predicted flags, A + 1 carries crossing ID SLOT_CROSSINGS, and the frames and counters match the reference model.
 
 Resets
 ^^^^^^
