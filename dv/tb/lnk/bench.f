@@ -1,3 +1,4 @@
++incdir+dv/tb/lnk
 dv/common/amu_dpi.c
 dv/checkers/amu_lnk_chk.sv
 dv/checkers/amu_lnk_bind.sv

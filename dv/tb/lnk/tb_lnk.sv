@@ -950,6 +950,8 @@ module tb_lnk;
     end
   endfunction
 
+`include "tb_lnk_window_marker.svh"
+
   // TESTS
   initial begin
     longint first;
@@ -1820,6 +1822,9 @@ module tb_lnk;
                  failing == "" ? " none" : failing);
         wait_slot(restart + 4);
       end
+
+      "window_write_at_marker": window_write_at_marker_test();
+      "window_reserved_lock": window_reserved_lock_test();
 
       default: begin
         fail($sformatf("unknown test %s", test_name));
