@@ -980,6 +980,7 @@ module tb_lnk;
   endfunction
 
   `include "dv/tb/lnk/tb_lnk_window_random.svh"
+  `include "dv/tb/lnk/tb_lnk_window_marker.svh"
 
   // TESTS
   initial begin
@@ -2040,6 +2041,8 @@ module tb_lnk;
       end
 
       "window_write_random": window_write_random();
+      "window_write_at_marker": window_write_at_marker_test();
+      "window_reserved_lock": window_reserved_lock_test();
 
       default: begin
         fail($sformatf("unknown test %s", test_name));
