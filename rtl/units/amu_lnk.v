@@ -57,6 +57,7 @@ module amu_lnk (
   localparam integer RECORD_POS = LNK_SKEW_MAX - 1 + LNK_DLY - LNK_REC_LEAD + 2;
   localparam integer COUNT_STAGES = 3;  // two popcount stages, then the number decision
   localparam integer VOTE_POS = RECORD_POS - COUNT_STAGES;
+  localparam integer RECORD_POS_PREV = RECORD_POS - 1;  // number decision of the vote
   localparam integer FRAME_START_POS = LNK_SKEW_MAX - 2 + BUFFER_LAG;
   localparam integer READ_BASE = LNK_SKEW_MAX + BUFFER_LAG - 2;
   localparam integer DESKEW_LAST_ENTRY = LNK_DESKEW_DEPTH - 1;
@@ -533,21 +534,12 @@ module amu_lnk (
     end
   endgenerate
 
-  // VOTE OF THE OPEN WINDOW
-  // A window that a newer one cuts short, as after a marker that moves the
-  // phase, may have its vote under way. Its record is then dropped, because
-  // the run state seen at the record belongs to the newer window's slot.
-  reg vote_live_q;
-
-  always @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vote_live_q <= 1'b0;
-    end else if (win_open_pin | win_kill) begin
-      vote_live_q <= 1'b0;
-    end else if (vote_start) begin
-      vote_live_q <= 1'b1;
-    end
-  end
+  // RECORD STAGES OF THE OPEN WINDOW
+  // The vote takes three cycles in u_count. A window that a newer one cuts
+  // short, as after a marker that moves the phase, may still have its vote in
+  // those stages while the newer window votes two cycles behind it, so only
+  // the open window's own record positions let a record leave.
+  wire record_stage = (raw_pos_q == RECORD_POS_PREV[RAW_POS_W-1:0]) | record_cycle;
 
   // EVENT COUNT AND LINK RECORD
   wire count_loaded;
@@ -556,7 +548,7 @@ module amu_lnk (
 
   // A window takes a number while events run. It starts an event only when
   // its frame has started and keeps the spacing to the event before.
-  wire record_run = tmg_run_i & slot_run & vote_live_q & ~win_kill;
+  wire record_run = tmg_run_i & slot_run & record_stage & ~win_kill;
   wire record_number_only = slot_number_only | ~win_framed_q | win_short_q;
 
   amu_lnk_count u_count (
