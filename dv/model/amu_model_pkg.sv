@@ -659,6 +659,7 @@ package amu_model_pkg;
     bit no_window;                 // no window opened: no vote, no number, no link checked
     bit too_soon;                  // tag under NUM_ROWS + 14 cycles after the event before
     bit sof_only;                  // tag under NUM_ROWS + 4 after it: start-of-frame words only
+    amu_event previous;            // the event before, for the spacing of a too_soon slot
     bit [31:0] raw_rows[NUM_ROWS][NUM_LINKS];
     bit [63:0] frame[OFM_LINKS][OFM_FRAME_WORDS];
     bit [31:0] jet_words[TOP_N];
@@ -900,8 +901,8 @@ package amu_model_pkg;
     longint opened_slot;           // start of a slot whose window opened before it
     int opened_window;             // WINDOW in force at that opening
     bit opened_refused;            // that window was not opened
-    longint last_window_tag;       // tag cycle of the latest window, -1 once a marker closed it
-    longint last_event_tag;        // tag cycle of the latest event, dropped ones included
+    longint last_window_tag;       // tag cycle of the latest window, -1 after a phase move
+    amu_event last_started;        // latest event, dropped ones included
 
     // Link history, one entry per cycle
     bit [31:0] hist_data[HIST_DEPTH][NUM_LINKS];
@@ -977,7 +978,7 @@ package amu_model_pkg;
       opened_slot = -1;
       opened_refused = 0;
       last_window_tag = -1;
-      last_event_tag = -1;
+      last_started = null;
       foreach (hist_cycle[i]) hist_cycle[i] = -1;
       locked = '0;
       masked = '1;
@@ -1090,11 +1091,15 @@ package amu_model_pkg;
       foreach (ghosts[i]) cut(ghosts[i], m, resync);
       number_only_slot = m + 1;
       window_limit_slot = m + 1;
-      // The latest window, when still to be tagged, is closed and holds back
-      // no later one. Every earlier frame's link checks end by the marker, so
-      // slot 0 of the new phase is not measured against the event before.
-      if (last_window_tag > m) last_window_tag = -1;
-      last_event_tag = -1;
+      // The window of slot 0 is never refused, also when the window before
+      // is tagged in cycle m. Later windows are compared with that of slot 0.
+      last_window_tag = -1;
+
+      // A slot too soon after an event that this marker cut has its frame
+      // checked as usual up to the marker.
+      foreach (ghosts[i])
+        if (ghosts[i].sof_only && ghosts[i].previous != null && ghosts[i].previous.link_cut)
+          ghosts[i].sof_only = 0;
       if (verbose) $display("model: cycle %0d marker moves the phase", m);
     endfunction
 
@@ -1198,15 +1203,17 @@ package amu_model_pkg;
     endfunction
 
     // An opened window keeps its WINDOW, and its tag cycle is measured
-    // against that of the event before
+    // against that of the event before. Only the start-of-frame words of a
+    // slot close behind it are checked, unless a marker cut that event.
     function void take_window(amu_event ev, int value);
       longint gap;
       set_window(ev, value);
       ev.window_taken = 1;
-      if (last_event_tag < 0) return;
-      gap = ev.tag_cycle - last_event_tag;
+      if (last_started == null) return;
+      ev.previous = last_started;
+      gap = ev.tag_cycle - last_started.tag_cycle;
       ev.too_soon = gap < NUM_ROWS + 14;
-      ev.sof_only = gap < NUM_ROWS + 4;
+      ev.sof_only = gap < NUM_ROWS + 4 && !last_started.link_cut;
       if (verbose && ev.too_soon)
         $display("model: slot of cycle %0d tagged %0d cycles after the event before%s",
                  ev.slot_start, gap, ev.sof_only ? ", start-of-frame words only" : "");
@@ -1215,6 +1222,7 @@ package amu_model_pkg;
     // A slot without a window takes no vote and no number, and checks no link
     function void drop_window(amu_event ev);
       ev.no_window = 1;
+      ev.number_only = 0;
       ev.window_taken = 1;
       windowless.push_back(ev);
       if (windowless.size() > 16) void'(windowless.pop_front());
@@ -1509,7 +1517,8 @@ package amu_model_pkg;
                  ev.number, ev.predicted ? " predicted" : "", active, ev.mask);
       inflight[active]++;
       bump(CNT_EVENTS);
-      last_event_tag = ev.tag_cycle;
+      ev.previous = null;
+      last_started = ev;
     endfunction
 
     // ROWS AND TRAILER

@@ -868,6 +868,170 @@ module tb_model;
     end
   endtask
 
+  // Under WINDOW 12 a marker in the tag cycle of the last warm-up slot cuts
+  // rows 4 onwards of its event. The window of slot 0 still opens at the
+  // marker, so slot 0 uses up a number and slot 1 takes the next one.
+  task automatic test_window_marker_at_tag();
+    int window = 12;
+    amu_model model = new();
+    amu_event ev;
+    longint markers[$];
+    bit [NUM_LINKS-1:0] seen_links;
+    bit [31:0] cut_number = 400 + WARM_SLOTS - 1;
+    longint m = 1 + (WARM_SLOTS - 1) * SLOT_CYCLES + window + LNK_DLY;
+    longint zero_tag = m + 1 + window + LNK_DLY;
+    sent.delete();
+    tx_word.delete();
+    model.sweep_done = 1;
+    void'(model.host_write(0, 'h400, window, 4'hF));
+    send_slots(0, 0, WARM_SLOTS, 400, window);
+    markers.push_back(0);
+    run_cycles(model, 0, m - 1, markers);
+    clear_after(m);
+    send_slots(m, 0, 4, cut_number + 1, window);
+    markers.push_back(m);
+
+    run_cycles(model, m, zero_tag, markers);
+    ev = model.slot_record(m + 1);
+    expect_slot_flags("marker at the tag, slot 0", ev, 0, 1, 0);
+    for (int l = 0; l < NUM_LINKS; l++) seen_links[l] = (skew_of(l) <= window + 1);
+    if (ev != null) expect_equal("marker at the tag, links seen in slot 0", ev.checked, seen_links);
+
+    run_cycles(model, zero_tag + 1, m + 4 * SLOT_CYCLES, markers);
+    ev = sent_event(cut_number);
+    if (ev == null) begin
+      $error("marker at the tag: no frame of the cut event");
+      errors++;
+      return;
+    end
+    expect_equal("marker at the tag, cut flag", ev.cut, 1);
+    expect_equal("marker at the tag, cut event errored", ev.errored, 0);
+    expect_rows("marker at the tag, cut event", ev, 4);
+    expect_equal("marker at the tag, no frame of slot 0", sent_event(cut_number + 1) == null, 1);
+    ev = sent_event(cut_number + 2);
+    if (ev == null) begin
+      $error("marker at the tag: no frame of slot 1");
+      errors++;
+      return;
+    end
+    expect_equal("marker at the tag, slot 1 start", ev.slot_start, m + 1 + SLOT_CYCLES);
+    expect_equal("marker at the tag, slot 1 crossing ID", ev.bcid, SLOT_CROSSINGS);
+    expect_equal("marker at the tag, slot 1 errored", ev.errored, 0);
+    expect_equal("marker at the tag, slot 1 mask", ev.mask, 0);
+    expect_equal("marker at the tag, ROWS_CUT", model.counter[CNT_ROWS_CUT], 1);
+  endtask
+
+  // WINDOW 22 lowered to 8 after a marker that cuts the last warm-up event and
+  // before the window of slot 0 opens. Slot 0 then has no window and uses up
+  // no number, so slot 1 takes the number after the cut event and every link
+  // differs from it, and slot 2 reloads the count.
+  task automatic test_window_lower_after_marker();
+    int high = 22;
+    int low = 8;
+    amu_model model = new();
+    amu_event ev;
+    longint markers[$];
+    bit [31:0] cut_number = 500 + WARM_SLOTS - 1;
+    longint m = 1 + (WARM_SLOTS - 1) * SLOT_CYCLES + high + LNK_DLY + 10;
+    sent.delete();
+    tx_word.delete();
+    model.sweep_done = 1;
+    void'(model.host_write(0, 'h400, high, 4'hF));
+    send_slots(0, 0, WARM_SLOTS, 500, high);
+    markers.push_back(0);
+    run_cycles(model, 0, m - 1, markers);
+    clear_after(m);
+    send_slots(m, 0, 4, cut_number + 1, low);
+    markers.push_back(m);
+
+    // slot 0 would open in m + 7 under WINDOW 22, the write takes effect in m + 4
+    run_cycles(model, m, m + 1 + SLOT_CYCLES, markers, -1, m + 3, low);
+    expect_slot_flags("lowered after a marker, slot 0", model.slot_record(m + 1), 1, 0, 0);
+
+    run_cycles(model, m + 2 + SLOT_CYCLES, m + 5 * SLOT_CYCLES, markers);
+    ev = sent_event(cut_number);
+    if (ev == null) begin
+      $error("lowered after a marker: no frame of the cut event");
+      errors++;
+      return;
+    end
+    expect_equal("lowered after a marker, cut flag", ev.cut, 1);
+    ev = null;
+    foreach (sent[i]) if (sent[i].slot_start == m + 1 + SLOT_CYCLES) ev = sent[i];
+    if (ev == null) begin
+      $error("lowered after a marker: no frame of slot 1");
+      errors++;
+      return;
+    end
+    expect_equal("lowered after a marker, slot 1 number", ev.number, cut_number + 1);
+    expect_equal("lowered after a marker, slot 1 tag", ev.tag_cycle - ev.slot_start,
+                 low + LNK_DLY);
+    expect_equal("lowered after a marker, slot 1 errored", ev.errored, {NUM_LINKS{1'b1}});
+    ev = null;
+    foreach (sent[i]) if (sent[i].slot_start == m + 1 + 2 * SLOT_CYCLES) ev = sent[i];
+    if (ev == null) begin
+      $error("lowered after a marker: no frame of slot 2");
+      errors++;
+      return;
+    end
+    expect_equal("lowered after a marker, slot 2 reloaded", ev.number, cut_number + 3);
+    expect_equal("lowered after a marker, slot 2 errored", ev.errored, 0);
+  endtask
+
+  // Under WINDOW 0 a marker in the trailer cycle of the last warm-up event cuts
+  // nothing, and slot 0 is tagged NUM_ROWS + 3 cycles after that event, so
+  // only its start-of-frame words are checked. A marker one cycle earlier cuts
+  // the event with no row zeroed, and slot 0 is checked as usual. Link 1 sends
+  // a bad CRC in slot 0.
+  task automatic test_window_zero_spacing();
+    int window = 0;
+    for (int cut = 0; cut <= 1; cut++) begin
+      amu_model model = new();
+      amu_event ev;
+      longint markers[$];
+      bit [31:0] data;
+      bit [31:0] care;
+      bit [31:0] last_number = 600 + WARM_SLOTS - 1;
+      longint m = 1 + (WARM_SLOTS - 1) * SLOT_CYCLES + window + NUM_ROWS + 2 - cut;
+      longint trailer = m + 1 + window - skew_of(1) + NUM_ROWS + 2;
+      string what = cut ? "WINDOW 0, marker at the last row" : "WINDOW 0, marker at the trailer";
+      sent.delete();
+      tx_word.delete();
+      model.sweep_done = 1;
+      void'(model.host_write(0, 'h400, window, 4'hF));
+      send_slots(0, 0, WARM_SLOTS, 600, window);
+      markers.push_back(0);
+      run_cycles(model, 0, m - 1, markers);
+      clear_after(m);
+      send_slots(m, 0, 4, last_number + 1, window);
+      tx_word[trailer][1][31:0] = ~tx_word[trailer][1][31:0];
+      markers.push_back(m);
+
+      run_cycles(model, m, m + 1 + window + LNK_DLY, markers);
+      expect_slot_flags({what, ", slot 0"}, model.slot_record(m + 1), 0, 1, !cut);
+      run_cycles(model, m + 2 + window + LNK_DLY, m + 4 * SLOT_CYCLES, markers);
+      ev = sent_event(last_number);
+      if (ev == null) begin
+        $error("%s: no frame of the event before", what);
+        errors++;
+        continue;
+      end
+      expect_equal({what, ", cut flag"}, ev.cut, cut);
+      expect_rows({what, ", event before"}, ev, NUM_ROWS);
+      ev = sent_event(last_number + 2);
+      if (ev == null) begin
+        $error("%s: no frame of slot 1", what);
+        errors++;
+        continue;
+      end
+      expect_equal({what, ", slot 1 start"}, ev.slot_start, m + 1 + SLOT_CYCLES);
+      expect_equal({what, ", slot 1 errored"}, ev.errored, 0);
+      expect_equal({what, ", slot 1 mask"}, ev.mask, cut ? 2 : 0);
+      void'(model.host_read('h800 + 16 * 1, data, care));
+      expect_equal({what, ", link 1 CRC errors"}, data, cut);
+    end
+  endtask
+
   // E/GAMMA CLUSTERS
   task automatic test_eg();
     amu_bank bank = base_bank();
@@ -1421,6 +1585,9 @@ module tb_model;
     test_window_lower_refused();
     test_window_lower_after_tag();
     test_window_raise_at_marker();
+    test_window_marker_at_tag();
+    test_window_lower_after_marker();
+    test_window_zero_spacing();
     test_lrj();
     test_slots();
     test_bank_space();
