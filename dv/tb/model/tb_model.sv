@@ -1032,6 +1032,65 @@ module tb_model;
     end
   endtask
 
+  // WINDOW 75 lowered to 30 after the tag of slot s, so slot s + 1 is tagged
+  // 45 cycles after it. A marker after that tag cuts both frames, and slot
+  // s + 1 is then checked up to the marker. Its frame overwrites rows of s
+  // that came before the marker on every link, so s is errored on every link
+  // and the check of s + 1 moves no count. An opened window is tagged at least
+  // 22 cycles after the window before, so the case needs NUM_ROWS above 24
+  // and runs in the large build only.
+  task automatic test_window_cut_spacing();
+    int high = 75;
+    int low = 30;
+    int s = WARM_SLOTS;
+    amu_model model = new();
+    amu_event ev;
+    longint markers[$];
+    longint start = 1 + s * SLOT_CYCLES;
+    longint next = start + SLOT_CYCLES;
+    longint m = next + low + LNK_DLY + 3;
+    if (NUM_ROWS != 56) begin
+      $display("model bench: no cut slot close behind a cut event in this build");
+      return;
+    end
+    sent.delete();
+    tx_word.delete();
+    model.sweep_done = 1;
+    void'(model.host_write(0, 'h400, high, 4'hF));
+    send_slots(0, 0, s + 1, 700, high);
+    send_slot(next, 701 + s, s + 1, low);
+    markers.push_back(0);
+
+    run_cycles(model, 0, next + low + LNK_DLY, markers, -1, start + high + LNK_DLY + 5, low);
+    expect_slot_flags("cut behind a cut event, slot s + 1 at its tag", model.slot_record(next),
+                      0, 1, 1);
+    run_cycles(model, next + low + LNK_DLY + 1, m - 1, markers);
+    clear_after(m);
+    send_slots(m, 0, 4, 702 + s, low);
+    markers.push_back(m);
+    run_cycles(model, m, m + 1, markers);
+    expect_slot_flags("cut behind a cut event, slot s + 1 after the marker",
+                      model.slot_record(next), 0, 1, 0);
+
+    run_cycles(model, m + 2, m + 4 * SLOT_CYCLES, markers);
+    ev = sent_event(700 + s);
+    if (ev == null) begin
+      $error("cut behind a cut event: no frame of slot s");
+      errors++;
+      return;
+    end
+    expect_equal("cut behind a cut event, slot s cut", ev.cut, 1);
+    expect_equal("cut behind a cut event, slot s errored", ev.errored, {NUM_LINKS{1'b1}});
+    ev = sent_event(703 + s);
+    if (ev == null) begin
+      $error("cut behind a cut event: no frame of slot 1");
+      errors++;
+      return;
+    end
+    expect_equal("cut behind a cut event, slot 1 start", ev.slot_start, m + 1 + SLOT_CYCLES);
+    expect_equal("cut behind a cut event, slot 1 errored", ev.errored, 0);
+  endtask
+
   // E/GAMMA CLUSTERS
   task automatic test_eg();
     amu_bank bank = base_bank();
@@ -1588,6 +1647,7 @@ module tb_model;
     test_window_marker_at_tag();
     test_window_lower_after_marker();
     test_window_zero_spacing();
+    test_window_cut_spacing();
     test_lrj();
     test_slots();
     test_bank_space();
