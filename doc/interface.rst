@@ -225,8 +225,8 @@ WINDOW value in force when the event's arrival window opened.
   itself. No word whose latest allowed arrival is after cycle m is checked,
   and the frame is not good.
 * A window opened on the old phase whose tag cycle would come after cycle
-  m starts no event. It takes no vote and leaves the reload pair of the
-  event count alone. When its slot has started by cycle m, its
+  m starts no event. It takes no vote, uses up no number and leaves the
+  reload pair of the event count alone. When its slot has started by cycle m, its
   start-of-frame words that arrived by cycle m are checked as usual: a
   link may lock or lose alignment on them, and the frame neither restarts
   nor advances a recovery count. A window closed before its slot start is
@@ -234,7 +234,8 @@ WINDOW value in force when the event's arrival window opened.
   errored or masked on it.
 * **Slot 0 starts no event.** The slot that begins in cycle m + 1 starts
   no event, so that at least 14 empty cycles separate the rows of two
-  events for every WINDOW. It still uses up one event number. Its frames
+  events for every WINDOW. It still uses up one event number, unless a
+  WINDOW write leaves it without a window (Arrival window). Its frames
   take the number vote and the count advances by one as for an event, and
   the vote counts in the reload rule, but no link is masked or errored by
   its number check. The number is never tagged, so it is never entered,
