@@ -979,6 +979,40 @@ module tb_lnk;
     end
   endfunction
 
+  // WINDOW WRITE DRAWS
+  // The specification names no cycle in which a WINDOW write comes in force
+  // for a window. A write whose handshake at the unit's bus is in cycle w is
+  // in the register from w + 1, so a drawn write keeps every opening and tag
+  // cycle that its test depends on more than WRITE_SETTLE + WRITE_MARGIN
+  // cycles away from w + 1.
+  localparam int WRITE_SETTLE = 2;  // either side of w + 1, as the marker test allows
+  localparam int WRITE_MARGIN = 3;
+
+  // Draws of a test from the simulator seed alone, so that processes added
+  // elsewhere in the bench do not move them
+  task automatic own_draws();
+    process::self().srandom($get_initial_random_seed());
+    num_base = $urandom();
+  endtask
+
+  function automatic bit write_clear(longint at, const ref longint critical[$]);
+    foreach (critical[index]) begin
+      if (critical[index] >= at + 1 - WRITE_SETTLE - WRITE_MARGIN
+          && critical[index] <= at + 1 + WRITE_SETTLE + WRITE_MARGIN)
+        return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // A write cycle from first to last, drawn evenly among those clear of
+  // every critical cycle, or -1 when none is
+  function automatic longint draw_write(longint first, longint last, const ref longint critical[$]);
+    longint clear[$];
+    for (longint at = first; at <= last; at++) if (write_clear(at, critical)) clear.push_back(at);
+    if (clear.size() == 0) return -1;
+    return clear[$urandom_range(clear.size() - 1, 0)];
+  endfunction
+
   `include "dv/tb/lnk/tb_lnk_window_random.svh"
   `include "dv/tb/lnk/tb_lnk_window_marker.svh"
 
@@ -1890,6 +1924,8 @@ module tb_lnk;
         automatic int recovering_link;
         automatic bit framed;
         automatic bit started;
+        automatic longint critical[$];
+        own_draws();
         void'($value$plusargs("window=%d", old_window));
         void'($value$plusargs("spacing=%d", spacing));
         if (old_window < 0) old_window += SLOT_CYCLES;
@@ -1915,9 +1951,19 @@ module tb_lnk;
         add_fault(slot + 1, number_link, F_NUMBER, 'h100);
         add_fault(slot + 1, lost_link, F_NO_SOF);
 
-        // any cycle from the opening of s to the cycle before that of s + 1
+        // from the opening of s to the cycle before that of s + 1, clear of
+        // both openings, the tag of s and the tag of s + 1
         opened = slot_start(slot) + old_window - LNK_SKEW_MAX;
-        write_at = opened + $urandom_range(SLOT_CYCLES + new_window - old_window - 1, 0);
+        critical = '{opened, slot_start(slot) + old_window + LNK_DLY,
+                     slot_start(slot + 1) + new_window - LNK_SKEW_MAX,
+                     slot_start(slot + 1) + old_window - LNK_SKEW_MAX,
+                     slot_start(slot + 1) + new_window + LNK_DLY};
+        write_at = draw_write(opened, slot_start(slot + 1) + new_window - LNK_SKEW_MAX - 1, critical);
+        if (write_at < 0) begin
+          fail($sformatf("WINDOW %0d to %0d leaves no write cycle clear of the openings and tags",
+                         old_window, new_window));
+          write_at = opened;
+        end
         $display("WINDOW %0d to %0d in phase %0d of slot %0d", old_window, new_window,
                  write_at - slot_start(slot), slot);
         wait_cycle(slot_start(slot) - 1);
@@ -2002,24 +2048,37 @@ module tb_lnk;
       end
 
       // WINDOW raised in steps of 1 to 5 from 0 to the end of the slot, one
-      // step in every second slot, each in a random cycle of the SLOT_CYCLES
-      // cycles from the opening of the window in force, with the senders on
-      // the new positions from the next slot. No event is lost.
+      // step in every second slot s, each in a random cycle of the
+      // SLOT_CYCLES cycles from the opening of the window of s, with the
+      // senders on the new positions from s + 1. No event is lost.
       "window_write_raise": begin
         automatic int window = 0;
         automatic longint from = first + 20;
         automatic longint slot = from;
         automatic int steps = 0;
+        own_draws();
         random_skews();
         bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
         gen_window = window;
         start_traffic(first + 1);
 
+        // clear of the openings of s and s + 1 under both values and of their tags
         while (window + 1 < SLOT_CYCLES) begin
           automatic int new_window = window + $urandom_range(5, 1);
           automatic longint start = slot_start(slot);
-          automatic longint write_at = start + window - LNK_SKEW_MAX + $urandom_range(SLOT_CYCLES - 1, 0);
+          automatic longint opened = start + window - LNK_SKEW_MAX;
+          automatic longint critical[$];
+          automatic longint write_at;
           if (new_window >= SLOT_CYCLES) new_window = SLOT_CYCLES - 1;
+          critical = '{opened, start + new_window - LNK_SKEW_MAX, start + window + LNK_DLY,
+                       opened + SLOT_CYCLES, start + SLOT_CYCLES + new_window - LNK_SKEW_MAX,
+                       start + SLOT_CYCLES + new_window + LNK_DLY};
+          write_at = draw_write(opened, opened + SLOT_CYCLES - 1, critical);
+          if (write_at < 0) begin
+            fail($sformatf("WINDOW %0d to %0d leaves no write cycle clear of the openings and tags",
+                           window, new_window));
+            write_at = opened;
+          end
           if ($test$plusargs("verbose"))
             $display("WINDOW %0d to %0d in cycle %0d, slot %0d from cycle %0d", window, new_window,
                      write_at, slot, start);
