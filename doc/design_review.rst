@@ -272,3 +272,56 @@ no test.
      - minor
      - The ISO limits stay one codeword each in flops, the CAL and JCAL words widen inside their macros, and the area is restated from synthesis. The spy words are not protected in this release.
      - ``make synth`` in both builds (README)
+
+Review of WINDOW writes while events run
+----------------------------------------
+
+The window handling of amu_lnk was reviewed against the Arrival window
+rules before and after its mend, and a random link-unit test of WINDOW
+writes with markers and resyncs found three more faults, mended with the
+rest. Each case ran in both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 32 30
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Test
+   * - WINDOW lowered after a slot's tag cycle (small build 22 to 19, large build 59 to 37) started the next event 13 or 12 empty cycles after the rows of the one before.
+     - serious
+     - An event is started only when its tag cycle comes at least NUM_ROWS + 14 cycles after that of the event before. A slot tagged sooner takes its number only.
+     - lnk/window_write_lower, lnk/window_write_spacing_sof to _event, top/window_write_lower_gap
+   * - WINDOW lowered after a slot's window had opened and before its tag (small build 21 to 1, large build 75 to 5) opened the next window over it, so the slot's rows passed without their link record.
+     - serious
+     - A window that would open at or before the tag cycle of the window before it is not opened, and its slot has no window.
+     - lnk/window_write_lower_record, lnk/window_write_refused, lnk/window_write_refused_high, top/window_write_lower_record
+   * - WINDOW raised from below 16 after the early window of the slot at a marker in phase had opened (small build 1 to 23, large build 12 to 45) gave that slot's frame the crossing ID it would have had without the marker.
+     - serious
+     - The retake of the crossing ID at the slot start follows whether the window opened early, as held at its opening.
+     - lnk/window_write_raise_bcid, top/window_write_raise_bcid
+   * - A write taking effect in the cycle in which amu_lnk sees a marker that moves the phase placed the late window of slot 0 from the new value but decided it from the old one (small build 1 to 23 lost the first event, large build 1 to 79 ran slot 0 at the positions of WINDOW 15).
+     - minor
+     - The late position is sampled from WINDOW in the same cycle as the decision.
+     - lnk/window_write_at_marker_near, lnk/window_write_at_marker
+   * - After a marker skipped a slot ID and a lowering left a slot without a window, the next opening's target came round to the 2-bit ID of a window four slots old and was refused as a second window of its slot, so that slot lost its event and number (small build 31 to 5, large build 87 to 57 and 79 to 1).
+     - serious
+     - A window no longer counts against openings after the start of a later slot.
+     - lnk/window_write_at_marker, lnk/window_write_random and its test-full lines
+   * - A marker that closed a window whose frame had been refused, because the frame position was still busy with the event before, stopped that event's frame, so its last row was lost (small build 27 to 11, large build 68 to 34, marker in the last row).
+     - serious
+     - Only a window that started its frame stops the frame position at a marker.
+     - lnk/window_write_random and its test-full lines (window_write_random_3 in the large build ends the rows of the cut event early on the tree before the mend)
+   * - Under WINDOW 0 a marker that moves the phase one cycle after a slot start closed a window whose vote began in that cycle, while the late window of slot 0 voted two cycles behind it. The closed vote then used up a number of its own, so the slot after slot 0 carried one number too many (with locked links, every link masked and errored). This was present before the mend too.
+     - serious
+     - The count's decision and record stages count only at the open window's own record positions.
+     - lnk/marker_closed_vote, lnk/window_write_random and its test-full lines
+   * - Read literally, the rule that holds back the checks of a frame that follows an event's frame too closely also covered slot 0 after a marker that moves the phase, whose frame the marker frees.
+     - minor
+     - The specification excepts the frame of an event cut by such a marker.
+     - model/model, top/suite_orbit
+   * - Under a reserved WINDOW from SLOT_CYCLES to SLOT_CYCLES + 15, amu_lnk still opens windows, so links lock and events run.
+     - minor
+     - None yet. The case is an expected failure and a known issue in the README.
+     - lnk/window_reserved_lock (expected to fail)

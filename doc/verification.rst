@@ -672,8 +672,24 @@ configuration bus.
      - both
      -
      - 300 points of one WINDOW write each, to a random value from 0 to SLOT_CYCLES − 1 at a random cycle while events run, biased to lowerings, to crossings of 16 and to the old value's opening and tag phases, with a marker in phase at about a third of the points, a marker that moves the phase at another third and a resync at half of them. Rounds of silent links alternate with rounds of locked links that follow the window each slot opened. The bench's own reference of the Arrival window rules (openings, refused openings, the NUM_ROWS + 14 spacing, slot 0 at markers, run state, event numbers) must match every link record in cycle, number, crossing ID and flags, and the bound checker stays on. Writes are kept out of the two cycles before any phase that opens a window under either value and out of five cycles either side of a marker that moves the phase, where the bench cannot tell when the unit takes the write. Seed 36 is in CI, and window_write_random_2 to _7 (seeds 37 to 43) run in ``make test-full``.
+   * - window_write_at_marker
+     - both
+     -
+     - Links silent, so the events are predicted, and every point starts from reset. WINDOW is written from 1 to 23, 23 to 1, 39 to 1, 3 to 12, 12 to 3, 15 to 16 and 16 to 15 (small build), or 1 to 79, 60 to 1, 79 to 1 and the same four below 17 (large build). The write is taken at the unit's bus in cycle m − 4, m − 2, m − 1, m, m + 1, m + 2 or m + 3, where m is the cycle before the new slot 0 begins, and the bench measures the handshake at the bus pins. The marker moves the phase SLOT_CYCLES / 2 + 3 cycles into a slot, either as the first marker after the sweep or three slots after a first marker in phase. Within two cycles of the first cycle under the new value either value is accepted as the one in force. Slot 0 must open under the old or the new value, or, for a lowering only, have no window. At the first marker it carries its event in the tag cycle of that value with crossing ID 0, number 0 and the restart flag, and at a later marker it starts no event and takes one number. Slots 1 and 2 follow under the new value by the Arrival window rules. Every record from reset to slot 3 must match one allowed outcome exactly, and every row 0 must follow a link record by LNK_REC_LEAD cycles. It runs in ``make test-full``.
+   * - window_write_at_marker_near
+     - both
+     -
+     - window_write_at_marker for 1 to 23, 23 to 1 and 3 to 12 (small build) or 1 to 79, 60 to 1 and 3 to 12 (large build), with the write taken in m − 1, m and m + 1.
+   * - window_reserved_lock
+     - both
+     - Both builds: every link locks under WINDOW 50 (small build) or 100 (large build) on start-of-frame words at phase SLOT_CYCLES − 1 with skew 0, and links at skews 0 to 5 when the skews are spread
+     - From reset under WINDOW 50 (small build) or 100 (large build), one reset per position, the links send at phase SLOT_CYCLES − 1 with skew 0, at SLOT_CYCLES − 1 less a skew of l mod 17 for link l, at phase 10 with skew 0, and at phases 26 and 16 less that skew, each with the crossing ID of its own slot. LOCKED must read 0 in every cycle while the links send. LINK_STATUS of every link, read halfway and at the end, must show it unlocked and masked with no good frame, its CRC and alignment-loss counters must read 0, and WINDOW must read back as written. WINDOW is then written to 16, and every link must lock at its skew.
+   * - marker_closed_vote
+     - both
+     -
+     - Links silent under WINDOW 0, 1 and 2, events running with predicted numbers from a marker in phase, and a marker that moves the phase one cycle after the start of an old slot c, before the tag cycle of c. Under WINDOW 0 the marker also comes at old phases 0, 2 and 3. Slot c must use up no number and slot 0 one, so slot 1 of the new phase carries the number of the last event before c plus two. The same marker also restarts events after a resync, where slot 0 takes 0 and slot 1 takes 1 with the restart flag. Under WINDOW 0 the links are also locked and unmasked with the count loaded, once all at skews 2 to 16 so that no link votes in slot 0, and once with links at skews 0 and 1 that vote there. Each point starts from reset and the reference is off. Every link record must match the cycle, number, crossing ID, mask, predicted and restart flags worked from the Event number rules, and in the locked points no link may be errored.
 
-skew_random_2 and errors_random_2 run in ``make test-full`` only.
+skew_random_2, errors_random_2, window_write_at_marker and window_write_random_2 to _7 run in ``make test-full`` only.
 
 lrj
 ~~~
