@@ -8,6 +8,7 @@
     int phase;  // old phase of the marker cycle
     bit resync;
     int links;
+    bit sweep;  // the marker is the first after the sweep
   } vote_point_t;
 
   typedef struct {
@@ -60,8 +61,26 @@
     for (int index = 0; index < FRAME_WORDS; index++) ring[link][int'((sof + index) % RING)] = words[index];
   endfunction
 
+  // Reset with every link silent and the reference off
+  task automatic hand_reset();
+    hand_links = '0;
+    rst_n = 1'b0;
+    tmg_run = 1'b0;
+    run_since = -1;
+    run_from_slot = -1;
+    read_pending.delete();
+    bus_now.delete();
+    foreach (link_on[index]) link_on[index] = 1'b0;
+    traffic_from = 1 << 30;
+    traffic_to = 1 << 30;
+    foreach (ring[link_index, at]) ring[link_index][at] = IDLE;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
   function automatic string vote_point_name(vote_point_t point);
-    return $sformatf("WINDOW %0d, marker at old phase %0d%s, links %s", point.window, point.phase,
+    return $sformatf("WINDOW %0d, %smarker at old phase %0d%s, links %s", point.window,
+                     point.sweep ? "first " : "", point.phase,
                      point.resync ? " restarting after a resync" : "",
                      point.links == VOTE_SILENT ? "silent"
                      : point.links == VOTE_LOCKED_FAR ? "locked at skews 2 to 16" : "locked at skews 0 to 16");
@@ -72,7 +91,9 @@
   // the phase comes in s + phase, before the tag cycle of closed. With
   // resync set, a resync after the tag of first stops events and the
   // marker restarts them. A locked sender gives slot 0 the number it would
-  // have given closed and counts on from there.
+  // have given closed and counts on from there. With sweep set no event
+  // runs before the marker, which is the first after the sweep, and closed
+  // is the slot whose window is open on the phase kept from reset.
   task automatic vote_point(vote_point_t point, output bit failed);
     automatic int errors_before = errors;
     automatic string name = vote_point_name(point);
@@ -93,25 +114,16 @@
     port_record_t seen[$];
 
     // reset and WINDOW
-    hand_links = '0;
-    rst_n = 1'b0;
-    tmg_run = 1'b0;
-    run_since = -1;
-    run_from_slot = -1;
-    read_pending.delete();
-    bus_now.delete();
-    foreach (link_on[index]) link_on[index] = 1'b0;
-    traffic_from = 1 << 30;
-    foreach (ring[link_index, at]) ring[link_index][at] = IDLE;
-    repeat (3) @(negedge clk);
-    rst_n = 1'b1;
+    hand_reset();
     bus_write_now(lnk_tb_offset("LNK_WINDOW"), window);
     gen_window = window;
     from = cycle;
 
     // senders and the plan
+    if (point.sweep && (locked || point.resync))
+      fail($sformatf("%s: a first marker runs with silent links and no resync only", name));
     first = (cycle - phase_base) / SLOT_CYCLES + (locked ? LNK_RECOVER_FRAMES + 4 : 2);
-    closed = first + 2;
+    closed = point.sweep ? first : first + 2;
     target = closed + 1;
     marker = slot_start(closed) + point.phase;
     start = marker + 1;
@@ -128,8 +140,10 @@
       num_slot0 = first;
       hand_links = '1;
     end
-    orbit_marks.push_back(first);
-    run_from_slot = first;
+    if (!point.sweep) begin
+      orbit_marks.push_back(first);
+      run_from_slot = first;
+    end
     if ($test$plusargs("verbose"))
       $display("%s: events from cycle %0d, marker in cycle %0d, %0d links at skew 0 or 1", name,
                slot_start(first), marker, near_links);
@@ -159,7 +173,7 @@
       automatic bit [31:0] number;
       automatic bit predicted;
       vote_number(state, voters, num_base + 32'(closed - first + index), number, predicted);
-      if (index == 0) continue;
+      if (index == 0 && !point.sweep) continue;
       want.push_back('{tag, number, BCID_W'(index * SLOT_CROSSINGS), {NUM_LINKS{!locked}}, predicted, restart});
       restart = 1'b0;
     end
@@ -185,6 +199,7 @@
     wait_cycle(marker);
     phase_base = start - target * SLOT_CYCLES;
     orbit_marks.push_back(target);
+    if (point.sweep) run_from_slot = target;
     if (locked) begin
       traffic_to = 1 << 30;
       num_slot0 = first + 1;
@@ -225,30 +240,33 @@
 
   // Links silent under WINDOW 0 to 2, and locked under WINDOW 0, with the
   // marker one cycle after an old slot start. Under WINDOW 0 the marker
-  // also comes at old phases 0, 2 and 3. Every point starts from reset.
+  // also comes at old phases 0, 2 and 3. The last point has silent links
+  // under WINDOW 0 and a first marker after the sweep at old phase 1, whose
+  // slot 0 is exempt and takes number 0. Every point starts from reset.
   task automatic marker_closed_vote_test();
     automatic vote_point_t points[$];
     automatic string failing = "";
-    process::self().srandom($get_initial_random_seed());
-    num_base = $urandom();
+    own_draws();
     hand_checked = 1'b1;
-    points.push_back('{0, 1, 1'b0, VOTE_SILENT});
-    points.push_back('{1, 1, 1'b0, VOTE_SILENT});
-    points.push_back('{2, 1, 1'b0, VOTE_SILENT});
-    points.push_back('{0, 0, 1'b0, VOTE_SILENT});
-    points.push_back('{0, 2, 1'b0, VOTE_SILENT});
-    points.push_back('{0, 3, 1'b0, VOTE_SILENT});
-    points.push_back('{0, 1, 1'b1, VOTE_SILENT});
-    points.push_back('{0, 1, 1'b0, VOTE_LOCKED_FAR});
-    points.push_back('{0, 1, 1'b0, VOTE_LOCKED_NEAR});
+    points.push_back('{0, 1, 1'b0, VOTE_SILENT, 1'b0});
+    points.push_back('{1, 1, 1'b0, VOTE_SILENT, 1'b0});
+    points.push_back('{2, 1, 1'b0, VOTE_SILENT, 1'b0});
+    points.push_back('{0, 0, 1'b0, VOTE_SILENT, 1'b0});
+    points.push_back('{0, 2, 1'b0, VOTE_SILENT, 1'b0});
+    points.push_back('{0, 3, 1'b0, VOTE_SILENT, 1'b0});
+    points.push_back('{0, 1, 1'b1, VOTE_SILENT, 1'b0});
+    points.push_back('{0, 1, 1'b0, VOTE_LOCKED_FAR, 1'b0});
+    points.push_back('{0, 1, 1'b0, VOTE_LOCKED_NEAR, 1'b0});
+    points.push_back('{0, 1, 1'b0, VOTE_SILENT, 1'b1});
     watchdog = cycle + longint'(points.size()) * (LNK_RECOVER_FRAMES + 14) * SLOT_CYCLES;
 
     foreach (points[index]) begin
       automatic bit failed;
       vote_point(points[index], failed);
-      if (failed) failing = {failing, $sformatf(" %0d/%0d/%0d/%0d", points[index].window, points[index].phase,
-                                                points[index].resync, points[index].links)};
+      if (failed)
+        failing = {failing, $sformatf(" %0d/%0d/%0d/%0d/%0d", points[index].window, points[index].phase,
+                                      points[index].resync, points[index].links, points[index].sweep)};
     end
-    $display("marker closing an old-phase window, points with a failure (window/phase/resync/links):%s",
+    $display("marker closing an old-phase window, points with a failure (window/phase/resync/links/sweep):%s",
              failing == "" ? " none" : failing);
   endtask
