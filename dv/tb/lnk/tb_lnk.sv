@@ -1016,6 +1016,7 @@ module tb_lnk;
   `include "dv/tb/lnk/tb_lnk_window_random.svh"
   `include "dv/tb/lnk/tb_lnk_window_marker.svh"
   `include "dv/tb/lnk/tb_lnk_marker_vote.svh"
+  `include "dv/tb/lnk/tb_lnk_two_markers.svh"
 
   // TESTS
   initial begin
@@ -2104,6 +2105,7 @@ module tb_lnk;
       "window_write_at_marker": window_write_at_marker_test();
       "window_reserved_lock": window_reserved_lock_test();
       "marker_closed_vote": marker_closed_vote_test();
+      "two_markers_slot0": two_markers_slot0_test();
 
       default: begin
         fail($sformatf("unknown test %s", test_name));
