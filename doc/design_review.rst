@@ -305,10 +305,10 @@ rest. Each case ran in both builds.
      - minor
      - The late position is sampled from WINDOW in the same cycle as the decision.
      - lnk/window_write_at_marker_near, lnk/window_write_at_marker
-   * - After a marker skipped a slot ID and a lowering left a slot without a window, the next opening's target came round to the 2-bit ID of a window four slots old and was refused as a second window of its slot, so that slot lost its event and number (small build 31 to 5, large build 87 to 57 and 79 to 1).
+   * - After a marker skipped a slot ID and a slot was left without a window, the next opening's target came round to the 2-bit ID of a window four slots old and was refused as a second window of its slot, so that slot lost its event and number. A lowering did it (small build 31 to 5, large build 87 to 57 and 79 to 1), and so did two markers that move the phase less than a slot apart with no write (WINDOW 30, 5 or 10 cycles apart), which was present before the mend too.
      - serious
      - A window no longer counts against openings after the start of a later slot.
-     - lnk/window_write_at_marker, lnk/window_write_random and its test-full lines
+     - lnk/two_markers_slot0, lnk/window_write_at_marker, lnk/window_write_random and its test-full lines
    * - A marker that closed a window whose frame had been refused, because the frame position was still busy with the event before, stopped that event's frame, so its last row was lost (small build 27 to 11, large build 68 to 34, marker in the last row).
      - serious
      - Only a window that started its frame stops the frame position at a marker.

@@ -687,7 +687,11 @@ configuration bus.
    * - marker_closed_vote
      - both
      -
-     - Links silent under WINDOW 0, 1 and 2, events running with predicted numbers from a marker in phase, and a marker that moves the phase one cycle after the start of an old slot c, before the tag cycle of c. Under WINDOW 0 the marker also comes at old phases 0, 2 and 3. Slot c must use up no number and slot 0 one, so slot 1 of the new phase carries the number of the last event before c plus two. The same marker also restarts events after a resync, where slot 0 takes 0 and slot 1 takes 1 with the restart flag. Under WINDOW 0 the links are also locked and unmasked with the count loaded, once all at skews 2 to 16 so that no link votes in slot 0, and once with links at skews 0 and 1 that vote there. Each point starts from reset and the reference is off. Every link record must match the cycle, number, crossing ID, mask, predicted and restart flags worked from the Event number rules, and in the locked points no link may be errored.
+     - Links silent under WINDOW 0, 1 and 2, events running with predicted numbers from a marker in phase, and a marker that moves the phase one cycle after the start of an old slot c, before the tag cycle of c. Under WINDOW 0 the marker also comes at old phases 0, 2 and 3. Slot c must use up no number and slot 0 one, so slot 1 of the new phase carries the number of the last event before c plus two. The same marker also restarts events after a resync, where slot 0 takes 0 and slot 1 takes 1 with the restart flag. Under WINDOW 0 the links are also locked and unmasked with the count loaded, once all at skews 2 to 16 so that no link votes in slot 0, and once with links at skews 0 and 1 that vote there. In a last point under WINDOW 0 with silent links, the first marker after the sweep moves the phase one cycle after an old slot start, while the window of that slot, opened on the phase kept from reset, is open. Slot 0 of that marker is exempt and must carry number 0 with the predicted and restart flags, then 1 and 2. Each point starts from reset and the reference is off. Every link record must match the cycle, number, crossing ID, mask, predicted and restart flags worked from the Event number rules, and in the locked points no link may be errored.
+   * - two_markers_slot0
+     - both
+     -
+     - Links silent, so the events are predicted. One point from reset under each of WINDOW 16 (not written), 30 and 4, written before the first marker. Events run from a marker in phase, and pairs of markers that move the phase follow on one count. The first marker of a pair comes one cycle after the tag cycle of the last event, and the second comes 5, 10, 20 or SLOT_CYCLES − 5 cycles later, or one cycle before or in the tag cycle of slot 0 of the first marker. That slot 0 must use up a number only when its tag cycle is at or before the second marker. Slot 0 of the second marker must use up one, and its slot 1 must carry the next number with crossing ID SLOT_CROSSINGS. A last point under WINDOW 30 has every link locked and unmasked at random skews with the count loaded, and pairs 5, 36 and SLOT_CYCLES − 5 cycles apart, where the senders number only the slots that use a number. The reference is off. Every link record must match the cycle, number, crossing ID, mask, predicted and restart flags, every row 0 must follow a link record by LNK_REC_LEAD cycles, and in the locked point no link may be errored.
 
 skew_random_2, errors_random_2, window_write_at_marker and window_write_random_2 to _7 run in ``make test-full`` only.
 
