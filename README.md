@@ -425,30 +425,34 @@ doc/microarchitecture.rst ("Layout runs").
   gives exactly one jet holds only for plateaus whose towers are all within
   four rows and four columns of each other. A wider plateau inside one 9 × 9
   window can give two seeds, and the specification says so.
-- A WINDOW write while events run can still upset amu_lnk in three ways,
-  each an expected failure of the link bench with the links silent. The
-  specification lets a slot whose window moves lose its event, but none of
-  these outcomes. The RTL is unchanged, and the effect on the frames was
-  not run at the top level.
-  - lnk/window_write_lower: lowering WINDOW after the window of the
-    running slot has opened lets the next slot start its event with its
-    rows fewer than 14 empty cycles after those of the event before
-    (a_gap_before_first). Run with 30 lowered to 20 (small build) and 60 to
-    35 (large build).
-  - lnk/window_write_lower_record: lowering WINDOW between the opening of
-    the window of slot s and three or four cycles before its tag sends the
-    rows of s without their link record (a_row0_needs_record). Run with 25
-    to 5 and 34 to 13 (small build), 77 to 7 and 84 to 14 (large build).
-  - lnk/window_write_raise_bcid: raising WINDOW from 13 to 16 or more in
-    the opening cycle of the early window of a slot that begins at a marker
-    in phase, or the cycle after, gives the record of that slot the
-    crossing ID it would have had without the marker instead of 0. This
-    also happens after a resync, when the write is made while no event is
-    started. Only the bench's own check sees it.
-- A random run of the link unit with WINDOW writes, resyncs and markers
-  (not kept in the tree) also gave a second link record for one slot after
-  a reserved WINDOW value was written. The specification says only that no
-  link locks under such values.
+- A WINDOW write that lowers the value so far that the next window would
+  open by the tag cycle of the window before leaves that slot without a
+  window, and it uses up no number (Arrival window in the specification).
+  With the count loaded and locked links that follow the new value, the
+  next event's links then differ from the count, so that event has every
+  voting link masked and errored and one alignment loss counted on each,
+  and the count reloads one event later. One such write therefore costs
+  two events.
+- A frame of a slot that starts no event (events stopped, or a slot that
+  takes its number only) is not protected against the next frame: when a
+  WINDOW write moves the next window to open 22 to NUM_ROWS + 3 cycles
+  after it, the next frame starts over it, so its trailer is never compared
+  and it counts neither as good nor as broken. This rests on reading
+  amu_lnk and is not driven by a test.
+- WINDOW values from SLOT_CYCLES to SLOT_CYCLES + 15 are reserved, but
+  amu_lnk still opens a window under them, so every link can lock and
+  events run (lnk/window_reserved_lock, an expected failure). The
+  specification says that no link can lock under a reserved value. A
+  random run of the link unit with WINDOW writes, resyncs and markers (not
+  kept in the tree) also gave a second link record for one slot after a
+  reserved value was written.
+- The specification names no cycle in which a WINDOW write comes in force
+  in the link unit, so the link tests keep their writes a few cycles clear
+  of every window opening and tag cycle that their rules compare, and
+  lnk/window_write_at_marker accepts either value within two cycles of the
+  write. Writes in those cycles are not checked. The draws of
+  lnk/window_write_random come from the bench's shared random state, so a
+  change elsewhere in the link bench moves its stimulus.
 - a_no_record_before_resync takes the slot of a link record to be the latest
   slot start at least LNK_DLY cycles before it. Under a reserved WINDOW
   value a record can come after the next slot start, and the check then
@@ -456,8 +460,10 @@ doc/microarchitecture.rst ("Layout runs").
 - The top-level reference model takes a WINDOW write when the host port
   accepts it, while the link unit takes it later from the queue. Both give
   each slot the WINDOW in force when its window opened, so the model is
-  exact only for writes accepted clear of a window's opening, and the
-  top-level tests keep them there (top/window_write_open). The wire-OR port
+  exact only for writes accepted clear of a window's opening and of the
+  cycles that the Arrival window rules compare, and the top-level tests
+  keep them there (top/window_write_open and the three window_write tests).
+  The wire-OR port
   model of the top-level bench likewise takes XTRIG_STRETCH and XTRIG_ROUTE
   at the host's acceptance and both lengths of a trigger at its pulse
   start, so its tests write the stretch only while the ports are idle and
