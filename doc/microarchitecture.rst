@@ -1633,7 +1633,16 @@ state.
   frame is still checked, and its rows are not sent.
 * A window that finds the frame position still busy with an event that was
   not cut starts no frame. It takes its number only too, and only its
-  start-of-frame words are checked.
+  start-of-frame words are checked. A marker that closes such a window
+  leaves the frame position alone (``frame_kill`` needs ``win_framed_q``).
+* Slot IDs are two bits wide. A window counts against a second opening of
+  its slot only until the start of a later slot (``win_slot_valid_q``), so
+  slots left without a window, by a write or by markers, cannot bring the
+  ID round to that of an old window.
+* The vote runs three cycles in ``u_count``, and a closed window's vote can
+  still be in flight when the late window of slot 0 votes two cycles
+  behind it (WINDOW 0). A number is therefore used only at the open
+  window's own positions 19 and 20 (``record_stage``).
 
 Markers in phase
 ----------------
