@@ -157,8 +157,8 @@ module amu_lnk (
   // run state of the ID skipped, because a window opened on the old phase
   // may already hold that ID and must not start an event.
   // The IDs wrap every four slots, so a window is forgotten once its slot
-  // has gone. Otherwise slots left without a window, by a marker and a
-  // WINDOW write, could bring the ID round to that of an old window.
+  // has gone. Otherwise slots left without a window, by markers or a WINDOW
+  // write, could bring the ID round to that of an old window.
   reg [RAW_POS_W-1:0] raw_pos_q;  // window position, from the sequencers below
   reg [SLOT_ID_W-1:0] slot_id_q;
   reg [SLOT_ID_W-1:0] win_slot_q;
