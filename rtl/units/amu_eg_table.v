@@ -85,9 +85,16 @@ module amu_eg_table (
   assign cfgbus_ready_o = ~clearing_q & ~pipe_conflict;
 
   wire accept = cfgbus_valid_i & cfgbus_ready_o;
+  // Only the bound checkers read this one
+  /* verilator lint_off UNUSEDSIGNAL */
   wire host_read = accept & ~cfgbus_write_i & req_in_range;
-  wire host_write = accept & cfgbus_write_i & req_in_range;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire clear_write = clearing_q & ~read_i;
+  wire clear_last = clear_write & (clear_bin_q == LAST_BIN);
+
+  // The RAM controls take the request before the sweep gate, which each RAM
+  // applies with its own copy of the sweep state.
+  wire host_request = cfgbus_valid_i & ~pipe_conflict & req_in_range;
 
   // RAMS
   // Every ET bin has its own RAM, so a host write replaces one whole limit
@@ -113,31 +120,42 @@ module amu_eg_table (
         reg ram_enable;
         reg ram_write;
         reg [BIN_ADDR_W-1:0] ram_bin;
-        reg [EG_ISO_W-1:0] ram_limit;
+
+        // Kept apart from clearing_q, so that the enable and address of
+        // this RAM do not wait on the fan-out of one register. Synthesis
+        // joins equal registers unless they are kept.
+        (* keep *) reg ram_clearing_q;
+
+        always @(posedge clk_i or negedge rst_ni) begin
+          if (!rst_ni) begin
+            ram_clearing_q <= 1'b1;
+          end else if (clear_last) begin
+            ram_clearing_q <= 1'b0;
+          end
+        end
 
         always @* begin
           ram_enable = 1'b0;
           ram_write  = 1'b0;
           ram_bin    = req_eta;
-          ram_limit  = cfgbus_wdata_i[EG_ISO_W-1:0];
           if (pipe_read) begin
             ram_enable = 1'b1;
             ram_bin    = read_bin_i;
-          end else if (clearing_q) begin
-            ram_enable = clear_write;
+          end else if (ram_clearing_q) begin
+            ram_enable = ~read_i;
             ram_write  = 1'b1;
             ram_bin    = clear_bin_q;
-            ram_limit  = {EG_ISO_W{1'b0}};
           end else begin
-            ram_enable = (host_read | host_write) & host_bin;
-            ram_write  = host_write;
+            ram_enable = host_request & host_bin;
+            ram_write  = cfgbus_write_i;
           end
         end
 
         assign ram_en[RAM] = ram_enable;
         assign ram_we[RAM] = ram_write;
         assign ram_addr[RAM*BIN_ADDR_W+:BIN_ADDR_W] = ram_bin;
-        assign ram_wdata[RAM*EG_ISO_W+:EG_ISO_W] = ram_limit;
+        assign ram_wdata[RAM*EG_ISO_W+:EG_ISO_W] =
+            clearing_q ? {EG_ISO_W{1'b0}} : cfgbus_wdata_i[EG_ISO_W-1:0];
       end
     end
   endgenerate
@@ -178,7 +196,7 @@ module amu_eg_table (
       clear_done_o <= 1'b0;
     end else if (clear_write) begin
       clear_bin_q <= clear_bin_q + 1'b1;
-      if (clear_bin_q == LAST_BIN) begin
+      if (clear_last) begin
         clearing_q   <= 1'b0;
         clear_done_o <= 1'b1;
       end
