@@ -1017,7 +1017,7 @@ which build each line takes there:
   window_write_lower_record and window_write_raise_bcid), which run in both;
 * lrj_first_event from a random start in the small build, the one
   random-start run of the bench;
-* smoke in the small build, because it kills eight planted faults.
+* smoke in the small build, because it kills seven planted faults.
 
 accuracy, the other build of each line, the standalone lines of
 the scenarios, the JTAG tests that moved to the debug access bench and the
@@ -2616,7 +2616,7 @@ about 5 CPU-seconds. m45 moved to spy_freeze_between, which meets its fault
 sooner than the test it had before.
 
 Rows whose test ran only in ``make test-full`` moved to a CI line of the
-small build. The eight rows of smoke (m03, m05, m07, m15, m18, m22, m31 and
+small build. The seven rows of smoke (m03, m05, m07, m15, m18, m22 and
 m59) keep it, and smoke is in the CI list in the small build. m32 and m34
 run on scenarios_small, which holds their former tests as scenarios, and
 m57, m58 and m61 on suite_tau for the same reason. m55 and m56 pass
@@ -2649,7 +2649,8 @@ as killed without its fault being seen. ``run.sh`` makes the folder before
 it runs a test, because sum_accuracy writes its dump there as well, and a
 row may name it or the whole bench.
 
-The table holds 64 rows. Seven are proved equivalent in
+The table holds 71 rows. m31, on the end of amu_eg_table's clearing
+sweep, left it when that line was rewritten. Seven are proved equivalent in
 ``dv/mutants/equivalent`` and m33 is waived, and every other row names the
 bench or test that kills it. Three rows of amu_lrj survive
 every test of its bench and are proved instead:

@@ -157,7 +157,7 @@ reconfig-long`.
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (25 events below 4 LSB not counted) | at most 1 bin (38 events below 4 LSB not counted) | `make accuracy` |
 | Line and branch coverage of `rtl/` | 90 % each | 95.1 % of lines (801 of 842), 97.7 % of branches (1,074 of 1,099), top-level tests in the small build with top/lrj_top_n in the large build, points excluded with their reasons | | `make coverage` (in `.ci/run`) |
 | Cover points of the test plan | every point hit | 163 of 163 hit | | `make coverage` (in `.ci/run`) |
-| Planted faults | 30 killed or proved equivalent, at most two waived | 72 rows: 64 killed, each by a CI line of its build, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 10 rows of the table code are all killed, by the ecc unit bench | 28 of the killed rows run their killing test in the small build (`top/small/<test>` or `dbg_access/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 71 rows not waived); the waived row in `make test-full` |
+| Planted faults | 30 killed or proved equivalent, at most two waived | 71 rows: 63 killed, each by a CI line of its build, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 10 rows of the table code are all killed, by the ecc unit bench | 27 of the killed rows run their killing test in the small build (`top/small/<test>` or `dbg_access/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 70 rows not waived); the waived row in `make test-full` |
 | Formal proofs | every job proved or passed at its stated depth | 33 tasks pass: 18 proved for all depths (7 by k-induction, 11 by PDR, the bridge crossing on the synchronizer model and the SECDED code at 64 data bits among them), 2 CRC-32 comparisons proved, 9 bounded checks (the sorter at depth 31 or 24, the ECC wrapper's read data at depth 10), 4 cover runs reached | | `make formal` (in `.ci/run`) |
 | Core clock in synthesis, 250 ps setup uncertainty | 400 MHz | met, worst slack, cells and layout estimate in the table under Synthesis | met (Synthesis) | `make synth` |
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass on this tree, recovery and removal timed on every driven reset pin but the two of the TCK reset synchronizer; thinnest margin +2.9 ps (amu_dbg, BC hold) (Layout) | | `make pnr`, `make pnr RUN=<run>` |
