@@ -118,8 +118,8 @@ make lint test elab coverage formal
 | Target | In CI | What it runs |
 |---|---|---|
 | `make lint` | yes | Verilator `-Wall` and slang on the three builds' RTL and RAM wrapper shapes (the Verilator read of every bench top runs in `make test-full`) |
-| `make test` | yes | the CI list: the lines of `dv/tb/*/tests` marked `ci` or `ci=<build>`, with assertions on. It holds every unit bench at one seed with one random-start run a bench, latency, throughput, the orbit's crossing IDs and random traffic with commits and link faults in both builds, every reset alone in traffic, the directed top-level tests in one build, most of them as scenarios of six suites (seven runs) that each share one bring-up, and the debug access bench with the JTAG cases; then the planted faults of the units in `dv/mutants/joined`, each on the cheapest CI line of its build that kills it and ending at its first error, except the waived row |
-| `make test-full` | passes | not run as a whole on this tree. On this tree its lint of the top, model and sum bench tops, 20 orbit and marker tests of the top-level bench, orbit_crossing_ids among them, in the builds of their lines (40 runs passed) and the random-start line of orbit_crossing_ids in both builds pass. On earlier trees with the same RTL, every line of the lnk bench in both builds (128 passed and the 12 expected failures), `make test-verilator BENCH=lnk` (64 passed, 6 expected failures), its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
+| `make test` | yes | the CI list: the lines of `dv/tb/*/tests` marked `ci` or `ci=<build>`, with assertions on. It holds every unit bench at one seed with one random-start run a bench, latency, throughput, the orbit's crossing IDs, WINDOW writes while events run and random traffic with commits and link faults in both builds, every reset alone in traffic, the directed top-level tests in one build, most of them as scenarios of six suites (seven runs) that each share one bring-up, and the debug access bench with the JTAG cases; then the planted faults of the units in `dv/mutants/joined`, each on the cheapest CI line of its build that kills it and ending at its first error, except the waived row |
+| `make test-full` | passes | not run as a whole on this tree. On this tree every line of the lnk bench in both builds (184 passed and the 4 expected failures of window_reserved_lock), the random-start lines of window_write_lower_gap, window_write_lower_record and window_write_raise_bcid in both builds, the model bench and the lint of the top, model and lnk bench tops pass. On earlier trees, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them), every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving, m31 then still in the table) and `make test-verilator BENCH=lnk` (64 passed, 6 expected failures) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 | `make elab` | yes | the whole design of each build in synthesis, for latches, loops and undriven or multiply driven nets |
 | `make coverage` | yes | the tests of `dv/coverage/runs` in Verilator (top-level tests in the small build, top/lrj_top_n in the large build, and the cfg, lnk, common_tb and debug access benches); fails below 90 % of the lines or branches of `rtl/`, when a file of `rtl/` is missing, or when a cover point of `dv/coverage/cover_points.txt` is not hit |
 | `make formal` | yes | every SymbiYosys task of `FORMAL_JOBS`; an undecided or timed-out proof fails it |
@@ -165,7 +165,7 @@ reconfig-long`.
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
 | CI run (`.ci/run`) | at most 100 CPU-minutes | 67.0 CPU-minutes (4,022 CPU-s): lint 57 s, test 1,611 s (294 simulator runs, 8 of them expected failures, 1,254 s in the runs; planted faults 341 s, 64 killed and 7 proved), elab 5 s, coverage 1,231 s, formal 1,118 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 with the rest of the machine idle, on a clean clone of this tree before its last change to README.md |
 | CI run on two cores | at most 60 minutes | 36 minutes (2,136 s): lint 28 s, test 815 s, elab 5 s, coverage 701 s, formal 587 s | | the same run of `.ci/run` |
-| `make test-full` | passes | not run as a whole on this tree. On this tree its lint of the top, model and sum bench tops, 20 orbit and marker tests of the top-level bench, orbit_crossing_ids among them, in the builds of their lines (40 runs passed) and the random-start line of orbit_crossing_ids in both builds pass. On earlier trees with the same RTL, every line of the lnk bench in both builds (128 passed and the 12 expected failures), `make test-verilator BENCH=lnk` (64 passed, 6 expected failures), its lint of the bench tops, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them) and every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
+| `make test-full` | passes | not run as a whole on this tree. On this tree every line of the lnk bench in both builds (184 passed and the 4 expected failures of window_reserved_lock), the random-start lines of window_write_lower_gap, window_write_lower_record and window_write_raise_bcid in both builds, the model bench and the lint of the top, model and lnk bench tops pass. On earlier trees, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them), every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving, m31 then still in the table) and `make test-verilator BENCH=lnk` (64 passed, 6 expected failures) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
 least 400 LSB. The 500-commit runs have the debugger, the spy-port master
@@ -204,24 +204,25 @@ estimate is the tool's own (wires, clock tree, port buffers).
 
 | Run | Cells (registers) | Worst setup slack, core clock | Lowest units | TCK | Layout estimate, core clock | Measured by |
 |---|---|---|---|---|---|---|
-| large build | 988,558 (218,355) | +66 ps | u_lrj +66, u_sum +83, u_pus +103, u_eg +139, u_jet +146, u_cfg +240 | +2,280 ps | met, 7 ps to spare | `make synth BUILD=large` |
-| small build | 907,278 (202,864) | +78 ps | u_lrj +78, u_cfg +109, u_pus +109, u_eg +110, u_sum +142, u_jet +153 | +2,290 ps | met, 4 ps to spare | `make synth BUILD=small` |
+| large build | 988,674 (218,432) | +69 ps | u_sum +69, u_eg +80, u_jet +97, u_pus +100, u_lrj +178, u_cal +234 | +2,289 ps | met, 5 ps to spare | `make synth BUILD=large` |
+| small build | 907,380 (202,940) | +54 ps | u_lrj +54, u_pus +102, u_tau +110, u_jet +124, u_eg +127, u_sum +139 | +2,289 ps | met, 1 ps to spare | `make synth BUILD=small` |
 
-The latest path by the layout estimate is the bus read decode of the jet
-calibration table into amu_pus's response register in the large build,
-and the decode of a calibration ring word into amu_cal's input register
-in the small one. The tree before met the estimate with 1 ps to spare in
-both builds, on amu_cal's ring word decode in the large build and on the
-read of the jet calibration table into the calibration stage of amu_pus
-in the small one. The decode of that pipeline read now sits in front of
-its register.
+The latest path by the layout estimate is the bus read of amu_cal's table
+into its response register in both builds. Each of the 32 RAMs of the e/γ
+isolation table, and of the τ table built from the same module, takes its
+enable and address from its own kept copy of the table's sweep state, because the fan-out of the one sweep register
+into them missed the clock by 26 ps in the small build.
 
-Against the tree before, four figures of the table fell, all on paths
-whose RTL is unchanged: the TCK slack of the large build from +2,288 to
-+2,280 ps, u_sum of the large build from +107 to +83 ps, and in the small
-build u_lrj from +182 to +78 ps and u_eg from +161 to +110 ps. The large
-build has 1,295 cells more and the small build 580 more, 175 and 160 of
-them registers. Every other slack and estimate of the table rose.
+Against the tree before, whose RTL differs in amu_lnk and the isolation
+table alone, these figures of the table fell: in the large build u_sum from
++83 to +69 ps, u_eg from +139 to +80 ps, u_jet from +146 to +97 ps, u_pus
+from +103 to +100 ps, u_cal from +245 to +234 ps and the estimate from 7 to
+5 ps to spare, and in the small build the worst slack from +78 to +54 ps
+(u_lrj), u_pus from +109 to +102 ps, u_tau from +287 to +110 ps, u_jet from
++153 to +124 ps, u_sum from +142 to +139 ps, the estimate from 4 to 1 ps to
+spare and TCK by 1 ps. The paths of u_lrj, u_sum, u_jet and u_pus are
+unchanged RTL. The large build has 116 cells more and the small build 102,
+77 and 76 of them registers.
 
 The table code adds the check bits, an encoder and decoders per table,
 the registers that keep each RAM's last user read beside the scrubbers,
@@ -250,23 +251,26 @@ the RTL of this tree:
 |---|---|---|---|---|---|
 | amu_cal | large | 66,305 (10,922) | 13,825.8 | +325.0 ps | 72 ps to spare |
 | amu_pus | large | 57,589 (9,721) | 13,142.7 | +24.4 ps | 32 ps to spare |
-| amu_eg | large | 208,484 (52,640) | 31,594.0 | +269.0 ps | 161 ps to spare |
-| amu_tau | large | 69,398 (18,653) | 10,320.1 | +59.1 ps | 72 ps to spare |
+| amu_eg | large | 202,594 (52,672) | 31,590.7 | +187.7 ps | 196 ps to spare |
+| amu_tau | large | 70,154 (18,685) | 10,410.5 | +61.3 ps | 167 ps to spare |
 | amu_cfg | small | 10,710 (2,657) | 1,752.0 | +559.8 ps | 534 ps to spare |
 | amu_dbg | small | 20,087 (6,368) | 47,408.2 | +607.4 ps | 869 ps to spare |
-| amu_lnk | small | 147,490 (35,485) | 21,828.0 | +468.1 ps | 428 ps to spare |
+| amu_lnk | small | 147,560 (35,497) | 21,833.2 | +369.5 ps | 189 ps to spare |
 
 amu_pus's worst path runs from its jet strip inputs into the breakpoint
 compares of a slot, and its latest path by the layout estimate is the bus
-read decode of the table into the response register. Both its figures fell
-against the tree before, the worst slack from +26.2 ps and the estimate
-from 45 ps to spare. amu_lnk's worst path and its latest path by the
-layout estimate both run from the slot phase to the lock position of link
-0, which can now take the held early position. Its worst slack rose from
-+394.1 ps and the estimate from 287 ps to spare, and the held early words
-add 216 registers. The rows of amu_cal, amu_eg, amu_tau, amu_cfg and
-amu_dbg were measured on earlier trees, whose RTL of those units is that
-of this tree.
+read decode of the table into the response register. amu_eg's worst path
+now runs from the host request's bank into the read registers of its
+table's flop RAMs, because the request reaches the RAM controls ahead of
+the sweep gate, and it fell from +269.0 ps. amu_tau's runs from its slot
+valid into the same registers of its own table. amu_lnk's worst path runs
+from the slot phase to the lock position of link 0, and its latest path by
+the layout estimate to that of link 8, through the window opening, which
+now also waits for the record position of the window before. Its worst
+slack fell from +468.1 ps and the estimate from 428 ps to spare, and the
+window handling adds 12 registers. The rows of amu_cal, amu_cfg and
+amu_dbg were measured on earlier trees, whose RTL of those units is that of
+this tree.
 
 ### Layout
 
@@ -297,17 +301,17 @@ no unrouted net.
 | pus | amu_pus | layout | 25,585 / 31,306 | +239.5 | +35.5 | +1,006.7 | +16.1 | 172 of 172 | proved |
 | jet_srt | amu_srt, 18 slots | small | 14,692 / 22,919 | +1,218.6 | +51.8 | +1,714.2 | +17.4 | 16 of 16 | proved |
 | jet | amu_jet | layout | 17,229 / 26,605 | +612.6 | +33.6 | +1,232.9 | +18.5 | 54 of 54 | proved |
-| lnk | amu_lnk | layout | 17,695 / 24,434 | +814.1 | +32.7 | +1,091.1 | +19.1 | 890 of 890 | proved |
+| lnk | amu_lnk | layout | 17,783 / 24,728 | +843.5 | +44.0 | +1,095.2 | +18.7 | 902 of 902 | proved |
 | dbg | amu_dbg, 19 macros | small | 20,085 / 48,367 | +683.8 | +48.2 | +1,174.7 | +2.9 | 910 of 910 | proved |
-| eg | amu_eg | layout | 39,037 / 59,132 | +393.1 | +29.3 | +1,085.5 | +14.5 | 210 of 210 | proved |
+| eg | amu_eg | layout | 39,660 / 58,830 | +432.8 | +38.4 | +1,101.6 | +17.0 | 242 of 242 | proved |
 | tau_srt | amu_srt, 24 slots | small | 20,296 / 29,635 | +1,238.2 | +44.5 | +1,719.6 | +19.4 | 16 of 16 | proved |
 | lrj | amu_lrj | small | 36,431 / 43,231 | +413.9 | +28.2 | +1,094.0 | +18.3 | 53 of 53 | proved |
 | eg_srt | amu_srt, 36 slots | small | 35,951 / 52,353 | +1,151.6 | +52.5 | +1,679.1 | +16.3 | 16 of 16 | proved |
-| tau | amu_tau | layout | 24,190 / 33,958 | +976.6 | +21.2 | +1,155.3 | +17.6 | 190 of 190 | proved |
+| tau | amu_tau | layout | 24,868 / 35,015 | +869.9 | +24.8 | +1,101.1 | +17.1 | 222 of 222 | proved |
 | sum | amu_sum | layout | 31,830 / 36,005 | +603.3 | +45.2 | +1,424.2 | +17.8 | 254 of 254 | proved |
 
 Every row was measured on this tree by one `make pnr` (`PNR_JOBS=2
-PNR_CORES=3`, 9 minutes). The worst recovery
+PNR_CORES=3`, 20 minutes beside other work). The worst recovery
 slack is +896.6 ps (amu_dbg at WC) and the worst removal slack +22.7 ps
 (amu_dbg_access at BC). The two reset pins of amu_dbg_access that no path
 reaches are those of the TCK reset synchronizer, behind the false path
@@ -317,15 +321,18 @@ amu_tau has 45,973 cells at the small build, past the 40,000 of the rule,
 so it is laid out at the layout build. amu_dbg meets hold at the fast
 corner with +2.9 ps, the thinnest margin of the table, on a path from the
 staged spy write data into a spy RAM macro, as on the tree before.
-Against the tree before, amu_pus fell at WC setup from +295.3 to +239.5
-ps, on a path from its jet strip inputs into the breakpoint compares of
-slot 0, and at BC setup from +1,042.7 to +1,006.7, and it has 1,166 cells
-more after synthesis and 852 more after layout. amu_lnk fell at WC setup
-from +826.2 to +814.1, at WC hold from +41.4 to +32.7 and at BC setup from
-+1,093.8 to +1,091.1. It has 48 cells more after synthesis and 26 fewer
-after layout, and the reset pins of its 24 added registers are timed. The
-other slacks of both rows rose. The fifteen other runs give the same
-figures as on the tree before.
+Against the tree before, amu_lnk rose at WC setup from +814.1 to +843.5
+and at WC hold from +32.7 to +44.0 ps and fell at BC hold from +19.1 to
++18.7 ps, on a path that holds a word 1 of a link, with 88 cells more
+after synthesis and 294 more after layout. Its worst setup path is now the
+port path from the slot phase to the link record's valid. amu_eg rose in
+every slack, with 623 cells more after synthesis and 302 fewer after
+layout. amu_tau fell at WC setup from +976.6 to +869.9 ps, at BC setup from
++1,155.3 to +1,101.1 ps and at BC hold from +17.6 to +17.1 ps (paths not
+traced), with 678 cells more after synthesis and 1,057 after layout. The
+32 reset pins added to each are those of the
+copies of the sweep state. The fourteen other runs give the same figures
+as on the tree before.
 The area of the routed cells is 5,838 um² for amu_lrj at the small build.
 
 The paths between units, the clock tree of the whole chip and the shipped
@@ -338,8 +345,8 @@ doc/microarchitecture.rst ("Layout runs").
 - Hold buffers take a large share of some layouts, because the port
   constraints count the whole spread of a unit's clock tree as skew to its
   neighbours. The layouts of amu_dbg, amu_eg and the 36-slot amu_srt pass
-  40,000 cells with them (48,367, 59,132 and 52,353), though their netlists
-  from synthesis have 20,085, 39,037 and 35,951 (amu_lbf 30,046 against
+  40,000 cells with them (48,367, 58,830 and 52,353), though their netlists
+  from synthesis have 20,085, 39,660 and 35,951 (amu_lbf 30,046 against
   5,629). amu_lbf meets hold only with its repair called in rounds, and its
   die ends 89.9 % full (`make pnr RUN=lbf`), so a larger amu_lbf would need
   a larger die.
@@ -351,16 +358,19 @@ doc/microarchitecture.rst ("Layout runs").
   amu_ofm's header word was proved equal for the shipped builds on that word
   alone, not for the whole module (the top-level tests compare whole
   frames).
-- Synthesis margins are thin in both builds, in the worst slack (+66 ps
-  in the large build and +78 ps in the small one) and in the layout
-  estimate, which meets the clock with 7 and 4 ps to spare (Synthesis,
+- Synthesis margins are thin in both builds, in the worst slack (+69 ps
+  in the large build and +54 ps in the small one) and in the layout
+  estimate, which meets the clock with 5 and 1 ps to spare (Synthesis,
   `make synth`). Unit slacks moved by tens and
   at times hundreds of ps between runs whose RTL differed elsewhere: with
   the τ finder added, u_jet went from +85 to −84 ps and u_cfg to −21 and
   then −36 ps, and both met the clock again after changes to amu_jet_seed
-  and amu_cfg_commit. On this tree u_lrj of the small build fell from +182
-  to +78 ps with its RTL unchanged. amu_sum's split sums meet the clock
-  only while synthesis honours their keep attributes.
+  and amu_cfg_commit. With only amu_lnk changed, u_eg of the small build
+  went from +110 to −26 ps, and it met the clock again with the kept copies
+  of its table's sweep state. On this tree u_lrj of the small build fell
+  from +78 to +54 ps and u_tau from +287 to +110 ps. amu_sum's split sums
+  meet the clock only while synthesis honours their keep attributes, and
+  so do the isolation tables while it keeps their sweep copies.
 - amu_lrj at the layout build (3 block columns) wraps its reach of two
   onto itself, so S counts two block columns twice. That build is never
   simulated and serves the layout and equivalence runs only.
