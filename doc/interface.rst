@@ -226,8 +226,8 @@ WINDOW value in force when the event's arrival window opened.
   and the frame is not good.
 * A window opened on the old phase whose tag cycle would come after cycle
   m starts no event. It takes no vote, uses up no number and leaves the
-  reload pair of the event count alone. When its slot has started by cycle m, its
-  start-of-frame words that arrived by cycle m are checked as usual: a
+  reload pair of the event count alone. When its slot has started by cycle
+  m, its start-of-frame words that arrived by cycle m are checked as usual: a
   link may lock or lose alignment on them, and the frame neither restarts
   nor advances a recovery count. A window closed before its slot start is
   dropped as at the first marker after the sweep, so no link is checked,
