@@ -155,7 +155,7 @@ reconfig-long`.
 | Missing ET magnitude | within 2 LSB or 0.5% | 1,360 events, largest error 0.53 LSB, 0.12% | 1,334 events, largest error 0.50 LSB, 0.12% | `make accuracy` |
 | Missing HT magnitude | within 2 LSB or 0.5% | 1,213 events, largest error 0.57 LSB, 0.11% | 1,128 events, largest error 0.61 LSB, 0.10% | `make accuracy` |
 | Missing ET and HT phase, magnitude at least 4 LSB | within one of 144 bins | at most 1 bin (25 events below 4 LSB not counted) | at most 1 bin (38 events below 4 LSB not counted) | `make accuracy` |
-| Line and branch coverage of `rtl/` | 90 % each | 95.1 % of lines (801 of 842), 97.7 % of branches (1,074 of 1,099), top-level tests in the small build with top/lrj_top_n in the large build, points excluded with their reasons | | `make coverage` (in `.ci/run`) |
+| Line and branch coverage of `rtl/` | 90 % each | 95.6 % of lines (808 of 845), 98.0 % of branches (1,085 of 1,107), top-level tests in the small build with top/lrj_top_n in the large build, points excluded with their reasons | | `make coverage` (in `.ci/run`) |
 | Cover points of the test plan | every point hit | 163 of 163 hit | | `make coverage` (in `.ci/run`) |
 | Planted faults | 30 killed or proved equivalent, at most two waived | 71 rows: 63 killed, each by a CI line of its build, 7 proved equivalent (m66 in the large and small builds only, m67 at the layout build), 1 waived (argued, not proved); the 10 rows of the table code are all killed, by the ecc unit bench | 27 of the killed rows run their killing test in the small build (`top/small/<test>` or `dbg_access/small/<test>` in the table) | `make test` (`dv/mutants/run.sh --joined --no-waived`, the 70 rows not waived); the waived row in `make test-full` |
 | Formal proofs | every job proved or passed at its stated depth | 33 tasks pass: 18 proved for all depths (7 by k-induction, 11 by PDR, the bridge crossing on the synchronizer model and the SECDED code at 64 data bits among them), 2 CRC-32 comparisons proved, 9 bounded checks (the sorter at depth 31 or 24, the ECC wrapper's read data at depth 10), 4 cover runs reached | | `make formal` (in `.ci/run`) |
@@ -163,8 +163,8 @@ reconfig-long`.
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass on this tree, recovery and removal timed on every driven reset pin but the two of the TCK reset synchronizer; thinnest margin +2.9 ps (amu_dbg, BC hold) (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | 67.0 CPU-minutes (4,022 CPU-s): lint 57 s, test 1,611 s (294 simulator runs, 8 of them expected failures, 1,254 s in the runs; planted faults 341 s, 64 killed and 7 proved), elab 5 s, coverage 1,231 s, formal 1,118 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 with the rest of the machine idle, on a clean clone of this tree before its last change to README.md |
-| CI run on two cores | at most 60 minutes | 36 minutes (2,136 s): lint 28 s, test 815 s, elab 5 s, coverage 701 s, formal 587 s | | the same run of `.ci/run` |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | missed on this machine (Known issues): 147.5 CPU-minutes (8,849 CPU-s): lint 147 s, test 3,757 s (324 simulator runs, 4 of them expected failures, 2,993 s in the runs; planted faults 527 s, 63 killed and 7 proved), elab 10 s, coverage 2,460 s, formal 2,475 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 with the rest of the machine idle, on a clean clone of this tree before its last changes to README.md and to a line wrap of doc/interface.rst |
+| CI run on two cores | at most 60 minutes | missed on this machine (Known issues): 78 minutes (4,651 s): lint 76 s, test 1,893 s, elab 10 s, coverage 1,399 s, formal 1,273 s | | the same run of `.ci/run` |
 | `make test-full` | passes | not run as a whole on this tree. On this tree every line of the lnk bench in both builds (184 passed and the 4 expected failures of window_reserved_lock), the random-start lines of window_write_lower_gap, window_write_lower_record and window_write_raise_bcid in both builds, the model bench and the lint of the top, model and lnk bench tops pass. On earlier trees, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them), every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving, m31 then still in the table) and `make test-verilator BENCH=lnk` (64 passed, 6 expected failures) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 
 The relative errors of missing ET and HT are taken over magnitudes of at
@@ -563,18 +563,18 @@ doc/microarchitecture.rst ("Layout runs").
   level. The bound checkers do not run on the netlist, and
   top/jtag_answer_reset cannot run there because it waits on an internal
   net.
-- CI holds its budget with a thin margin that depends on the machine. The
-  run of this tree pinned to two cores took 67.0 CPU-minutes and 36
-  minutes (`.ci/run`) with the rest of the machine idle. Runs of nearly
-  the same tests on this machine have taken from 58.6 to 89.7
-  CPU-minutes, the latter also on an idle machine, so the speed of the
-  machine itself moves by up to half between runs. An earlier run
-  of a tree with fewer tests took 80.3 CPU-minutes idle and 94.1 beside
-  other work, because the simulator, the
-  C++ builds of Verilator and the proofs slow down on a shared machine, and
-  the proofs alone have moved by half between idle runs. A machine loaded
-  from elsewhere can therefore take CI well past the figure above. The
-  top-level coverage builds remain the longest single steps.
+- CI missed both of its targets on this tree, at 147.5 CPU-minutes and 78
+  minutes pinned to two cores with the rest of the machine idle
+  (`.ci/run`), against 67.0 CPU-minutes and 36 minutes for the tree
+  before. The tree adds about 30 simulator runs, but the machine itself
+  ran at about half its earlier speed: top/orbit_crossing_ids of the tree
+  before took 36.7 CPU-seconds in the small build on the same day, against
+  about 19 when the tree before was measured. Runs of nearly the same tests
+  on this machine have taken from 58.6 to 89.7 CPU-minutes before, and a
+  machine loaded from elsewhere slows the simulator, the C++ builds of
+  Verilator and the proofs further. The run was made once on this tree,
+  and the list was not cut to fit. The top-level coverage builds remain the
+  longest single steps.
 - The coverage holes left are the bank re-read of a ring word when a host
   write meets an event in amu_cal and amu_pus, a few arms of the link
   unit's marker handling, default arms and a few single branches. None is
