@@ -188,8 +188,6 @@ module tb_lnk;
   longint run_from_slot = -1;  // raise tmg_run at this slot start
   bit resync_request = 1'b0;
   bit snapshot_request = 1'b0;
-  longint ignore_from = -1;
-  longint ignore_to = -1;
   longint phase_base = 0;  // cycle of slot 0 on the current phase
   longint orbit_marks[$];  // slots that begin at an orbit marker, in order
 
@@ -254,11 +252,6 @@ module tb_lnk;
 
   function automatic longint record_cycle(longint slot);
     return slot_start(slot) + window_of(slot) + LNK_DLY;
-  endfunction
-
-  // first cycle after the error record of an event tagged in cycle tag
-  function automatic longint event_end(longint tag);
-    return tag + LNK_REC_LEAD + NUM_ROWS + LNK_ERR_LAG;
   endfunction
 
   function automatic bit [32:0] word_at(int link, longint at);
@@ -640,10 +633,6 @@ module tb_lnk;
           if ((err_links & hand_links) !== '0)
             fail($sformatf("error record %h errors a hand-checked link (%h)", err_links, hand_links));
         end
-      end else if (now >= ignore_from && now < ignore_to) begin
-        rec_exp.delete(now);
-        row_exp.delete(now);
-        err_exp.delete(now);
       end else begin
         // link record
         if (rec_exp.exists(now)) begin
