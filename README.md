@@ -163,7 +163,7 @@ reconfig-long`.
 | Layout of every unit | every net routed, no DRC violation, no negative slack at WC and BC | 17 of 17 runs pass on this tree, recovery and removal timed on every driven reset pin but the two of the TCK reset synchronizer; thinnest margin +2.9 ps (amu_dbg, BC hold) (Layout) | | `make pnr`, `make pnr RUN=<run>` |
 | Routed netlist equal to the RTL | every run | 17 of 17 proved | | `make pnr`, `make pnr RUN=<run>` |
 | Synthesized netlist in the simulator | one top-level test, every control output known after reset from X | | smoke passes (43 frames bit-exact, 162 τs and 162 large-radius jets listed), X-start passes | `make gls` |
-| CI run (`.ci/run`) | at most 100 CPU-minutes | missed on this machine (Known issues): 147.5 CPU-minutes (8,849 CPU-s): lint 147 s, test 3,757 s (324 simulator runs, 4 of them expected failures, 2,993 s in the runs; planted faults 527 s, 63 killed and 7 proved), elab 10 s, coverage 2,460 s, formal 2,475 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 with the rest of the machine idle, on a clean clone of this tree before its last changes to README.md and to a line wrap of doc/interface.rst |
+| CI run (`.ci/run`) | at most 100 CPU-minutes | missed on this machine (Known issues): 147.5 CPU-minutes (8,849 CPU-s): lint 147 s, test 3,757 s (324 simulator runs, 4 of them expected failures, 2,993 s in the runs; planted faults 527 s, 63 killed and 7 proved), elab 10 s, coverage 2,460 s, formal 2,475 s | | `.ci/run` with `JOBS=2` and an empty HOME, pinned to cores 0 and 1 with the rest of the machine idle, on a clean clone of this tree before its last changes to README.md, a line wrap of doc/interface.rst and two cleanups of the lnk and model benches (the lnk CI list and the model bench passed again after them) |
 | CI run on two cores | at most 60 minutes | missed on this machine (Known issues): 78 minutes (4,651 s): lint 76 s, test 1,893 s, elab 10 s, coverage 1,399 s, formal 1,273 s | | the same run of `.ci/run` |
 | `make test-full` | passes | not run as a whole on this tree. On this tree every line of the lnk bench in both builds (184 passed and the 4 expected failures of window_reserved_lock), the random-start lines of window_write_lower_gap, window_write_lower_record and window_write_raise_bcid in both builds, the model bench and the lint of the top, model and lnk bench tops pass. On earlier trees, its 966 simulator runs (962 passed and the 4 expected failures, the two 500-commit runs among them), every planted fault of the joined units (64 killed, 7 proved, m33 waived and surviving, m31 then still in the table) and `make test-verilator BENCH=lnk` (64 passed, 6 expected failures) passed. `make test-verilator` as a whole was not run, since top/jtag_commit runs past the runner's limit there (Known issues) | | the parts of `make test-full` run one by one |
 
